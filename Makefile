@@ -18,7 +18,8 @@ SMALL_SG := $(addprefix -G ,$(SMALL_G))
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
           -O2 -CFLAGS -O1 --Mdir
 
-UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+# dv/unit/common holds the testbench support shared by the unit tests
+UNIT_TESTS := $(filter-out common,$(sort $(notdir $(wildcard dv/unit/*))))
 TOP_TESTS  :=
 -include dv/top.mk
 -include dv/mutants.mk

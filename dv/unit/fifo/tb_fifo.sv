@@ -1,34 +1,18 @@
 // Random test of bf_fifo against queue models, with resets in mid-traffic
 module tb_fifo;
 
+  localparam string TestName = "fifo";
   localparam int Width = 16;
   localparam int Cycles = 60000;
   localparam int WatchdogCycles = Cycles + 1000;
   localparam int Depths[2] = '{5, 8};
 
-  logic clk;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL fifo: %s", reason);
-    $fatal(1);
-  endtask
-
-  int cycle;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
 
   // Two depths, one of them not a power of two
   logic [      1:0] wr_valid;
@@ -184,8 +168,7 @@ module tb_fifo;
                pops[f], full_cycles[f]);
     end
     if (resets < 5) fail("too few resets");
-    $display("PASS fifo");
-    $finish;
+    pass();
   end
 
 endmodule
