@@ -1,34 +1,18 @@
 // Random and fairness test of bf_rr_arb and bf_arb_2level against pointer models
 module tb_arb;
 
+  localparam string TestName = "arb";
   localparam int RoundN = 5;
   localparam int LevelN = 17;
   localparam int Cycles = 40000;
   localparam int WatchdogCycles = Cycles + 1000;
 
-  logic clk;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL arb: %s", reason);
-    $fatal(1);
-  endtask
-
-  int cycle;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
 
   // Round robin
   logic [        RoundN-1:0] round_req;
@@ -231,8 +215,7 @@ module tb_arb;
     if (fairness_windows < 1000) fail($sformatf("only %0d fairness windows", fairness_windows));
     $display("arb: %0d cycles with high and low requests competing, %0d fairness windows",
              high_over_low, fairness_windows);
-    $display("PASS arb");
-    $finish;
+    pass();
   end
 
 endmodule
