@@ -1,6 +1,7 @@
 // Random read and write test of bf_ram_1r1w and bf_ram_1p against array models
 module tb_ram;
 
+  localparam string TestName = "ram";
   localparam int Cycles = 40000;
   localparam int WatchdogCycles = Cycles + 1000;
 
@@ -11,12 +12,10 @@ module tb_ram;
   localparam int SingleDepth = 32;
   localparam int SingleWidth = 16;
 
-  logic clk;
+  `include "bf_unit_tb.svh"
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
   // Dual-port RAM
   logic                         dual_we;
@@ -64,28 +63,13 @@ module tb_ram;
   logic [SingleWidth-1:0] single_model             [SingleDepth];
   logic                   single_written           [SingleDepth];
 
-  int                     cycle;
   int                     dual_checked = 0;
   int                     same_address_checked = 0;
   int                     single_checked = 0;
 
-  task automatic fail(input string reason);
-    $display("FAIL ram: %s", reason);
-    $fatal(1);
-  endtask
-
   function automatic logic [DualWidth-1:0] random_dual_word();
     return DualWidth'({$urandom, $urandom});
   endfunction
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
 
   initial begin
     logic                   dual_expect_valid;
@@ -187,8 +171,7 @@ module tb_ram;
     $display(
         "ram: %0d 1r1w reads checked (%0d with a write to the same address), %0d 1p reads checked",
         dual_checked, same_address_checked, single_checked);
-    $display("PASS ram");
-    $finish;
+    pass();
   end
 
 endmodule
