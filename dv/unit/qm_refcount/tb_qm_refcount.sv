@@ -2,24 +2,18 @@
 module tb_qm_refcount;
   import bf_pkg::*;
 
+  localparam string TestName = "qm_refcount";
   localparam int Cells = 64;
   localparam int Frames = 20000;
   localparam int WatchdogCycles = 400000;
   localparam int FreeDeadline = 200;
 
-  logic clk;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL qm_refcount: %s", reason);
-    $fatal(1);
-  endtask
-
   int cycle;
 
   initial begin
@@ -27,7 +21,6 @@ module tb_qm_refcount;
     forever begin
       @(posedge clk);
       cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
     end
   end
 
@@ -289,8 +282,7 @@ module tb_qm_refcount;
         "qm_refcount: %0d frames freed, %0d dropped by the reset, %0d same-cycle, %0d back-to-back",
         freed - abandoned, abandoned, merged_cycles, back_to_back);
     $display("qm_refcount: %0d sets of zero", zero_sets);
-    $display("PASS qm_refcount");
-    $finish;
+    pass();
   end
 
 endmodule
