@@ -5,59 +5,16 @@ module tb_time_phc;
   import bf_pkg::*;
   import tb_time_model_pkg::*;
 
-  localparam longint unsigned WatchdogCycles = 200000;
+  localparam string TestName = "time_phc";
+  localparam int WatchdogCycles = 200000;
   localparam int RandomCommands = 400;
 
-  logic clk;
-  logic rst;
-  logic pps_out;
-  logic irq;
+  `include "bf_unit_tb.svh"
+  `include "bf_time_tb.svh"
 
-  bf_time_if time_base ();
-  bf_tsmap_if tsmap ();
-  bf_txcap_if txcap ();
-  bf_txts_if txts ();
-  bf_reg_if regs ();
-
-  bf_time dut (
-      .clk      (clk),
-      .rst      (rst),
-      .time_base(time_base),
-      .tsmap    (tsmap),
-      .txcap    (txcap),
-      .txts     (txts),
-      .regs     (regs),
-      .pps_out  (pps_out),
-      .irq      (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1.6ns clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL time_phc: %s", reason);
-    $fatal(1);
-  endtask
-
-  longint unsigned cycle;
-  phc_model model;
-  bit model_running;
   int checked_cycles;
   int step_pulses;
   logic [63:0] ahead_seen[longint unsigned];
-
-  // The count moves at the falling edge, so at a rising edge every process
-  // sees the number of the cycle that just ended.
-  initial begin
-    cycle = 0;
-    forever begin
-      @(negedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
 
   // Per-cycle comparison, sampled at the edge that ends each cycle
   initial
@@ -114,40 +71,6 @@ module tb_time_phc;
       end
     end
 
-  // Register access, returns the cycle in which ack was seen
-  task automatic reg_access(input logic we, input logic [15:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err,
-                            output longint unsigned ack_cycle);
-    regs.req   <= 1'b1;
-    regs.we    <= we;
-    regs.addr  <= {4'(WIN_TIME), offset};
-    regs.wdata <= wdata;
-    regs.wstrb <= 4'hF;
-    do begin
-      @(posedge clk);
-    end while (!regs.ack);
-    ack_cycle = cycle;
-    rdata = regs.rdata;
-    err = regs.err;
-    regs.req <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  task automatic reg_write(input logic [15:0] offset, input logic [31:0] wdata,
-                           output longint unsigned ack_cycle);
-    logic [31:0] rdata;
-    logic err;
-    reg_access(1'b1, offset, wdata, rdata, err, ack_cycle);
-    if (err) fail($sformatf("write of %h to %h refused", wdata, offset));
-  endtask
-
-  task automatic reg_read(input logic [15:0] offset, output logic [31:0] rdata,
-                          output longint unsigned ack_cycle);
-    logic err;
-    reg_access(1'b0, offset, '0, rdata, err, ack_cycle);
-    if (err) fail($sformatf("read of %h refused", offset));
-  endtask
-
   task automatic expect_refused(input logic we, input logic [15:0] offset,
                                 input logic [31:0] wdata);
     logic [31:0] rdata;
@@ -155,29 +78,6 @@ module tb_time_phc;
     longint unsigned ack_cycle;
     reg_access(we, offset, wdata, rdata, err, ack_cycle);
     if (!err) fail($sformatf("access %0b to %h with %h not refused", we, offset, wdata));
-  endtask
-
-  // Commands
-  task automatic write_inc(input logic [3:0] ns, input logic [31:0] frac);
-    longint unsigned ack_cycle;
-    reg_write(RegIncFrac, frac, ack_cycle);
-    reg_write(RegIncNs, 32'(ns), ack_cycle);
-    model.write_inc(ack_cycle, ns, frac);
-  endtask
-
-  task automatic write_step(input logic [63:0] delta);
-    longint unsigned ack_cycle;
-    reg_write(RegStepLow, delta[31:0], ack_cycle);
-    reg_write(RegStepHigh, delta[63:32], ack_cycle);
-    model.write_step(ack_cycle, delta);
-  endtask
-
-  task automatic write_set(input logic [63:0] ns, input logic [31:0] frac);
-    longint unsigned ack_cycle;
-    reg_write(RegSetFrac, frac, ack_cycle);
-    reg_write(RegSetLow, ns[31:0], ack_cycle);
-    reg_write(RegSetHigh, ns[63:32], ack_cycle);
-    model.write_set(ack_cycle, ns, frac);
   endtask
 
   // The PHC read and the snapshot both give the time of the access cycle,
@@ -318,8 +218,7 @@ module tb_time_phc;
 
     if (step_pulses == 0) fail("no step pulse seen");
     $display("time_phc: %0d cycles compared, %0d step pulses", checked_cycles, step_pulses);
-    $display("PASS time_phc");
-    $finish;
+    pass();
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
