@@ -6,7 +6,8 @@ module tb_time_map;
   import bf_pkg::*;
   import tb_time_model_pkg::*;
 
-  localparam longint unsigned WatchdogCycles = 400000;
+  localparam string TestName = "time_map";
+  localparam int WatchdogCycles = 400000;
   localparam int RandomCycles = 60000;
   localparam real TargetNs = 3.2;
   // The MAC samples the tick this many core cycles before the defining edge
@@ -15,51 +16,8 @@ module tb_time_map;
   localparam longint HistoryAge = 1020;
   localparam int TxtsDepth = 16;
 
-  logic clk;
-  logic rst;
-  logic pps_out;
-  logic irq;
-
-  bf_time_if time_base ();
-  bf_tsmap_if tsmap ();
-  bf_txcap_if txcap ();
-  bf_txts_if txts ();
-  bf_reg_if regs ();
-
-  bf_time dut (
-      .clk      (clk),
-      .rst      (rst),
-      .time_base(time_base),
-      .tsmap    (tsmap),
-      .txcap    (txcap),
-      .txts     (txts),
-      .regs     (regs),
-      .pps_out  (pps_out),
-      .irq      (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1.6ns clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL time_map: %s", reason);
-    $fatal(1);
-  endtask
-
-  longint unsigned cycle;
-  phc_model model;
-  bit model_running;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(negedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
+  `include "bf_unit_tb.svh"
+  `include "bf_time_tb.svh"
 
   // Expected results
   typedef struct {
@@ -186,62 +144,6 @@ module tb_time_map;
         end
       end
     end
-
-  // Register access
-  task automatic reg_access(input logic we, input logic [15:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err,
-                            output longint unsigned ack_cycle);
-    regs.req   <= 1'b1;
-    regs.we    <= we;
-    regs.addr  <= {4'(WIN_TIME), offset};
-    regs.wdata <= wdata;
-    regs.wstrb <= 4'hF;
-    do begin
-      @(posedge clk);
-    end while (!regs.ack);
-    ack_cycle = cycle;
-    rdata = regs.rdata;
-    err = regs.err;
-    regs.req <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  task automatic reg_write(input logic [15:0] offset, input logic [31:0] wdata,
-                           output longint unsigned ack_cycle);
-    logic [31:0] rdata;
-    logic err;
-    reg_access(1'b1, offset, wdata, rdata, err, ack_cycle);
-    if (err) fail($sformatf("write of %h to %h refused", wdata, offset));
-  endtask
-
-  task automatic reg_read(input logic [15:0] offset, output logic [31:0] rdata);
-    logic err;
-    longint unsigned ack_cycle;
-    reg_access(1'b0, offset, '0, rdata, err, ack_cycle);
-    if (err) fail($sformatf("read of %h refused", offset));
-  endtask
-
-  task automatic write_inc(input logic [3:0] ns, input logic [31:0] frac);
-    longint unsigned ack_cycle;
-    reg_write(RegIncFrac, frac, ack_cycle);
-    reg_write(RegIncNs, 32'(ns), ack_cycle);
-    model.write_inc(ack_cycle, ns, frac);
-  endtask
-
-  task automatic write_step(input logic [63:0] delta);
-    longint unsigned ack_cycle;
-    reg_write(RegStepLow, delta[31:0], ack_cycle);
-    reg_write(RegStepHigh, delta[63:32], ack_cycle);
-    model.write_step(ack_cycle, delta);
-  endtask
-
-  task automatic write_set(input logic [63:0] ns, input logic [31:0] frac);
-    longint unsigned ack_cycle;
-    reg_write(RegSetFrac, frac, ack_cycle);
-    reg_write(RegSetLow, ns[31:0], ack_cycle);
-    reg_write(RegSetHigh, ns[63:32], ack_cycle);
-    model.write_set(ack_cycle, ns, frac);
-  endtask
 
   // A capture as the MAC makes it: the tick sampled a fixed number of cycles
   // before the defining edge, which lies a random fraction into its cycle,
@@ -371,7 +273,8 @@ module tb_time_map;
 
   task automatic check_counter(input logic [15:0] offset, input int expected, input string name);
     logic [31:0] value;
-    reg_read(offset, value);
+    longint unsigned ack_cycle;
+    reg_read(offset, value, ack_cycle);
     if (value != 32'(expected))
       fail($sformatf("%s reads %0d, expected %0d", name, value, expected));
   endtask
@@ -522,7 +425,7 @@ module tb_time_map;
     write_inc(4'd3, 32'h3333_3333);
     check_counter(RegRxClamped, rx_clamped_count, "receive clamp count");
     check_counter(RegTxClamped, tx_clamped_count, "transmit clamp count");
-    reg_read(RegIrqStatus, value);
+    reg_read(RegIrqStatus, value, ignored);
     if (value[2] !== 1'b1) fail("clamp interrupt cause not set");
 
     // Two-step queue overflow: no ready while 20 captures arrive
@@ -552,8 +455,7 @@ module tb_time_map;
     $display(
         "time_map: %0d captures with a step inside their lane offset not issued (test time_lane_step)",
         lane_window_skips);
-    $display("PASS time_map");
-    $finish;
+    pass();
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
