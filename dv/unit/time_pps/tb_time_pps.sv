@@ -5,57 +5,15 @@ module tb_time_pps;
   import bf_pkg::*;
   import tb_time_model_pkg::*;
 
-  localparam longint unsigned WatchdogCycles = 100000;
+  localparam string TestName = "time_pps";
+  localparam int WatchdogCycles = 100000;
   // Cycles from the ack of a PPS register write to its effect on pps_out,
   // and from a decision to the next one
   localparam longint unsigned PpsWriteDelay = 2;
   localparam longint unsigned PpsSettle = 4;
 
-  logic clk;
-  logic rst;
-  logic pps_out;
-  logic irq;
-
-  bf_time_if time_base ();
-  bf_tsmap_if tsmap ();
-  bf_txcap_if txcap ();
-  bf_txts_if txts ();
-  bf_reg_if regs ();
-
-  bf_time dut (
-      .clk      (clk),
-      .rst      (rst),
-      .time_base(time_base),
-      .tsmap    (tsmap),
-      .txcap    (txcap),
-      .txts     (txts),
-      .regs     (regs),
-      .pps_out  (pps_out),
-      .irq      (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1.6ns clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL time_pps: %s", reason);
-    $fatal(1);
-  endtask
-
-  longint unsigned cycle;
-  phc_model model;
-  bit model_running;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(negedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
+  `include "bf_unit_tb.svh"
+  `include "bf_time_tb.svh"
 
   // PPS model
   typedef enum int {
@@ -132,57 +90,6 @@ module tb_time_pps;
       end
     end
 
-  // Register access
-  task automatic reg_access(input logic we, input logic [15:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output longint unsigned ack_cycle);
-    regs.req   <= 1'b1;
-    regs.we    <= we;
-    regs.addr  <= {4'(WIN_TIME), offset};
-    regs.wdata <= wdata;
-    regs.wstrb <= 4'hF;
-    do begin
-      @(posedge clk);
-    end while (!regs.ack);
-    ack_cycle = cycle;
-    rdata = regs.rdata;
-    if (regs.err) fail($sformatf("access to %h refused", offset));
-    regs.req <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  task automatic reg_write(input logic [15:0] offset, input logic [31:0] wdata,
-                           output longint unsigned ack_cycle);
-    logic [31:0] rdata;
-    reg_access(1'b1, offset, wdata, rdata, ack_cycle);
-  endtask
-
-  task automatic reg_read(input logic [15:0] offset, output logic [31:0] rdata);
-    longint unsigned ack_cycle;
-    reg_access(1'b0, offset, '0, rdata, ack_cycle);
-  endtask
-
-  task automatic write_inc(input logic [3:0] ns, input logic [31:0] frac);
-    longint unsigned ack_cycle;
-    reg_write(RegIncFrac, frac, ack_cycle);
-    reg_write(RegIncNs, 32'(ns), ack_cycle);
-    model.write_inc(ack_cycle, ns, frac);
-  endtask
-
-  task automatic write_step(input logic [63:0] delta);
-    longint unsigned ack_cycle;
-    reg_write(RegStepLow, delta[31:0], ack_cycle);
-    reg_write(RegStepHigh, delta[63:32], ack_cycle);
-    model.write_step(ack_cycle, delta);
-  endtask
-
-  task automatic write_set(input logic [63:0] ns);
-    longint unsigned ack_cycle;
-    reg_write(RegSetFrac, 32'd0, ack_cycle);
-    reg_write(RegSetLow, ns[31:0], ack_cycle);
-    reg_write(RegSetHigh, ns[63:32], ack_cycle);
-    model.write_set(ack_cycle, ns, 32'd0);
-  endtask
-
   task automatic write_target(input logic [63:0] value);
     longint unsigned ack_cycle;
     reg_write(RegPpsTargetLow, value[31:0], ack_cycle);
@@ -258,7 +165,7 @@ module tb_time_pps;
     wait_ns(8000);
     write_step(64'd3500);
     wait_ns(4000);
-    write_set(model.phc[95:32] + 64'd20000);
+    write_set(model.phc[95:32] + 64'd20000, 32'd0);
     wait_ns(5000);
 
     // New target and width, then random trims and steps
@@ -280,8 +187,8 @@ module tb_time_pps;
     wait_ns(200);
     while (!(state == PPS_ARMED && cycle > next_decision && target - model.phc[95:32] > 300))
     @(posedge clk);
-    reg_read(RegPpsTargetLow, low);
-    reg_read(RegPpsTargetHigh, high);
+    reg_read(RegPpsTargetLow, low, ignored);
+    reg_read(RegPpsTargetHigh, high, ignored);
     if ({high, low} !== target) fail($sformatf("target reads %0d, model %0d", {high, low}, target));
 
     // Disable
@@ -291,8 +198,7 @@ module tb_time_pps;
     if (falls < 20) fail($sformatf("only %0d pulses ended", falls));
     $display("time_pps: %0d rising and %0d falling edges, %0d cycles high", rises, falls,
              cycles_high);
-    $display("PASS time_pps");
-    $finish;
+    pass();
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
