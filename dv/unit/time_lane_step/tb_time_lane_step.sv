@@ -6,56 +6,14 @@ module tb_time_lane_step;
   import bf_pkg::*;
   import tb_time_model_pkg::*;
 
-  localparam longint unsigned WatchdogCycles = 20000;
+  localparam string TestName = "time_lane_step";
+  localparam int WatchdogCycles = 20000;
   localparam int Steps = 20;
   localparam longint unsigned RxSampleCycles = 4;
   localparam real TargetNs = 3.2;
 
-  logic clk;
-  logic rst;
-  logic pps_out;
-  logic irq;
-
-  bf_time_if time_base ();
-  bf_tsmap_if tsmap ();
-  bf_txcap_if txcap ();
-  bf_txts_if txts ();
-  bf_reg_if regs ();
-
-  bf_time dut (
-      .clk      (clk),
-      .rst      (rst),
-      .time_base(time_base),
-      .tsmap    (tsmap),
-      .txcap    (txcap),
-      .txts     (txts),
-      .regs     (regs),
-      .pps_out  (pps_out),
-      .irq      (irq)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #1.6ns clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL time_lane_step: %s", reason);
-    $fatal(1);
-  endtask
-
-  longint unsigned cycle;
-  phc_model model;
-  bit model_running;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(negedge clk);
-      cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
+  `include "bf_unit_tb.svh"
+  `include "bf_time_tb.svh"
 
   initial
     forever begin
@@ -67,22 +25,6 @@ module tb_time_lane_step;
         model.advance(cycle);
       end
     end
-
-  task automatic reg_write(input logic [15:0] offset, input logic [31:0] wdata,
-                           output longint unsigned ack_cycle);
-    regs.req   <= 1'b1;
-    regs.we    <= 1'b1;
-    regs.addr  <= {4'(WIN_TIME), offset};
-    regs.wdata <= wdata;
-    regs.wstrb <= 4'hF;
-    do begin
-      @(posedge clk);
-    end while (!regs.ack);
-    ack_cycle = cycle;
-    if (regs.err) fail($sformatf("write of %h to %h refused", wdata, offset));
-    regs.req <= 1'b0;
-    @(posedge clk);
-  endtask
 
   initial begin
     longint unsigned ack_cycle;
@@ -149,8 +91,7 @@ module tb_time_lane_step;
     end
 
     if (wrong != 0) fail($sformatf("%0d of %0d lane-4 captures off by the step", wrong, Steps));
-    $display("PASS time_lane_step");
-    $finish;
+    pass();
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
