@@ -2,16 +2,19 @@
 module tb_frer_seqgen;
   import bf_pkg::*;
 
+  localparam string TestName = "frer_seqgen";
   localparam int Streams = 64;
   localparam longint Latency = 4;
   localparam int WatchdogCycles = 200000;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst = 1'b1;
   logic init_busy;
   logic irq;
-
-  always #5 clk = ~clk;
 
   bf_beat_if beat_in ();
   bf_beat_if beat_out ();
@@ -50,17 +53,6 @@ module tb_frer_seqgen;
   int wraps = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  task automatic fail(string reason);
-    $display("FAIL frer_seqgen: %s", reason);
-    $fatal(1);
-  endtask
-
-  // Watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("cycle watchdog expired");
-  end
 
   // Output checker
   always @(negedge clk) begin
@@ -323,8 +315,7 @@ module tb_frer_seqgen;
     gap(2);
 
     $display("frer_seqgen: %0d beats checked, %0d numbered, %0d wraps", checked, numbered, wraps);
-    $display("PASS frer_seqgen");
-    $finish;
+    pass();
   end
 
 endmodule
