@@ -1,6 +1,7 @@
 // bf_crc32_d64 against frames and CRCs from Python's zlib (written by gen.py)
 module tb_crc;
 
+  localparam string TestName = "crc";
   localparam int MaxWords = 200000;
 
   logic [103:0] words[MaxWords];
@@ -18,12 +19,9 @@ module tb_crc;
       .crc_out(crc_out)
   );
 
-  task automatic fail(input string reason);
-    $display("FAIL crc: %s", reason);
-    $fatal(1);
-  endtask
+  `include "bf_unit_tb.svh"
 
-  // Watchdog
+  // Time-based watchdog, as there is no clock
   initial begin
     #1000000;
     fail("watchdog");
@@ -70,8 +68,7 @@ module tb_crc;
       if (last_lengths[n] == 0) fail($sformatf("no frame ends with %0d bytes in its last word", n));
     end
     $display("crc: %0d frames, %0d words checked against zlib", frames_checked, word_count);
-    $display("PASS crc");
-    $finish;
+    pass();
   end
 
 endmodule
