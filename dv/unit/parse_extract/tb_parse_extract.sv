@@ -2,23 +2,20 @@
 module tb_parse_extract;
   import bf_pkg::*;
 
+  localparam string TestName = "parse_extract";
   localparam int Watchdog = 2_000_000;
   localparam int Lanes = 2;
   localparam int HdrW = $bits(hdr_t);
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 2)
+  `BF_UNIT_WATCHDOG(clk, Watchdog)
+
   logic rst = 1'b1;
   int   cycle = 0;
 
-  always #1 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $display("FAIL parse_extract: watchdog at cycle %0d", cycle);
-      $fatal(1);
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Two extractors, an express context and the host
   logic rx_valid[Lanes];
@@ -86,11 +83,6 @@ module tb_parse_extract;
       word_cycle[drive_frame][drive_word] = cycle;
     end
   end
-
-  task automatic fail(string reason);
-    $display("FAIL parse_extract: %s", reason);
-    $fatal(1);
-  endtask
 
   // Driver
   initial begin
@@ -240,8 +232,7 @@ module tb_parse_extract;
     if (expected[0].size() != 0 || expected[1].size() != 0) fail("records missing at end");
     if (checked < 1000) fail("too few records checked");
     $display("checked %0d records", checked);
-    $display("PASS parse_extract");
-    $finish;
+    pass();
   end
 
 endmodule
