@@ -1,19 +1,5 @@
 +define+BF_SYNC_RANDOM_DELAY
-rtl/common/bf_ram_1r1w.sv
-rtl/common/bf_ram_1p.sv
-rtl/common/bf_sync.sv
-rtl/common/bf_sync_pulse.sv
-rtl/common/bf_gray_sync.sv
-rtl/common/bf_cdc_fifo.sv
-rtl/common/bf_fifo.sv
-rtl/common/bf_crc32_d64.sv
-rtl/common/bf_rr_arb.sv
-rtl/common/bf_arb_2level.sv
-rtl/chk/bf_ram_1r1w_chk.sv
-rtl/chk/bf_ram_1p_chk.sv
-rtl/chk/bf_fifo_chk.sv
-rtl/chk/bf_cdc_fifo_chk.sv
-rtl/chk/bf_rr_arb_chk.sv
-rtl/chk/bf_arb_2level_chk.sv
-rtl/chk/bf_common_binds.sv
++incdir+dv/unit/common
+-f rtl/common/common.f
+-f rtl/chk/chk_common.f
 dv/unit/cdc_fifo/tb_cdc_fifo.sv

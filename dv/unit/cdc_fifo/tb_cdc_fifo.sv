@@ -2,6 +2,7 @@
 // scoreboard, and one-cycle resets of each side in mid-traffic
 module tb_cdc_fifo;
 
+  localparam string TestName = "cdc_fifo";
   localparam int Width = 32;
   localparam int DepthLog2 = 4;
   localparam int Depth = 1 << DepthLog2;
@@ -47,10 +48,7 @@ module tb_cdc_fifo;
       .rd_active(rd_active)
   );
 
-  task automatic fail(input string reason);
-    $display("FAIL cdc_fifo: %s (time %0t)", reason, $time);
-    $fatal(1);
-  endtask
+  `include "bf_unit_tb.svh"
 
   // Clocks
   // Edges are placed from an accumulated real time, so the average period
@@ -90,17 +88,9 @@ module tb_cdc_fifo;
 
   /* verilator lint_on ZERODLY */
 
-  int wr_cycle;
-  int rd_cycle;
+  `BF_UNIT_WATCHDOG(wr_clk, WatchdogCycles)
 
-  initial begin
-    wr_cycle = 0;
-    forever begin
-      @(posedge wr_clk);
-      wr_cycle++;
-      if (wr_cycle > WatchdogCycles) fail("watchdog");
-    end
-  end
+  int rd_cycle;
 
   initial begin
     rd_cycle = 0;
@@ -492,8 +482,7 @@ module tb_cdc_fifo;
     if (wr_resets < 24 || rd_resets < 24) fail("too few resets");
     $display("cdc_fifo: %0d writes, %0d reads, %0d write resets, %0d read resets, %0d full cycles",
              writes, reads, wr_resets, rd_resets, full_cycles);
-    $display("PASS cdc_fifo");
-    $finish;
+    pass();
   end
 
 endmodule
