@@ -3,17 +3,19 @@
 module tb_mac_rx;
   import bf_pkg::*;
   import bf_mac_pkg::*;
+  import bf_unit_pkg::*;
 
   localparam int MaxLen = 1522;
+  localparam string TestName = "mac_rx";
   localparam int WatchdogCycles = 400000;
 
+  `include "bf_unit_tb.svh"
+
   // Clocks: core 312.5 MHz, receive 156.25 MHz at -100 ppm
-  logic clk = 1'b0;
-  logic rx_clk = 1'b0;
-  logic tx_clk = 1'b0;
-  always #1.6 clk = !clk;
-  always #3.19968 rx_clk = !rx_clk;
-  always #3.2 tx_clk = !tx_clk;
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_CLOCK(rx_clk, 6.39936)
+  `BF_UNIT_CLOCK(tx_clk, 6.4)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
   logic rst = 1'b1;
   logic rx_rst = 1'b1;
@@ -91,18 +93,6 @@ module tb_mac_rx;
       .cnt_add       (cnt_add)
   );
 
-  // Reference CRC-32, bit serial
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
-    logic [31:0] crc = 32'hFFFF_FFFF;
-    foreach (bytes[i]) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
-        else crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
-
   typedef enum {
     KindGood,
     KindFcs,
@@ -156,11 +146,6 @@ module tb_mac_rx;
     rxd <= d;
     rxc <= c;
     @(posedge rx_clk);
-  endtask
-
-  task automatic fail(input string reason);
-    $display("FAIL mac_rx: %s", reason);
-    $fatal(1);
   endtask
 
   // Builds one frame into the lane queue, after at least gap idle bytes
@@ -219,35 +204,17 @@ module tb_mac_rx;
   bit   in_frame = 0;
   always @(posedge clk) begin
     if (!rst) begin
-      if (rx_valid[1]) begin
-        $display("FAIL mac_rx: preemptable context carried a word");
-        $fatal(1);
-      end
+      if (rx_valid[1]) fail("preemptable context carried a word");
       if (rx_valid[0]) begin
         if (rx_sop[0]) begin
-          if (in_frame) begin
-            $display("FAIL mac_rx: sop inside a frame");
-            $fatal(1);
-          end
-          if (!rx_active[0]) begin
-            $display("FAIL mac_rx: sop while inactive");
-            $fatal(1);
-          end
+          if (in_frame) fail("sop inside a frame");
+          if (!rx_active[0]) fail("sop while inactive");
           current.payload = {};
           current.cap = rx_cap[0];
           in_frame = 1;
-        end else if (!in_frame) begin
-          $display("FAIL mac_rx: word outside a frame");
-          $fatal(1);
-        end
-        if (!rx_eop[0] && rx_nbytes[0] != 4'd8) begin
-          $display("FAIL mac_rx: short word before eop");
-          $fatal(1);
-        end
-        if (rx_nbytes[0] < 1 || rx_nbytes[0] > 8) begin
-          $display("FAIL mac_rx: nbytes %0d", rx_nbytes[0]);
-          $fatal(1);
-        end
+        end else if (!in_frame) fail("word outside a frame");
+        if (!rx_eop[0] && rx_nbytes[0] != 4'd8) fail("short word before eop");
+        if (rx_nbytes[0] < 1 || rx_nbytes[0] > 8) fail($sformatf("nbytes %0d", rx_nbytes[0]));
         for (int k = 0; k < int'(rx_nbytes[0]); k++) current.payload.push_back(rx_data[0][8*k+:8]);
         if (rx_eop[0]) begin
           current.status = rx_status[0];
@@ -257,13 +224,6 @@ module tb_mac_rx;
       end
       for (int k = 0; k < MacCntCodes; k++) dut_count[k] += longint'(cnt_add[k]);
     end
-  end
-
-  // Watchdog
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("FAIL mac_rx: watchdog");
-    $fatal(1);
   end
 
   function automatic void count(input cnt_e code, input longint amount);
@@ -294,57 +254,31 @@ module tb_mac_rx;
       end
       default:  ;
     endcase
-    if (g.status !== want) begin
-      $display("FAIL mac_rx: frame %0d status %b, expected %b", n, g.status, want);
-      $fatal(1);
-    end
+    if (g.status !== want) fail($sformatf("frame %0d status %b, expected %b", n, g.status, want));
     if (prefix_only) begin
-      if (g.payload.size() > e.payload.size() + 1) begin
-        $display("FAIL mac_rx: frame %0d cut frame too long", n);
-        $fatal(1);
-      end
-      if (e.kind == KindOversize && g.payload.size() > MaxLen) begin
-        $display("FAIL mac_rx: frame %0d oversize frame longer than the limit", n);
-        $fatal(1);
-      end
+      if (g.payload.size() > e.payload.size() + 1) fail($sformatf("frame %0d cut frame too long", n));
+      if (e.kind == KindOversize && g.payload.size() > MaxLen) fail($sformatf("frame %0d oversize frame longer than the limit", n));
       // The closing word of a truncated frame carries one filler byte
       for (int i = 0; i < g.payload.size() - ((e.kind == KindReset) ? 1 : 0); i++) begin
-        if (g.payload[i] != e.payload[i]) begin
-          $display("FAIL mac_rx: frame %0d byte %0d differs", n, i);
-          $fatal(1);
-        end
+        if (g.payload[i] != e.payload[i]) fail($sformatf("frame %0d byte %0d differs", n, i));
       end
     end else begin
-      if (g.payload.size() != e.payload.size()) begin
-        $display("FAIL mac_rx: frame %0d length %0d, expected %0d", n, g.payload.size(),
-                 e.payload.size());
-        $fatal(1);
-      end
+      if (g.payload.size() != e.payload.size()) fail($sformatf("frame %0d length %0d, expected %0d", n, g.payload.size(), e.payload.size()));
       foreach (e.payload[i]) begin
-        if (g.payload[i] != e.payload[i]) begin
-          $display("FAIL mac_rx: frame %0d byte %0d is %h, expected %h", n, i, g.payload[i],
-                   e.payload[i]);
-          $fatal(1);
-        end
+        if (g.payload[i] != e.payload[i]) fail($sformatf("frame %0d byte %0d is %h, expected %h", n, i, g.payload[i], e.payload[i]));
       end
       // Capture: sampled tick, plus one tick where the lane 4 flag is set,
       // behind the drive time by the synchronizer and input registers
       if (e.kind == KindGood) begin
         longint lag;
-        if (g.cap.lane4 != (e.lane == 4)) begin
-          $display("FAIL mac_rx: frame %0d lane 4 flag %0d", n, g.cap.lane4);
-          $fatal(1);
-        end
+        if (g.cap.lane4 != (e.lane == 4)) fail($sformatf("frame %0d lane 4 flag %0d", n, g.cap.lane4));
         lag = longint'(g.cap.tick) + (g.cap.lane4 ? 1 : 0) - longint'(e.start_tick) -
             ((e.lane == 4) ? 1 : 0);
         if (lag < lag_min) lag_min = lag;
         if (lag > lag_max) lag_max = lag;
         lag_sum[e.lane/4] += lag;
         lag_count[e.lane/4]++;
-        if (g.cap.frac != 0 || lag < -3 || lag > -1) begin
-          $display("FAIL mac_rx: frame %0d capture lag %0d ticks", n, lag);
-          $fatal(1);
-        end
+        if (g.cap.frac != 0 || lag < -3 || lag > -1) fail($sformatf("frame %0d capture lag %0d ticks", n, lag));
       end
     end
   endfunction
@@ -507,8 +441,7 @@ module tb_mac_rx;
       if (lag_count[0] < 5 || lag_count[1] < 5) fail("too few frames per lane");
       if (mean4 - mean0 > 0.5 || mean0 - mean4 > 0.5) fail("lane 4 capture correction");
     end
-    $display("PASS mac_rx");
-    $finish;
+    pass();
   end
 
 endmodule
