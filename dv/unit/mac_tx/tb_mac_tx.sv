@@ -3,16 +3,18 @@
 module tb_mac_tx;
   import bf_pkg::*;
   import bf_mac_pkg::*;
+  import bf_unit_pkg::*;
 
+  localparam string TestName = "mac_tx";
   localparam int WatchdogCycles = 400000;
 
+  `include "bf_unit_tb.svh"
+
   // Clocks: core 312.5 MHz, transmit 156.25 MHz at -100 ppm
-  logic clk = 1'b0;
-  logic rx_clk = 1'b0;
-  logic tx_clk = 1'b0;
-  always #1.6 clk = !clk;
-  always #3.2 rx_clk = !rx_clk;
-  always #3.19968 tx_clk = !tx_clk;
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_CLOCK(rx_clk, 6.4)
+  `BF_UNIT_CLOCK(tx_clk, 6.39936)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
   logic  rst = 1'b1;
   logic  rx_rst = 1'b1;
@@ -97,19 +99,6 @@ module tb_mac_tx;
       .cnt_add       (cnt_add)
   );
 
-  // Reference CRC-32, bit serial
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
-    logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    foreach (bytes[i]) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
-        else crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
-
   typedef enum {
     KindGood,
     KindStomp,
@@ -140,11 +129,6 @@ module tb_mac_tx;
   longint dut_count[MacCntCodes];
   logic [15:0] cap_tags[$];
   tick_t cap_ticks[$];
-
-  task automatic fail(input string reason);
-    $display("FAIL mac_tx: %s", reason);
-    $fatal(1);
-  endtask
 
   // Source on the core side of the express context
   logic src_valid = 1'b0;
@@ -297,11 +281,6 @@ module tb_mac_tx;
         cap_ticks.push_back(cap_value.tick + tick_t'(cap_value.lane4));
       end
     end
-  end
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog");
   end
 
   function automatic void make_payload(input int wire_len, output byte unsigned payload[$]);
@@ -489,8 +468,7 @@ module tb_mac_tx;
         fail($sformatf("counter %0d is %0d, expected %0d", k, dut_count[k], model_count[k]));
       end
     end
-    $display("PASS mac_tx");
-    $finish;
+    pass();
   end
 
 endmodule
