@@ -4,7 +4,9 @@
 module tb_mac_tx_core_reset;
   import bf_pkg::*;
   import bf_mac_pkg::*;
+  import bf_unit_pkg::*;
 
+  localparam string TestName = "mac_tx_core_reset";
   localparam int WatchdogCycles = 600000;
   localparam int Rounds = 15;
 
@@ -15,13 +17,13 @@ module tb_mac_tx_core_reset;
   localparam real TxSyncBound = 4 * 6.4;
   localparam real TxStartBound = 3 * 6.4;
 
+  `include "bf_unit_tb.svh"
+
   // Clocks: core 312.5 MHz, receive at +100 ppm, transmit at -100 ppm
-  logic clk = 1'b0;
-  logic rx_clk = 1'b0;
-  logic tx_clk = 1'b0;
-  always #1.6 clk = !clk;
-  always #3.19968 rx_clk = !rx_clk;
-  always #3.20032 tx_clk = !tx_clk;
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_CLOCK(rx_clk, 6.39936)
+  `BF_UNIT_CLOCK(tx_clk, 6.40064)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
   logic rst = 1'b1;
   logic rx_rst = 1'b1;
@@ -103,29 +105,6 @@ module tb_mac_tx_core_reset;
       .link_seen     (link_seen),
       .cnt_add       (cnt_add)
   );
-
-  task automatic fail(input string reason);
-    $display("FAIL mac_tx_core_reset: %s", reason);
-    $fatal(1);
-  endtask
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog");
-  end
-
-  // Reference CRC-32, bit serial
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
-    logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    foreach (bytes[i]) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
-        else crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
 
   // Every frame starts with a marker that names it: A5, serial, 5A
   function automatic void make_payload(input int serial, input int wire_len,
@@ -610,8 +589,7 @@ module tb_mac_tx_core_reset;
 
     $display("%0d core resets, %0d frames on the wire, %0d frames received", Rounds, seen.size(),
              rx_delivered);
-    $display("PASS mac_tx_core_reset");
-    $finish;
+    pass();
   end
 
 endmodule
