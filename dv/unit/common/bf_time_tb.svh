@@ -96,3 +96,22 @@ task automatic write_set(input logic [63:0] ns, input logic [31:0] frac);
   reg_write(RegSetHigh, ns[63:32], ack_cycle);
   model.write_set(ack_cycle, ns, frac);
 endtask
+
+// Inputs idle, then a reset of five cycles and the given settling time
+task automatic reset_unit(input int settle_cycles);
+  regs.req = 1'b0;
+  regs.we = 1'b0;
+  regs.addr = '0;
+  regs.wdata = '0;
+  regs.wstrb = '0;
+  tsmap.req_valid = 1'b0;
+  tsmap.req_port = '0;
+  tsmap.req_cap = '0;
+  txcap.valid = 1'b0;
+  txcap.txcap = '0;
+  txts.ready = 1'b1;
+  rst = 1'b1;
+  repeat (5) @(posedge clk);
+  rst <= 1'b0;
+  repeat (settle_cycles) @(posedge clk);
+endtask

@@ -42,21 +42,7 @@ module tb_time_lane_step;
     model = new();
     model_running = 1'b0;
     wrong = 0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
-    tsmap.req_valid = 1'b0;
-    tsmap.req_port = '0;
-    tsmap.req_cap = '0;
-    txcap.valid = 1'b0;
-    txcap.txcap = '0;
-    txts.ready = 1'b1;
-    rst = 1'b1;
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (200) @(posedge clk);
+    reset_unit(200);
 
     for (int i = 0; i < Steps; i++) begin
       reg_write(RegStepLow, 32'd1000, ack_cycle);

@@ -295,22 +295,7 @@ module tb_time_map;
     txts_random_ready = 1'b1;
     worst_error = 0.0;
     worst_clamped_error = 0.0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
-    tsmap.req_valid = 1'b0;
-    tsmap.req_port = '0;
-    tsmap.req_cap = '0;
-    txcap.valid = 1'b0;
-    txcap.txcap = '0;
-    txts.ready = 1'b1;
-
-    rst = 1'b1;
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (20) @(posedge clk);
+    reset_unit(20);
 
     // Port latencies
     for (int p = 0; p < NumPorts; p++) begin

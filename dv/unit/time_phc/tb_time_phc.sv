@@ -119,22 +119,7 @@ module tb_time_phc;
     model_running = 1'b0;
     checked_cycles = 0;
     step_pulses = 0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
-    tsmap.req_valid = 1'b0;
-    tsmap.req_port = '0;
-    tsmap.req_cap = '0;
-    txcap.valid = 1'b0;
-    txcap.txcap = '0;
-    txts.ready = 1'b1;
-
-    rst = 1'b1;
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (50) @(posedge clk);
+    reset_unit(50);
 
     // Refused and unmapped accesses
     expect_refused(1'b1, RegPhcLow, 32'd1);

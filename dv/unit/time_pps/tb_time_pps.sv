@@ -122,21 +122,7 @@ module tb_time_pps;
     rises = 0;
     falls = 0;
     cycles_high = 0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
-    tsmap.req_valid = 1'b0;
-    tsmap.req_port = '0;
-    tsmap.req_cap = '0;
-    txcap.valid = 1'b0;
-    txcap.txcap = '0;
-    txts.ready = 1'b1;
-    rst = 1'b1;
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    repeat (20) @(posedge clk);
+    reset_unit(20);
 
     // 100 ns pulses every microsecond
     width  = 32'd100;
