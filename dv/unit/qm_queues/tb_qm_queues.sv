@@ -3,6 +3,7 @@
 module tb_qm_queues;
   import bf_pkg::*;
 
+  localparam string TestName = "qm_queues";
   localparam int Cells = 128;
   localparam int QueueEntries = 16;
   localparam int Descriptors = 6000;
@@ -12,19 +13,12 @@ module tb_qm_queues;
   localparam int TrimDelay = 3;
   localparam logic [19:0] QmBase = 20'h80000;
 
-  logic clk;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  task automatic fail(input string reason);
-    $display("FAIL qm_queues: %s", reason);
-    $fatal(1);
-  endtask
-
   int cycle;
 
   initial begin
@@ -32,7 +26,6 @@ module tb_qm_queues;
     forever begin
       @(posedge clk);
       cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
     end
   end
 
@@ -773,8 +766,7 @@ module tb_qm_queues;
     $display(
         "qm_queues: %0d frames, %0d copies admitted, %0d refused (%0d at a full pool), %0d trims",
         frames.size(), admitted_total, refused_total, pool_full_refusals, trims);
-    $display("PASS qm_queues");
-    $finish;
+    pass();
   end
 
 endmodule
