@@ -3,18 +3,19 @@
 module tb_mac_preempt;
   import bf_pkg::*;
   import bf_mac_pkg::*;
+  import bf_unit_pkg::*;
 
+  localparam string TestName = "mac_preempt";
   localparam int WatchdogCycles = 2000000;
   // Verify time in units of 64 transmit cycles, about 3.3 us
   localparam int VerifyUnits = 8;
 
+  `include "bf_unit_tb.svh"
+
   // Clocks: core 312.5 MHz, receive at +100 ppm, transmit at -100 ppm
-  logic clk = 1'b0;
-  logic rx_clk = 1'b0;
-  logic tx_clk = 1'b0;
-  always #1.6 clk = !clk;
-  always #3.19968 rx_clk = !rx_clk;
-  always #3.20032 tx_clk = !tx_clk;
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_CLOCK(rx_clk, 6.39936)
+  `BF_UNIT_CLOCK(tx_clk, 6.40064)
 
   logic rst = 1'b1;
   logic rx_rst = 1'b1;
@@ -104,11 +105,6 @@ module tb_mac_preempt;
       .cnt_add       (cnt_add)
   );
 
-  task automatic fail(input string reason);
-    $display("FAIL mac_preempt: %s", reason);
-    $fatal(1);
-  endtask
-
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     fail($sformatf(
@@ -121,20 +117,6 @@ module tb_mac_preempt;
          preempt_active
          ));
   end
-
-  // Reference CRC-32, bit serial, returning the FCS value (first byte in
-  // bits 7:0)
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
-    logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    foreach (bytes[i]) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
-        else crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
 
   // 802.3br codes, written out from the standard's table
   localparam byte unsigned SmdE = 8'hD5;
@@ -1153,8 +1135,7 @@ module tb_mac_preempt;
     end
     $display("%0d express and %0d preemptable frames, %0d continuations, %0d verifies",
              frames_seen[0], frames_seen[1], smd_c_seen, verifies_seen);
-    $display("PASS mac_preempt");
-    $finish;
+    pass();
   end
 
 endmodule
