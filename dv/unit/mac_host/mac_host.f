@@ -1,17 +1,7 @@
-rtl/pkg/bf_pkg.sv
++incdir+dv/unit/common
+-f rtl/pkg/pkg.f
 rtl/mac/bf_mac_pkg.sv
 rtl/mac/bf_mac_host_rx.sv
 rtl/mac/bf_mac_host_tx.sv
-rtl/chk/bf_mac_rx_chk.sv
-rtl/chk/bf_mac_rx_core_chk.sv
-rtl/chk/bf_mac_tx_chk.sv
-rtl/chk/bf_mac_tx_core_chk.sv
-rtl/chk/bf_mac_port_chk.sv
-rtl/chk/bf_mac_cnt_chk.sv
-rtl/chk/bf_mac_host_rx_chk.sv
-rtl/chk/bf_mac_host_tx_chk.sv
-rtl/chk/bf_mac_merge_tx_chk.sv
-rtl/chk/bf_mac_merge_rx_chk.sv
-rtl/chk/bf_mac_binds.sv
-rtl/chk/bf_mac_merge_binds.sv
+-f rtl/chk/mac_chk.f
 dv/unit/mac_host/tb_mac_host.sv

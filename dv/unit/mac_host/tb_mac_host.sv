@@ -4,11 +4,14 @@ module tb_mac_host;
   import bf_pkg::*;
   import bf_mac_pkg::*;
 
+  localparam string TestName = "mac_host";
   localparam int WatchdogCycles = 200000;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 3.2)
+
   logic rst = 1'b1;
-  always #1.6 clk = !clk;
   tick_t tick = '0;
   always @(posedge clk) tick <= tick + 1'b1;
 
@@ -90,11 +93,6 @@ module tb_mac_host;
       .m_axis_tready(m_tready),
       .busy         (tx_busy)
   );
-
-  task automatic fail(input string reason);
-    $display("FAIL mac_host: %s", reason);
-    $fatal(1);
-  endtask
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -356,8 +354,7 @@ module tb_mac_host;
       $display("checked %0d host frames, %0d frame records, %0d timestamp records", sent.size(),
                fi, ti);
     end
-    $display("PASS mac_host");
-    $finish;
+    pass();
   end
 
 endmodule
