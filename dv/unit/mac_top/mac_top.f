@@ -1,57 +1,10 @@
 dv/unit/mac_top/timescale.sv
-rtl/pkg/bf_pkg.sv
-rtl/if/bf_beat_if.sv
-rtl/if/bf_cfg_if.sv
-rtl/if/bf_cnt_if.sv
-rtl/if/bf_ctxhead_if.sv
-rtl/if/bf_desc_if.sv
-rtl/if/bf_eg_if.sv
-rtl/if/bf_egress_if.sv
-rtl/if/bf_eof_if.sv
-rtl/if/bf_event_if.sv
-rtl/if/bf_free_if.sv
-rtl/if/bf_hdr_if.sv
-rtl/if/bf_mgmt_if.sv
-rtl/if/bf_pstate_if.sv
-rtl/if/bf_ref_if.sv
-rtl/if/bf_reg_if.sv
-rtl/if/bf_rx_if.sv
-rtl/if/bf_time_if.sv
-rtl/if/bf_tsmap_if.sv
-rtl/if/bf_tx_if.sv
-rtl/if/bf_txcap_if.sv
-rtl/if/bf_txts_if.sv
-rtl/common/bf_ram_1r1w.sv
-rtl/common/bf_ram_1p.sv
-rtl/common/bf_sync.sv
-rtl/common/bf_sync_pulse.sv
-rtl/common/bf_gray_sync.sv
-rtl/common/bf_cdc_fifo.sv
-rtl/common/bf_fifo.sv
-rtl/common/bf_crc32_d64.sv
-rtl/common/bf_rr_arb.sv
-rtl/common/bf_arb_2level.sv
-rtl/mac/bf_mac_pkg.sv
-rtl/mac/bf_mac_rx.sv
-rtl/mac/bf_mac_rx_core.sv
-rtl/mac/bf_mac_tx_core.sv
-rtl/mac/bf_mac_merge_tx.sv
-rtl/mac/bf_mac_tx.sv
-rtl/mac/bf_mac_merge_rx.sv
-rtl/mac/bf_mac_verify.sv
-rtl/mac/bf_mac_port.sv
-rtl/mac/bf_mac_cnt.sv
-rtl/mac/bf_mac_host_rx.sv
-rtl/mac/bf_mac_host_tx.sv
-rtl/mac/bf_mac_regs.sv
-rtl/mac/bf_mac.sv
-rtl/chk/bf_ram_1r1w_chk.sv
-rtl/chk/bf_ram_1p_chk.sv
-rtl/chk/bf_fifo_chk.sv
-rtl/chk/bf_cdc_fifo_chk.sv
-rtl/chk/bf_rr_arb_chk.sv
-rtl/chk/bf_arb_2level_chk.sv
-rtl/chk/bf_common_binds.sv
++incdir+dv/unit/common
+-f rtl/pkg/pkg.f
+-f rtl/if/if.f
+-f rtl/common/common.f
+-f rtl/mac/mac.f
+-f rtl/chk/chk_common.f
 rtl/chk/bf_mac_rx_chk.sv
 rtl/chk/bf_mac_rx_core_chk.sv
 rtl/chk/bf_mac_tx_chk.sv

@@ -4,12 +4,17 @@
 module tb_mac_top;
   import bf_pkg::*;
 
+  localparam string TestName = "mac_top";
+  localparam reg_window_e RegWindow = WIN_MAC;
   localparam int WatchdogCycles = 100000;
   localparam int FrameLen = 100;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst = 1'b1;
-  always #1.6 clk = !clk;
 
   logic [NumPorts-1:0] rx_clk;
   logic [NumPorts-1:0] tx_clk;
@@ -99,16 +104,6 @@ module tb_mac_top;
   assign time_base.step = 1'b0;
   assign txts.valid = 1'b0;
   assign txts.txts = '0;
-
-  task automatic fail(input string reason);
-    $display("FAIL mac_top: %s", reason);
-    $fatal(1);
-  endtask
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog");
-  end
 
   function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
     logic [31:0] crc;
@@ -296,33 +291,7 @@ module tb_mac_top;
     end
   end
 
-  task automatic reg_write(input logic [15:0] offset, input logic [31:0] wdata, output logic err);
-    @(negedge clk);
-    regs.req = 1'b1;
-    regs.we = 1'b1;
-    regs.addr = {4'h1, offset};
-    regs.wdata = wdata;
-    regs.wstrb = 4'hF;
-    do @(posedge clk); while (!regs.ack);
-    err = regs.err;
-    @(negedge clk);
-    regs.req = 1'b0;
-  endtask
-
-  task automatic reg_access(input bit write, input logic [15:0] offset, output logic [31:0] rdata,
-                            output logic err);
-    @(negedge clk);
-    regs.req = 1'b1;
-    regs.we = write;
-    regs.addr = {4'h1, offset};
-    regs.wdata = '0;
-    regs.wstrb = 4'hF;
-    do @(posedge clk); while (!regs.ack);
-    rdata = regs.rdata;
-    err   = regs.err;
-    @(negedge clk);
-    regs.req = 1'b0;
-  endtask
+  `include "bf_unit_regs.svh"
 
   initial begin
     logic [31:0] rdata;
@@ -363,19 +332,19 @@ module tb_mac_top;
           pstate.state[p].preempt_active) begin
         fail("port state");
       end
-      reg_access(1'b0, 16'(p * 16'h100), rdata, err);
+      reg_access(1'b0, 16'(p * 16'h100), '0, rdata, err);
       if (err || rdata != 32'h7) fail($sformatf("status of port %0d is %h", p, rdata));
     end
-    reg_access(1'b0, 16'h0800, rdata, err);
+    reg_access(1'b0, 16'h0800, '0, rdata, err);
     if (err || rdata != 32'h0) fail("host status");
-    reg_access(1'b1, 16'h0000, rdata, err);
+    reg_access(1'b1, 16'h0000, '0, rdata, err);
     if (!err) fail("write to a read-only register answered");
-    reg_access(1'b0, 16'h0004, rdata, err);
+    reg_access(1'b0, 16'h0004, '0, rdata, err);
     if (!err) fail("unmapped address answered");
 
     // Verify on port 3 against a silent partner: verifying, then failed,
     // each change reported in PREEMPT_EVENT and on irq
-    reg_access(1'b0, 16'h0808, rdata, err);
+    reg_access(1'b0, 16'h0808, '0, rdata, err);
     if (err || rdata != 32'h0) fail("preemption events after reset");
     reg_write(16'h0804, 32'd1, err);
     if (err) fail("verify time refused");
@@ -389,10 +358,10 @@ module tb_mac_top;
         @(posedge clk);
         if (++guard > 200) fail("no interrupt when verification started");
       end
-      reg_access(1'b0, 16'h0300, rdata, err);
+      reg_access(1'b0, 16'h0300, '0, rdata, err);
       if (err || rdata[5:4] != 2'd1)
         fail($sformatf("verify status %0d while verifying", rdata[5:4]));
-      reg_access(1'b0, 16'h0808, rdata, err);
+      reg_access(1'b0, 16'h0808, '0, rdata, err);
       if (err || rdata != 32'h8) fail($sformatf("preemption events %h while verifying", rdata));
       reg_write(16'h0808, 32'h8, err);
       if (err) fail("event clear refused");
@@ -404,12 +373,12 @@ module tb_mac_top;
         @(posedge clk);
         if (++guard > 2000) fail("no interrupt when verification failed");
       end
-      reg_access(1'b0, 16'h0300, rdata, err);
+      reg_access(1'b0, 16'h0300, '0, rdata, err);
       if (err || rdata[5:3] != 3'b110) fail($sformatf("port status %h after failure", rdata));
       reg_write(16'h0808, 32'hFF, err);
       repeat (3) @(posedge clk);
       if (irq) fail("interrupt after the second clear");
-      reg_access(1'b0, 16'h0808, rdata, err);
+      reg_access(1'b0, 16'h0808, '0, rdata, err);
       if (err || rdata != 32'h0) fail("preemption events after the clears");
       if (verifies_sent[3] != 3) fail($sformatf("%0d verifies sent", verifies_sent[3]));
 
@@ -422,14 +391,13 @@ module tb_mac_top;
       rst = 1'b0;
       repeat (50) @(posedge clk);
       if (irq) fail("interrupt after a core reset");
-      reg_access(1'b0, 16'h0808, rdata, err);
+      reg_access(1'b0, 16'h0808, '0, rdata, err);
       if (err || rdata != 32'h0) fail($sformatf("preemption events %h after a core reset", rdata));
-      reg_access(1'b0, 16'h0300, rdata, err);
+      reg_access(1'b0, 16'h0300, '0, rdata, err);
       if (err || rdata[5:4] != 2'd3)
         fail($sformatf("verify status %0d after a core reset", rdata[5:4]));
     end
-    $display("PASS mac_top");
-    $finish;
+    pass();
   end
 
 endmodule
