@@ -9,22 +9,25 @@ module tb_buf_path;
   /* verilator lint_off PROCASSINIT */
   import bf_pkg::*;
 
+  localparam string TestName = "buf_path";
   localparam int CELLS = 256;
   localparam int PipeDelay = 29;
-  localparam longint Watchdog = 400000;
+  localparam int Watchdog = 400000;
   localparam int TestPorts = 3;
   localparam int HeaderWords = 3;
 
-  logic   clk;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 2)
+  `BF_UNIT_WATCHDOG(clk, Watchdog)
+
   logic   rst;
   longint cycle;
 
   initial begin
-    clk   = 1'b0;
     rst   = 1'b1;
     cycle = 0;
   end
-  always #1 clk = !clk;
 
   // Interfaces
   bf_rx_if rx[NumCtx] ();
@@ -195,7 +198,8 @@ module tb_buf_path;
   bit exhaustion = 1'b0;
   string first_failure = "";
 
-  function automatic void fail(string message);
+  // Errors are counted and the test goes on, so one run shows them all
+  function automatic void report_error(string message);
     if (failures == 0) first_failure = message;
     failures++;
     $display("ERROR @%0d: %s", cycle, message);
@@ -322,7 +326,7 @@ module tb_buf_path;
         open_frames.push_back(f);
         if (f.head_valid) begin
           if (by_head.exists(f.head))
-            fail($sformatf(
+            report_error($sformatf(
                  "head %0d handed out twice (frame %0d ctx %0d, earlier %0d ctx %0d sent %0d desc %0d refs %0d)",
                  f.head,
                  f.id,
@@ -337,7 +341,7 @@ module tb_buf_path;
           held_cells += (f.len + 63) / 64;
         end else begin
           no_cell_expected[f.port]++;
-          if (!pressure) fail($sformatf("frame %0d got no head cell without pressure", f.id));
+          if (!pressure) report_error($sformatf("frame %0d got no head cell without pressure", f.id));
         end
       end
       if (f.head_valid && f.ct_cand && w == HeaderWords - 1) begin
@@ -426,7 +430,7 @@ module tb_buf_path;
 
   function automatic void drop_ref(frame_c f, string why);
     if (f.refs <= 0) begin
-      fail($sformatf("frame %0d head %0d: %s with no reference left", f.id, f.head, why));
+      report_error($sformatf("frame %0d head %0d: %s with no reference left", f.id, f.head, why));
       return;
     end
     f.refs--;
@@ -438,7 +442,7 @@ module tb_buf_path;
   function automatic void check_result(frame_c f, bit good, int len, bit ended, string where);
     if (f.result_known) begin
       if (good != f.result_good || len != f.stored_len)
-        fail($sformatf("frame %0d: %s result differs from earlier report", f.id, where));
+        report_error($sformatf("frame %0d: %s result differs from earlier report", f.id, where));
       return;
     end
     f.result_known = 1'b1;
@@ -447,28 +451,28 @@ module tb_buf_path;
     if (f.exp_sdu && ended) begin
       if (!good || len != f.len) begin
         if (!f.may_cut)
-          fail($sformatf("frame %0d: ended SDU frame stored as %0d/%0d", f.id, good, len));
+          report_error($sformatf("frame %0d: ended SDU frame stored as %0d/%0d", f.id, good, len));
         else begin
           cut_frames++;
         end
       end
     end else if (f.exp_sdu) begin
-      if (good) fail($sformatf("frame %0d over its SDU limit reported good (%s)", f.id, where));
+      if (good) report_error($sformatf("frame %0d over its SDU limit reported good (%s)", f.id, where));
       // The stage claims the frame three cycles before its descriptor. A frame
       // whose last word came well after that, and which still had two words
       // to go past its limit, must have been cut short.
       if (f.eop_cycle > f.desc_cycle + 1 && f.len > f.max_sdu + 16 && len == f.len)
-        fail($sformatf("frame %0d: open SDU violation not cut", f.id));
+        report_error($sformatf("frame %0d: open SDU violation not cut", f.id));
       if (len <= f.max_sdu || len > f.len)
-        fail($sformatf("frame %0d: cut length %0d outside (%0d, %0d]", f.id, len, f.max_sdu, f.len
+        report_error($sformatf("frame %0d: cut length %0d outside (%0d, %0d]", f.id, len, f.max_sdu, f.len
              ));
     end else if (f.fcs_bad) begin
       if (good || len > f.len || (len != f.len && !f.may_cut))
-        fail($sformatf("frame %0d: bad frame reported as %0d/%0d", f.id, good, len));
+        report_error($sformatf("frame %0d: bad frame reported as %0d/%0d", f.id, good, len));
     end else if (!good || len != f.len) begin
       if (!f.may_cut)
-        fail($sformatf("frame %0d: good frame cut to %0d bytes (%s)", f.id, len, where));
-      else if (good || len > f.len || len == 0) fail($sformatf("frame %0d: bad truncation", f.id));
+        report_error($sformatf("frame %0d: good frame cut to %0d bytes (%s)", f.id, len, where));
+      else if (good || len > f.len || len == 0) report_error($sformatf("frame %0d: bad truncation", f.id));
       else begin
         cut_frames++;
       end
@@ -488,47 +492,47 @@ module tb_buf_path;
         d = desc_out.desc;
         desc_count++;
         if (!by_head.exists(int'(d.head))) begin
-          fail($sformatf("descriptor for unknown head %0d", d.head));
+          report_error($sformatf("descriptor for unknown head %0d", d.head));
         end else begin
           f = by_head[int'(d.head)];
-          if (f.desc_seen) fail($sformatf("second descriptor for frame %0d", f.id));
+          if (f.desc_seen) report_error($sformatf("second descriptor for frame %0d", f.id));
           f.desc_seen  = 1'b1;
           f.desc_cycle = cycle;
           f.writer_ref = d.writer_ref;
-          if (int'(d.ctx) != f.ctx) fail($sformatf("frame %0d: descriptor context", f.id));
-          if (d.seq != seq_t'(f.id)) fail($sformatf("frame %0d: descriptor sequence", f.id));
+          if (int'(d.ctx) != f.ctx) report_error($sformatf("frame %0d: descriptor context", f.id));
+          if (d.seq != seq_t'(f.id)) report_error($sformatf("frame %0d: descriptor sequence", f.id));
           settle_sdu(f, d.writer_ref);
           if (!d.writer_ref) begin
             if (!f.sent_done && !f.may_cut)
-              fail($sformatf("frame %0d ended before its last word", f.id));
-            if (!d.len_valid) fail($sformatf("frame %0d ended without length", f.id));
+              report_error($sformatf("frame %0d ended before its last word", f.id));
+            if (!d.len_valid) report_error($sformatf("frame %0d ended without length", f.id));
           end
           if (d.ct != '0 && !d.writer_ref)
-            fail($sformatf("frame %0d: cut-through bit on an ended frame", f.id));
+            report_error($sformatf("frame %0d: cut-through bit on an ended frame", f.id));
           for (int p = 0; p < NumPorts; p++) begin
             bit want;
             want = d.writer_ref && f.ct_cand && d.dest[p] && p < TestPorts;
-            if (d.ct[p] != want) fail($sformatf("frame %0d: ct bit of port %0d", f.id, p));
+            if (d.ct[p] != want) report_error($sformatf("frame %0d: ct bit of port %0d", f.id, p));
           end
-          if (d.ct[HostDest]) fail($sformatf("frame %0d: ct bit on the host", f.id));
+          if (d.ct[HostDest]) report_error($sformatf("frame %0d: ct bit on the host", f.id));
           if (f.drop != DROP_NONE) begin
             if (d.reason != f.drop || d.dest != '0)
-              fail($sformatf("frame %0d: dropped frame descriptor", f.id));
+              report_error($sformatf("frame %0d: dropped frame descriptor", f.id));
           end else if (!d.writer_ref) begin
             check_result(f, d.reason != DROP_BAD_FRAME, int'(d.len), 1'b1, "desc");
             if (f.exp_sdu && f.result_good) begin
               sdu_ended++;
               if (d.reason != DROP_SDU || d.dest != '0)
-                fail($sformatf("frame %0d: ended SDU violation not dropped", f.id));
+                report_error($sformatf("frame %0d: ended SDU violation not dropped", f.id));
               f.result_good = 1'b0;
             end else if (!f.result_good) begin
               if (d.reason != DROP_BAD_FRAME || d.dest != '0)
-                fail($sformatf("frame %0d: ended bad frame not dropped", f.id));
+                report_error($sformatf("frame %0d: ended bad frame not dropped", f.id));
             end else if (d.reason != DROP_NONE || d.dest != f.dest) begin
-              fail($sformatf("frame %0d: good ended frame lost its destinations", f.id));
+              report_error($sformatf("frame %0d: good ended frame lost its destinations", f.id));
             end
           end else if (d.reason != DROP_NONE || d.dest != f.dest) begin
-            fail($sformatf("frame %0d: open frame descriptor changed", f.id));
+            report_error($sformatf("frame %0d: open frame descriptor changed", f.id));
           end
           if (d.reason == DROP_BAD_FRAME) bad_frame_descs[port_index(f.ctx)]++;
           if (d.writer_ref && f.exp_sdu) sdu_unended++;
@@ -564,16 +568,16 @@ module tb_buf_path;
         frame_c f;
         eof_count++;
         if (!by_head.exists(int'(eof.eof.head))) begin
-          fail($sformatf("release for unknown head %0d", eof.eof.head));
+          report_error($sformatf("release for unknown head %0d", eof.eof.head));
         end else begin
           f = by_head[int'(eof.eof.head)];
           if (!f.desc_seen || !f.writer_ref || f.desc_cycle >= cycle)
-            fail($sformatf("frame %0d: release not after an open descriptor", f.id));
-          if (f.eof_seen) fail($sformatf("frame %0d: second release", f.id));
+            report_error($sformatf("frame %0d: release not after an open descriptor", f.id));
+          if (f.eof_seen) report_error($sformatf("frame %0d: second release", f.id));
           f.eof_seen = 1'b1;
-          if (int'(eof.eof.ctx) != f.ctx) fail($sformatf("frame %0d: release context", f.id));
+          if (int'(eof.eof.ctx) != f.ctx) report_error($sformatf("frame %0d: release context", f.id));
           if (int'(eof.eof.cells) != (int'(eof.eof.len) + 63) / 64)
-            fail($sformatf("frame %0d: release cell count", f.id));
+            report_error($sformatf("frame %0d: release cell count", f.id));
           if (f.drop == DROP_NONE)
             check_result(f, eof.eof.good, int'(eof.eof.len), 1'b0, "release");
           drop_ref(f, "release");
@@ -583,9 +587,9 @@ module tb_buf_path;
       // Decrements
       if (ref_out.valid && ref_out.ready) begin
         if (ref_out.update.op != REF_DECREMENT || ref_out.update.value != 1)
-          fail("reference update is not a decrement of one");
+          report_error("reference update is not a decrement of one");
         if (!by_head.exists(int'(ref_out.update.head))) begin
-          fail($sformatf("decrement for unknown head %0d", ref_out.update.head));
+          report_error($sformatf("decrement for unknown head %0d", ref_out.update.head));
         end else begin
           drop_ref(by_head[int'(ref_out.update.head)], "decrement");
         end
@@ -614,14 +618,14 @@ module tb_buf_path;
       // Management beats
       if (mgmt_done.valid) begin
         if (!mgmt_done.beat.mgmt_valid || int'(mgmt_done.beat.mgmt.index) != mgmt_seen)
-          fail("management beat out of order");
+          report_error("management beat out of order");
         mgmt_seen++;
       end
 
       // Late SDU events
       if (sdu_viol.valid) begin
         if (!sdu_events.exists(int'(sdu_viol.index)))
-          fail($sformatf("SDU event for stream %0d that has no violation", sdu_viol.index));
+          report_error($sformatf("SDU event for stream %0d that has no violation", sdu_viol.index));
         else sdu_events[int'(sdu_viol.index)]++;
       end
     end
@@ -681,7 +685,7 @@ module tb_buf_path;
     frame_c f;
     bit down;
     if (active[ctx].size() == 0) begin
-      fail($sformatf("reader %0d went idle with no copy", ctx));
+      report_error($sformatf("reader %0d went idle with no copy", ctx));
       return;
     end
     c = active[ctx].pop_front();
@@ -692,33 +696,33 @@ module tb_buf_path;
       if (down) begin
         if (c.entry.ct && !f.sent_done) tx_down_during_write++;
       end else if (!f.fcs_bad && !f.exp_sdu && !f.may_cut) begin
-        fail($sformatf("copy of good frame %0d on context %0d discarded", f.id, ctx));
+        report_error($sformatf("copy of good frame %0d on context %0d discarded", f.id, ctx));
       end else begin
         discarded_bad++;
       end
     end else begin
-      if (down) fail($sformatf("copy of frame %0d sent although transmit was down", f.id));
-      if (!f.result_known) fail($sformatf("frame %0d copy ended before its result", f.id));
+      if (down) report_error($sformatf("copy of frame %0d sent although transmit was down", f.id));
+      if (!f.result_known) report_error($sformatf("frame %0d copy ended before its result", f.id));
       if (got[ctx].size() != f.stored_len)
-        fail(
+        report_error(
             $sformatf(
             "frame %0d copy on %0d: %0d bytes, stored %0d", f.id, ctx, got[ctx].size(), f.stored_len
             ));
       foreach (got[ctx][i]) begin
         if (i < f.len && got[ctx][i] != f.data[i]) begin
-          fail($sformatf("frame %0d copy on %0d: byte %0d differs", f.id, ctx, i));
+          report_error($sformatf("frame %0d copy on %0d: byte %0d differs", f.id, ctx, i));
           break;
         end
       end
       if (got_stomp[ctx] != !f.result_good)
-        fail($sformatf("frame %0d copy on %0d: stomp %0d", f.id, ctx, got_stomp[ctx]));
+        report_error($sformatf("frame %0d copy on %0d: stomp %0d", f.id, ctx, got_stomp[ctx]));
       if (got_stomp[ctx]) stomped++;
       if (c.entry.ct && sop_cycle[ctx] < f.eop_cycle && f.len >= 512) ct_early++;
       if (c.entry.ct && deep_cycle[ctx] != 0 && deep_cycle[ctx] < f.eop_cycle && f.len >= 512)
         ct_deep++;
     end
     if (got_copy_end[ctx] == c.entry.len_valid)
-      fail($sformatf(
+      report_error($sformatf(
            "frame %0d copy on %0d: copy_end %0d for len_valid %0d",
            f.id,
            ctx,
@@ -736,27 +740,27 @@ module tb_buf_path;
     if (!rst) begin
       for (int ctx = 0; ctx < NumEgCtx; ctx++) begin
         if (eg_valid[ctx] && eg_ready[ctx]) begin
-          if (eg_sop[ctx] != !got_sop[ctx]) fail($sformatf("sop framing on context %0d", ctx));
+          if (eg_sop[ctx] != !got_sop[ctx]) report_error($sformatf("sop framing on context %0d", ctx));
           if (eg_sop[ctx]) begin
             got_sop[ctx]   = 1'b1;
             sop_cycle[ctx] = cycle;
             if (active[ctx].size() != 0 &&
                 (eg_meta[ctx].seq != active[ctx][0].entry.seq ||
                  eg_meta[ctx].ct != active[ctx][0].entry.ct))
-              fail($sformatf("edit metadata on context %0d", ctx));
+              report_error($sformatf("edit metadata on context %0d", ctx));
           end
           for (int k = 0; k < int'(eg_nbytes[ctx]); k++) got[ctx].push_back(eg_data[ctx][8*k+:8]);
           if (deep_cycle[ctx] == 0 && got[ctx].size() >= 3 * 64) deep_cycle[ctx] = cycle;
-          if (eg_nbytes[ctx] != 8 && !eg_eop[ctx]) fail("short word before eop");
+          if (eg_nbytes[ctx] != 8 && !eg_eop[ctx]) report_error("short word before eop");
           if (eg_eop[ctx]) got_stomp[ctx] = eg_stomp[ctx];
         end
         if (copy_end[ctx]) begin
-          if (got_copy_end[ctx]) fail($sformatf("second copy_end on context %0d", ctx));
+          if (got_copy_end[ctx]) report_error($sformatf("second copy_end on context %0d", ctx));
           got_copy_end[ctx] = 1'b1;
           if (active[ctx].size() == 0 || active[ctx][0].entry.len_valid)
-            fail($sformatf("copy_end on context %0d for a copy of known length", ctx));
+            report_error($sformatf("copy_end on context %0d for a copy of known length", ctx));
           else if (int'(copy_len[ctx]) != got[ctx].size())
-            fail($sformatf(
+            report_error($sformatf(
                  "copy_len %0d on context %0d, sent %0d", copy_len[ctx], ctx, got[ctx].size()));
         end
         if (reader_idle[ctx] && !prev_idle[ctx]) resolve(ctx);
@@ -780,7 +784,7 @@ module tb_buf_path;
         CNT_DROP_NO_CELL: cnt_no_cell[int'(cnt.index)] += int'(cnt.amount);
         CNT_DROP_TX_RESET: cnt_tx_reset[int'(cnt.index)] += int'(cnt.amount);
         CNT_DROP_BAD_FRAME: cnt_bad_frame[int'(cnt.index)] += int'(cnt.amount);
-        default: fail($sformatf("unexpected counter code %0d", cnt.counter));
+        default: report_error($sformatf("unexpected counter code %0d", cnt.counter));
       endcase
     end
   end
@@ -819,9 +823,9 @@ module tb_buf_path;
 
   task automatic check_counters();
     for (int p = 0; p < NumDest; p++) begin
-      if (cnt_no_cell[p] != no_cell_expected[p]) fail($sformatf("no-cell count of port %0d", p));
-      if (cnt_tx_reset[p] != tx_reset_expected[p]) fail($sformatf("tx reset count of port %0d", p));
-      if (cnt_bad_frame[p] != bad_frame_descs[p]) fail($sformatf("bad frame count of port %0d", p));
+      if (cnt_no_cell[p] != no_cell_expected[p]) report_error($sformatf("no-cell count of port %0d", p));
+      if (cnt_tx_reset[p] != tx_reset_expected[p]) report_error($sformatf("tx reset count of port %0d", p));
+      if (cnt_bad_frame[p] != bad_frame_descs[p]) report_error($sformatf("bad frame count of port %0d", p));
     end
   endtask
 
@@ -943,9 +947,9 @@ module tb_buf_path;
       waited = int'(cycle - taken);
       if (waited > express_first_worst) express_first_worst = waited;
       if (waited > ExpressStartBound)
-        fail($sformatf("express copy started %0d cycles after its dequeue", waited));
+        report_error($sformatf("express copy started %0d cycles after its dequeue", waited));
       if (got[5].size() == 0 || got[5].size() >= slow.len)
-        fail("preemptable copy not mid-read when the express copy started");
+        report_error("preemptable copy not mid-read when the express copy started");
       drain();
     end
     $display("express first: worst %0d cycles from dequeue to first word", express_first_worst);
@@ -1007,7 +1011,7 @@ module tb_buf_path;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     @(posedge clk);
-    if (init_busy) fail("init_busy after reset");
+    if (init_busy) report_error("init_busy after reset");
 
     // Directed cases on a quiet buffer
     case_ct_no_copy();
@@ -1020,15 +1024,15 @@ module tb_buf_path;
 
     // Cut-through start after three written cells for the random traffic
     reg_access(1'b0, 'h10, 0, rdata, err);
-    if (err || rdata != 1) fail($sformatf("cut-through start %0d after reset", rdata));
+    if (err || rdata != 1) report_error($sformatf("cut-through start %0d after reset", rdata));
     reg_access(1'b1, 'h10, 0, rdata, err);
-    if (!err) fail("cut-through start of 0 accepted");
+    if (!err) report_error("cut-through start of 0 accepted");
     reg_access(1'b1, 'h10, 5, rdata, err);
-    if (!err) fail("cut-through start of 5 accepted");
+    if (!err) report_error("cut-through start of 5 accepted");
     reg_access(1'b1, 'h10, 3, rdata, err);
-    if (err) fail("cut-through start of 3 refused");
+    if (err) report_error("cut-through start of 3 refused");
     reg_access(1'b0, 'h10, 0, rdata, err);
-    if (err || rdata != 3) fail($sformatf("cut-through start reads %0d", rdata));
+    if (err || rdata != 3) report_error($sformatf("cut-through start reads %0d", rdata));
 
     // Random traffic on three ports and the host at line rate
     fork
@@ -1045,7 +1049,7 @@ module tb_buf_path;
     join
     drain();
     reg_access(1'b1, 'h10, 1, rdata, err);
-    if (err) fail("cut-through start of 1 refused");
+    if (err) report_error("cut-through start of 1 refused");
 
     // Buffer exhaustion with egress held
     exhaustion = 1'b1;
@@ -1061,12 +1065,12 @@ module tb_buf_path;
 
     // The buffer was full, less the cells held for pre-allocation
     reg_access(1'b0, 'h8, 0, rdata, err);
-    if (err || rdata < CELLS - 2 * NumCtx) fail($sformatf("high-water mark %0d", rdata));
+    if (err || rdata < CELLS - 2 * NumCtx) report_error($sformatf("high-water mark %0d", rdata));
     reg_access(1'b1, 'h8, 0, rdata, err);
-    if (err) fail("high-water clear refused");
+    if (err) report_error("high-water clear refused");
     reg_access(1'b0, 'h8, 0, rdata, err);
-    if (err || rdata != 0) fail("high-water mark not cleared");
-    if (cnt_no_cell[0] + cnt_no_cell[1] + cnt_no_cell[2] == 0) fail("no frame dropped for no cell");
+    if (err || rdata != 0) report_error("high-water mark not cleared");
+    if (cnt_no_cell[0] + cnt_no_cell[1] + cnt_no_cell[2] == 0) report_error("no frame dropped for no cell");
 
     // Short frames after the buffer has been through its free lists
     fork
@@ -1098,7 +1102,7 @@ module tb_buf_path;
       port_traffic(0, 10, 60, 1514);
       begin
         reg_access(1'b0, 'h4, 0, rdata, err);
-        if (err || rdata != 0) fail($sformatf("cells in use %0d right after reset", rdata));
+        if (err || rdata != 0) report_error($sformatf("cells in use %0d right after reset", rdata));
       end
     join
     drain();
@@ -1122,53 +1126,42 @@ module tb_buf_path;
       frame_c f;
       f = frames[i];
       if (!f.head_valid || f.abandoned) continue;
-      if (!f.desc_seen) fail($sformatf("frame %0d never got a descriptor", f.id));
-      if (f.writer_ref && !f.eof_seen) fail($sformatf("frame %0d never released", f.id));
-      if (f.refs != 0) fail($sformatf("frame %0d still holds %0d references", f.id, f.refs));
+      if (!f.desc_seen) report_error($sformatf("frame %0d never got a descriptor", f.id));
+      if (f.writer_ref && !f.eof_seen) report_error($sformatf("frame %0d never released", f.id));
+      if (f.refs != 0) report_error($sformatf("frame %0d still holds %0d references", f.id, f.refs));
     end
-    if (by_head.size() != 0) fail($sformatf("%0d frames never freed", by_head.size()));
+    if (by_head.size() != 0) report_error($sformatf("%0d frames never freed", by_head.size()));
     foreach (sdu_events[sid]) begin
       if (sdu_events[sid] != 1 && !(sdu_events[sid] == 0 && sdu_frame[sid].may_cut))
-        fail($sformatf("stream %0d: %0d SDU events", sid, sdu_events[sid]));
+        report_error($sformatf("stream %0d: %0d SDU events", sid, sdu_events[sid]));
     end
     check_counters();
-    if (mgmt_seen != mgmt_sent) fail("management beats lost");
+    if (mgmt_seen != mgmt_sent) report_error("management beats lost");
 
     reg_access(1'b0, 'h0, 0, rdata, err);
-    if (err || rdata != CELLS) fail($sformatf("free cells %0d after drain", rdata));
+    if (err || rdata != CELLS) report_error($sformatf("free cells %0d after drain", rdata));
     reg_access(1'b0, 'h4, 0, rdata, err);
-    if (err || rdata != 0) fail($sformatf("cells in use %0d after drain", rdata));
+    if (err || rdata != 0) report_error($sformatf("cells in use %0d after drain", rdata));
     reg_access(1'b1, 'h0, 5, rdata, err);
-    if (!err) fail("write to free cells accepted");
+    if (!err) report_error("write to free cells accepted");
     reg_access(1'b0, 'h40, 0, rdata, err);
-    if (!err) fail("unmapped read accepted");
+    if (!err) report_error("unmapped read accepted");
 
     // Every case must have happened
-    if (ct_early == 0) fail("no cut-through copy started before its frame ended");
-    if (ct_deep == 0) fail("no cut-through copy past its third cell before its frame ended");
-    if (ct_no_copy_release == 0) fail("no cut-through frame freed by its release alone");
-    if (tx_down_during_write == 0) fail("no copy discarded for transmit down during the write");
-    if (cut_frames == 0) fail("no frame truncated when the buffer ran out");
-    if (sdu_ended == 0 || sdu_unended == 0) fail("SDU check missed on ended or open frames");
-    if (stomped == 0) fail("no stomped copy");
+    if (ct_early == 0) report_error("no cut-through copy started before its frame ended");
+    if (ct_deep == 0) report_error("no cut-through copy past its third cell before its frame ended");
+    if (ct_no_copy_release == 0) report_error("no cut-through frame freed by its release alone");
+    if (tx_down_during_write == 0) report_error("no copy discarded for transmit down during the write");
+    if (cut_frames == 0) report_error("no frame truncated when the buffer ran out");
+    if (sdu_ended == 0 || sdu_unended == 0) report_error("SDU check missed on ended or open frames");
+    if (stomped == 0) report_error("no stomped copy");
 
     $display("frames %0d, descriptors %0d, releases %0d, frees %0d, copies %0d", frames.size(),
              desc_count, eof_count, frees_sent, copies_done);
     $display("cut-through early %0d, truncated %0d, stomped %0d, discarded %0d", ct_early,
              cut_frames, stomped, discarded_bad);
-    if (failures == 0) begin
-      $display("PASS buf_path");
-      $finish;
-    end else begin
-      $display("FAIL buf_path: %0d errors, first: %s", failures, first_failure);
-      $fatal(1);
-    end
-  end
-
-  initial begin
-    wait (cycle == Watchdog);
-    $display("FAIL buf_path: watchdog at cycle %0d", cycle);
-    $fatal(1);
+    if (failures == 0) pass();
+    else fail($sformatf("%0d errors, first: %s", failures, first_failure));
   end
 
 endmodule
