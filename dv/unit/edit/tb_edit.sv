@@ -3,6 +3,8 @@
 module tb_edit;
   import bf_pkg::*;
 
+  localparam string TestName = "edit";
+  localparam reg_window_e RegWindow = WIN_EDIT;
   localparam int Ctx = 2;
   // The preemptable context of the same port, run at the same time
   localparam int PreCtx = Ctx + 1;
@@ -10,9 +12,12 @@ module tb_edit;
   localparam int WatchdogCycles = 200000;
   localparam logic [15:0] RtagType = 16'hF1C1;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 3.2)
+  `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
+
   logic rst = 1'b1;
-  always #1.6 clk = !clk;
 
   bf_eg_if eg[NumEgCtx] ();
   bf_tx_if tx[NumEgCtx] ();
@@ -48,11 +53,6 @@ module tb_edit;
   int stall_percent = 0;
   longint out_words = 0;
   longint busy_cycles = 0;
-
-  task automatic fail(input string reason);
-    $display("FAIL edit: %s", reason);
-    $fatal(1);
-  endtask
 
   // Expected frame from the edit rules
   function automatic void model(input frame_t f, output byte unsigned want[$]);
@@ -277,26 +277,7 @@ module tb_edit;
     end
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog");
-  end
-
-  // Register access, request held until its acknowledge
-  task automatic reg_access(input bit write, input logic [15:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err);
-    @(negedge clk);
-    regs.req = 1'b1;
-    regs.we = write;
-    regs.addr = {4'hA, offset};
-    regs.wdata = wdata;
-    regs.wstrb = 4'hF;
-    do @(posedge clk); while (!regs.ack);
-    rdata = regs.rdata;
-    err   = regs.err;
-    @(negedge clk);
-    regs.req = 1'b0;
-  endtask
+  `include "bf_unit_regs.svh"
 
   function automatic frame_t make_frame(input bit tag_in, input bit untag, input rtag_op_e op,
                                         input int length);
@@ -360,8 +341,8 @@ module tb_edit;
 
     // Every edit case at short and random lengths, with stalls
     cases = 0;
-    for (int pass = 0; pass < 3; pass++) begin
-      stall_percent = (pass == 0) ? 0 : 30;
+    for (int round = 0; round < 3; round++) begin
+      stall_percent = (round == 0) ? 0 : 30;
       for (int tag_in = 0; tag_in < 2; tag_in++) begin
         for (int untag = 0; untag < 2; untag++) begin
           for (int op = 0; op < 3; op++) begin
@@ -371,7 +352,7 @@ module tb_edit;
               length = (r == 0) ? 60 : (r == 1) ? $urandom_range(61, 72) : $urandom_range(60, 1514);
               f = make_frame(1'(tag_in), 1'(untag), rtag_op_e'(op), length);
               port_frames.push_back(f);
-              send(Ctx, f, (pass == 2) ? 30 : 0);
+              send(Ctx, f, (round == 2) ? 30 : 0);
               cases++;
             end
           end
@@ -470,8 +451,7 @@ module tb_edit;
     end
     $display("checked %0d edit frames, %0d of them on the preemptable context, and %0d host frames",
              port_frames.size() + pre_frames.size(), pre_frames.size(), host_frames.size());
-    $display("PASS edit");
-    $finish;
+    pass();
   end
 
 endmodule
