@@ -2,30 +2,22 @@
 module tb_fdb_learn;
   import bf_pkg::*;
 
+  localparam string TestName = "fdb_learn";
   localparam int Watchdog = 400_000;
   localparam int Buckets = 16;
   localparam int Ways = 4;
   localparam int Stations = 40;
   localparam int Frames = 6000;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 2)
+  `BF_UNIT_WATCHDOG(clk, Watchdog)
+
   logic rst = 1'b1;
   int   cycle = 0;
 
-  always #1 clk = !clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $display("FAIL fdb_learn: watchdog at cycle %0d", cycle);
-      $fatal(1);
-    end
-  end
-
-  function automatic void fail(string reason);
-    $display("FAIL fdb_learn: %s", reason);
-    $fatal(1);
-  endfunction
+  always @(posedge clk) cycle <= cycle + 1;
 
   bf_beat_if beat_in ();
   bf_beat_if beat_out ();
@@ -806,8 +798,7 @@ module tb_fdb_learn;
            ));
     $display("checked %0d frames, %0d learn beats, %0d learned, %0d moved, %0d aged, %0d races",
              frames_checked, learn_beats, learned, moved, aged, race_lookups);
-    $display("PASS fdb_learn");
-    $finish;
+    pass();
   end
 
 endmodule
