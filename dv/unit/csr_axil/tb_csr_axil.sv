@@ -3,6 +3,7 @@
 module tb_csr_axil;
   import bf_pkg::*;
 
+  localparam string TestName = "csr_axil";
   localparam int WatchdogCycles = 1000000;
   localparam int SilentWindow = 9;
   localparam int UnitWords = 16;
@@ -22,11 +23,13 @@ module tb_csr_axil;
   localparam logic [19:0] AddrTableCmd = 20'h00140;
   localparam logic [19:0] AddrTableStatus = 20'h00144;
 
-  logic   clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 10)
+
   logic   rst = 1'b1;
   longint cycle;
 
-  always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   // AXI4-Lite
@@ -87,11 +90,6 @@ module tb_csr_axil;
       .irq_src       (irq_src),
       .irq           (irq)
   );
-
-  task automatic fail(string reason);
-    $display("FAIL csr_axil: %s", reason);
-    $fatal(1);
-  endtask
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -995,8 +993,7 @@ module tb_csr_axil;
     $display(
         "csr_axil: %0d unit accesses, %0d table completions, %0d other beats, %0d counter events, %0d counters, %0d high-word crossings",
         unit_accesses, completions, distractors, events_sent, count_model.num(), crossings);
-    $display("PASS csr_axil");
-    $finish;
+    pass();
   end
 
 endmodule
