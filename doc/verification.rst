@@ -114,6 +114,33 @@ traffic stopped cleanly: ``FREE_CELLS`` is back at its value after
 initialization (which must equal ``CELLS``), and ``CELLS_IN_USE``,
 ``QM_PORT_USED``, ``QM_ENTRIES_USED`` and ``QM_SHARED_USED`` are 0.
 
+Unit tests run with ``make unit-<name>``, which builds
+``dv/unit/<name>/<name>.f`` with the top ``tb_<name>`` in ``build/unit/`` and
+prints the same result line. Paths in the file lists are relative to the
+repository root, where make runs Verilator. Unit testbenches take their common
+parts from these files in ``dv/unit/common``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``bf_unit_tb.svh``
+     - clock and cycle watchdog macros, and the ``fail`` and ``pass`` functions
+       that print the result line
+   * - ``bf_unit_regs.svh``
+     - register access on ``bf_reg_if`` with the request held until its
+       acknowledge
+   * - ``bf_time_tb.svh``
+     - ``bf_time`` with its clock, cycle count, register commands and reset,
+       for the time tests
+   * - ``bf_unit_pkg.sv``
+     - bitwise CRC-32 of the MAC tests
+   * - ``tb_time_model_pkg.sv``
+     - cycle model of the PHC
+   * - ``mac_port.f``, ``time.f``
+     - RTL and checkers of the MAC port tests and of the time tests
+
 Tests
 -----
 
