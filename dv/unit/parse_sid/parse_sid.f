@@ -1,3 +1,4 @@
++incdir+dv/unit/common
 -f rtl/pkg/pkg.f
 -f rtl/if/if.f
 -f rtl/common/common.f

@@ -2,27 +2,23 @@
 module tb_parse_sid;
   import bf_pkg::*;
 
+  localparam string TestName = "parse_sid";
   localparam int Watchdog = 3_000_000;
   localparam int WayDepth = 64;
 
-  logic clk = 1'b0;
+  `include "bf_unit_tb.svh"
+
+  `BF_UNIT_CLOCK(clk, 2)
+
   logic rst = 1'b1;
   int   cycle = 0;
 
-  always #1 clk = !clk;
-
+  // The watchdog stays in the cycle counter. As a process of its own it
+  // changes the order in which the race frames meet the table commands.
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > Watchdog) begin
-      $display("FAIL parse_sid: watchdog at cycle %0d", cycle);
-      $fatal(1);
-    end
+    if (cycle > Watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
   end
-
-  task automatic fail(string reason);
-    $display("FAIL parse_sid: %s", reason);
-    $fatal(1);
-  endtask
 
   bf_rx_if rx[NumCtx] ();
   bf_ctxhead_if ctxhead ();
@@ -511,8 +507,7 @@ module tb_parse_sid;
     $display(
         "checked %0d frames (%0d hits), %0d commands, %0d passed through, race %0d old %0d new",
         frames_checked, hits, cmds_checked, others_checked, race_old, race_new);
-    $display("PASS parse_sid");
-    $finish;
+    pass();
   end
 
 endmodule
