@@ -1,5 +1,6 @@
 dv/unit/mac_top/timescale.sv
 +incdir+dv/unit/common
+dv/unit/common/bf_unit_pkg.sv
 -f rtl/pkg/pkg.f
 -f rtl/if/if.f
 -f rtl/common/common.f

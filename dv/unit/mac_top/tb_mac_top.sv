@@ -3,6 +3,7 @@
 // merge and the register window
 module tb_mac_top;
   import bf_pkg::*;
+  import bf_unit_pkg::*;
 
   localparam string TestName = "mac_top";
   localparam reg_window_e RegWindow = WIN_MAC;
@@ -104,18 +105,6 @@ module tb_mac_top;
   assign time_base.step = 1'b0;
   assign txts.valid = 1'b0;
   assign txts.txts = '0;
-
-  function automatic logic [31:0] crc32(input byte unsigned bytes[$]);
-    logic [31:0] crc;
-    crc = 32'hFFFF_FFFF;
-    foreach (bytes[i]) begin
-      for (int b = 0; b < 8; b++) begin
-        if (crc[0] ^ bytes[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
-        else crc = crc >> 1;
-      end
-    end
-    return ~crc;
-  endfunction
 
   // Frame bytes of port p, without FCS
   function automatic byte unsigned frame_byte(input int p, input int i);
