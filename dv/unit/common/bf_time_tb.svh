@@ -115,3 +115,13 @@ task automatic reset_unit(input int settle_cycles);
   rst <= 1'b0;
   repeat (settle_cycles) @(posedge clk);
 endtask
+
+// Starts the model in the first cycle out of reset, then advances it
+function automatic void step_model();
+  if (!rst && !model_running) begin
+    model.start(cycle);
+    model_running = 1'b1;
+  end else if (model_running) begin
+    model.advance(cycle);
+  end
+endfunction

@@ -18,12 +18,7 @@ module tb_time_lane_step;
   initial
     forever begin
       @(posedge clk);
-      if (!rst && !model_running) begin
-        model.start(cycle);
-        model_running = 1'b1;
-      end else if (model_running) begin
-        model.advance(cycle);
-      end
+      step_model();
     end
 
   initial begin

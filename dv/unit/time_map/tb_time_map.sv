@@ -89,12 +89,7 @@ module tb_time_map;
   initial
     forever begin
       @(posedge clk);
-      if (!rst && !model_running) begin
-        model.start(cycle);
-        model_running = 1'b1;
-      end else if (model_running) begin
-        model.advance(cycle);
-      end
+      step_model();
       if (model_running) begin
         if ({time_base.phc_ns, time_base.phc_frac} !== model.phc) begin
           fail($sformatf(

@@ -42,12 +42,7 @@ module tb_time_pps;
   initial
     forever begin
       @(posedge clk);
-      if (!rst && !model_running) begin
-        model.start(cycle);
-        model_running = 1'b1;
-      end else if (model_running) begin
-        model.advance(cycle);
-      end
+      step_model();
       if (model_running) begin
         logic [63:0] now;
         now = model.phc[95:32];
