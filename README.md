@@ -256,6 +256,12 @@ Weaknesses:
 - Tests: a frame cut by a reset of its own port is accepted as a prefix of a
   frame that was on an ingress link, so after a core reset its egress port
   is not checked against the model.
+- Tests: `make unit-parse_sid` needs frames that meet a table command in the
+  same cycle to see both the old and the new entry. Which one a frame sees
+  depends on the order in which the simulator runs the testbench's
+  processes. One extra watchdog process moved the split from 62 old and 158
+  new to 59 and 161, so a later change to the testbench can leave one side
+  at zero without any change in the design.
 - Several top-level tests take 30 to 120 s of wall time on a loaded machine,
   and the top-level binary, which now holds two bridges for the pair tests,
   takes about 10 minutes to build, so CI runs longer than the ten minutes it
