@@ -208,7 +208,12 @@ preamble bytes and the SFD, and ends with the FCS and a terminate character.
 The bridge keeps a deficit idle count, so the average gap is 12 bytes and a
 port sends at 10 Gb/s line rate at every frame length. The gap, counted from
 the terminate character (included) to the start character (excluded), is never
-shorter than 9 bytes. A cut-through copy that
+shorter than 9 bytes. A frame that is ready when the gap after the previous
+frame ends starts on the lane that the deficit idle count gives, lane 0 or
+lane 4. A frame that starts on an idle port, later than that, starts on
+lane 0, and the deficit count restarts from zero. For example, a frame that
+reaches an idle port always starts on lane 0, and a lane 4 start needs a
+frame that waits behind another. A cut-through copy that
 runs out of data ends with an error character and a stomped FCS, and is
 counted (``CNT_TX_UNDERRUN``).
 
@@ -542,6 +547,12 @@ n is within the pool size. All copies of one frame are judged against the
 usage from before that frame, so a multicast frame can pass the pool size by
 up to eight charges. A copy's charge is released when it is dequeued.
 Refused copies are counted (``CNT_DROP_ADMISSION``, index the egress port).
+
+Either class threshold may be 0, because a copy is at least one cell. A class
+minimum of 0 gives the class no guaranteed cells, so it takes only shared
+cells under its maximum. A class maximum of 0 leaves it only its minimum, and
+with both at 0 every copy of the class is refused and counted. A minimum above
+the maximum is allowed, and then the minimum decides.
 
 Stream policing
 ---------------
@@ -929,6 +940,32 @@ register. The PHC time at an
 instant between core clock edges is interpolated linearly. Timestamps are
 within 3.2 ns of that ideal, through rate changes and phase steps.
 
+A time command takes effect at a fixed distance from its AXI4-Lite write
+response. Let cycle b be the first core cycle in which ``s_axil_bvalid`` is
+high for a write of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``, and ``PHC(n)``
+the PHC (nanoseconds and fraction) in core cycle n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - write
+     - PHC
+   * - ``INC_NS``
+     - ``PHC(b+8) = PHC(b+7)`` plus the new increment, and every later cycle
+       adds the new increment
+   * - ``STEP_HI``
+     - ``PHC(b+8) = PHC(b+7)`` plus the increment plus the signed step
+   * - ``SET_NS_HI``
+     - ``PHC(b+8)`` is the set value, and the increment is added from
+       cycle b+9
+   * - ``SNAPSHOT``
+     - the snapshot registers hold ``PHC(b-3)``
+
+For example, a set to 1,000 ns answered in cycle b reads 1,000 ns at cycle
+b+8 and 1,003.2 ns at cycle b+9 at the nominal increment. A timestamp whose edge lies within two core
+cycles of the start of cycle b+8 after a step or a set may be given in either
+time base, and the 3.2 ns bound applies to all others.
+
 AXI4-Lite
 ---------
 
@@ -939,9 +976,17 @@ independent. A write that is refused (read-only register, value out of range,
 unmapped address, or a table command while busy) answers SLVERR and changes
 nothing. A read of an unmapped address answers SLVERR with zero data.
 
-64-bit values are two registers: the low word at offset A and the high word at
-A+4. A read of A captures the high half, which the next read of A+4 returns,
-so a 64-bit value is read atomically by reading the low word first.
+64-bit values are two registers, the low word at offset A and the high word
+at A+4. A read of A returns the low half and captures the high half in the
+same cycle. In the time window, a read of A+4 returns that capture when the
+last low-word read of the window was of A, and the current high half
+otherwise. The counter windows 0xC to 0xE share one captured word, and a read
+of any counter's high word returns the high half captured by the last counter
+low-word read. A 64-bit value is therefore read atomically by reading A and
+then A+4, with no other low-word read of the same window in between. A counter
+event or clear between the two reads does not change the captured half. For
+example, reading ``CNT_RX_BYTES`` of port 2 at 0xC0208 and then 0xC020C gives
+one 64-bit value even when the counter crosses 2\ :sup:`32` between the reads.
 
 Register map
 ------------

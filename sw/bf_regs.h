@@ -156,11 +156,58 @@ enum bf_counter {
 
 #define BF_CNT_HOST_INDEX 8u
 
-/* Low word of a counter. Read it before the high word at +4. */
+/* Low word of a counter. Read it, then the high word at +4, with no other
+   counter low-word read in between: the high word comes from the last one. */
 #define BF_CNT_PORT_ADDR(index, code) \
   (BF_WIN_COUNT + 0x100u * (uint32_t)(index) + 8u * (uint32_t)(code))
 #define BF_CNT_STREAM_ADDR(handle, code) \
   (BF_WIN_COUNT_STREAM + 0x80u * (uint32_t)(handle) + 8u * ((uint32_t)(code) - 32u))
+
+/* Time window. A write of INC_NS, STEP_HI or SET_NS_HI takes effect eight
+   cycles after the first cycle of its write response. */
+#define BF_TIME_PHC_NS_LO            0x000u
+#define BF_TIME_PHC_NS_HI            0x004u
+#define BF_TIME_SNAPSHOT             0x008u
+#define BF_TIME_SNAP_NS_LO           0x010u
+#define BF_TIME_SNAP_NS_HI           0x014u
+#define BF_TIME_SNAP_FRAC            0x018u
+#define BF_TIME_INC_FRAC             0x020u
+#define BF_TIME_INC_NS               0x024u
+#define BF_TIME_STEP_LO              0x028u
+#define BF_TIME_STEP_HI              0x02Cu
+#define BF_TIME_SET_FRAC             0x030u
+#define BF_TIME_SET_NS_LO            0x034u
+#define BF_TIME_SET_NS_HI            0x038u
+#define BF_TIME_RX_CAPTURE_DELAY     0x040u
+#define BF_TIME_TX_CAPTURE_DELAY     0x044u
+#define BF_TIME_RX_CLAMPED           0x048u
+#define BF_TIME_TX_CLAMPED           0x04Cu
+#define BF_TIME_TXTS_LEVEL           0x050u
+#define BF_TIME_TXTS_DROPS           0x054u
+#define BF_TIME_PPS_CONTROL          0x060u
+#define BF_TIME_PPS_ENABLE           (1u << 0)
+#define BF_TIME_PPS_WIDTH            0x064u
+#define BF_TIME_PPS_PERIOD           0x068u
+#define BF_TIME_PPS_TARGET_LO        0x070u
+#define BF_TIME_PPS_TARGET_HI        0x074u
+#define BF_TIME_IRQ_STATUS           0x080u
+#define BF_TIME_IRQ_MASK             0x084u
+#define BF_TIME_IRQ_TXTS_DROP        (1u << 0)
+#define BF_TIME_IRQ_PPS              (1u << 1)
+#define BF_TIME_IRQ_CLAMPED          (1u << 2)
+#define BF_TIME_RX_LATENCY(p)        (0x100u + 8u * (uint32_t)(p))
+#define BF_TIME_TX_LATENCY(p)        (0x104u + 8u * (uint32_t)(p))
+
+/* Queues and admission window, destination d 0 to 8, class c 0 to 7.
+   Class thresholds may be 0. */
+#define BF_QM_CLASS_MIN(d, c)        (0x100u * (uint32_t)(d) + 4u * (uint32_t)(c))
+#define BF_QM_CLASS_MAX(d, c)        (0x020u + 0x100u * (uint32_t)(d) + 4u * (uint32_t)(c))
+#define BF_QM_PORT_MAX(d)            (0x040u + 0x100u * (uint32_t)(d))
+#define BF_QM_PORT_USED(d)           (0x044u + 0x100u * (uint32_t)(d))
+#define BF_QM_ENTRIES_USED(d)        (0x048u + 0x100u * (uint32_t)(d))
+#define BF_QM_CLASS_USED(d, c)       (0x060u + 0x100u * (uint32_t)(d) + 4u * (uint32_t)(c))
+#define BF_QM_SHARED_SIZE            0x900u
+#define BF_QM_SHARED_USED            0x904u
 
 /* Stream filters and FRER windows */
 #define BF_PSFP_STATUS        0x0000u

@@ -11,12 +11,12 @@
      - ``QM_CLASS_MIN``
      - RW
      - 32
-     - Guaranteed use of class c at destination d, in cells (bits 15:0).
+     - Guaranteed use of class c at destination d, in cells (bits 15:0). 0 is allowed.
    * - 0x020 + 0x100 d + 4 c
      - ``QM_CLASS_MAX``
      - RW
      - 4096
-     - Maximum use of class c at destination d, in cells (bits 15:0).
+     - Maximum use of class c at destination d, in cells (bits 15:0). 0 is allowed.
    * - 0x040 + 0x100 d
      - ``QM_PORT_MAX``
      - RW

@@ -146,6 +146,10 @@ module tb_qm_queues;
   int shared_size;
   int ingress_cells[NumPorts];
 
+  // Copies offered to and admitted by classes whose thresholds are both zero
+  int closed_offered;
+  int closed_admitted;
+
   // Model usage
   int class_used[NumDest][NumClasses];
   int port_used[NumDest];
@@ -476,6 +480,10 @@ module tb_qm_queues;
                  (need <= class_max[d][c] && port_used[d] + n <= port_max[d] &&
                   shared_before + n <= shared_size));
             if (entries_used[d] >= QueueEntries) pool_full_refusals++;
+            if (class_min[d][c] == 0 && class_max[d][c] == 0) begin
+              closed_offered++;
+              closed_admitted += admit;
+            end
             if (admit) begin
               copy_t k;
               k.frame = f;
@@ -655,6 +663,8 @@ module tb_qm_queues;
     trims = 0;
     frees = 0;
     pool_full_refusals = 0;
+    closed_offered = 0;
+    closed_admitted = 0;
     last_desc_cycle = -10;
     traffic_on = 1'b0;
     ref_taken = 1'b0;
@@ -689,6 +699,12 @@ module tb_qm_queues;
         // Destinations 0 and 8 admit on their minimum alone and run into the entry pool
         class_min[d][c] = (d == 0 || d == HostDest) ? 500 : $urandom_range(0, 6);
         class_max[d][c] = $urandom_range(4, 40);
+        // Zero thresholds: class 6 keeps its minimum alone, class 7 admits nothing
+        if (d != 0 && d != HostDest && c == 6) class_max[d][c] = 0;
+        if (d != 0 && d != HostDest && c == 7) begin
+          class_min[d][c] = 0;
+          class_max[d][c] = 0;
+        end
         reg_write(16'(d * 256 + 4 * c), 32'(class_min[d][c]));
         reg_write(16'(d * 256 + 'h20 + 4 * c), 32'(class_max[d][c]));
       end
@@ -770,9 +786,13 @@ module tb_qm_queues;
     if (resets != 1) fail("the reset in mid-traffic did not happen");
     if (pool_full_refusals < 50)
       fail($sformatf("only %0d refusals at a full pool", pool_full_refusals));
+    if (closed_offered < 20)
+      fail($sformatf("only %0d copies offered to classes with zero thresholds", closed_offered));
+    if (closed_admitted != 0)
+      fail($sformatf("the model admitted %0d copies at zero thresholds", closed_admitted));
     $display(
-        "qm_queues: %0d frames, %0d copies admitted, %0d refused (%0d at a full pool), %0d trims",
-        frames.size(), admitted_total, refused_total, pool_full_refusals, trims);
+        "qm_queues: %0d frames, %0d copies admitted, %0d refused (%0d at a full pool, %0d at zero thresholds), %0d trims",
+        frames.size(), admitted_total, refused_total, pool_full_refusals, closed_offered, trims);
     $display("PASS qm_queues");
     $finish;
   end
