@@ -89,14 +89,21 @@ frame gets exactly one of the two filters, decided by its arbiter slot.
 Counters
 --------
 
-Each of the nine counter sources has an eight-entry queue. The event at the
+Each of the ten counter sources has an eight-entry queue. The event at the
 head of a queue goes to the bank of its counter. There are 25 banks: one per
 port index (0 to 8, 32 counters each, addressed by code) and one per
 per-stream code (16 banks of 1,024 counters, addressed by handle). Every bank
 is a ``bf_ram_1r1w`` of 64-bit words with its own read-modify-write pipeline,
-and each cycle it takes one operation: a host read or clear first, otherwise
-the head event picked by a round-robin arbiter among the sources that wait for
-it.
+and each cycle it takes one operation: the head event picked by a round-robin
+arbiter among the sources that wait for it, or a host read or clear. The host
+operation is held in a register and takes the first cycle in which no head
+asks for its bank. After 16 cycles of waiting it goes first, so that a
+saturated bank cannot hold an AXI4-Lite read for ever.
+
+We let the host wait because a read that took its cycle at once would put a
+source that sends one event per cycle to a polled bank one event behind per
+read, and it would lose events after eight reads. With the wait, such a
+source only falls behind when it leaves its bank no free cycle for 16 cycles.
 
 The bank pipeline reads in its first cycle, adds the low half in the second
 and the high half in the third, where it also writes. The carry crosses a
@@ -125,20 +132,19 @@ stay well below that.
   is at most 0.5 per cycle. ``CNT_STREAM_SDU`` is counted either in the
   pipeline or later from the buffer stage, never both for one frame.
 
-Host reads take one slot each, at most one in seven cycles. Short bursts (for
-example all nine sources on one counter in one cycle) wait in the queues. A
-queue that is full when an event arrives loses it, sets ``IRQ_STATUS`` bit 8
-and fails an assertion in simulation. This can only happen when a source
-sends to one bank faster than the rates above for more than a few cycles.
+Short bursts (for example all ten sources on one counter in one cycle) wait
+in the queues. A queue that is full when an event arrives loses it, sets
+``IRQ_STATUS`` bit 8 and fails an assertion in simulation. ``make
+unit-csr_counters`` drives one and two sources at the rates of the Interface
+document and checks that loss begins only above one operation per cycle.
 
 Reads, clears and the sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A read of a low word sends a read operation to the bank, returns bits 31:0
 and keeps bits 63:32 in one shared register, which a read of any high word
-returns. A write to either word sends a clear. Because host operations go
-first in their bank, an event that meets a read or a clear is counted after
-it.
+returns. A write to either word sends a clear. An event that waits for the
+bank when a read or clear arrives is counted before it.
 
 After reset every bank clears itself, one entry per cycle. The per-port banks
 are done after 32 cycles and the per-stream banks after 1,024, and each bank

@@ -1,9 +1,9 @@
 // Per-port and per-stream 64-bit counters.
 // Every source has a small queue, and the event at its head goes to the bank
 // of its counter: one bank per port index for the per-port codes and one bank
-// per per-stream code. Each bank takes one operation per cycle, a host read or
-// clear first and otherwise a round-robin pick among the queue heads, and
-// clears its contents in a sweep after reset.
+// per per-stream code. Each bank takes one operation per cycle, a round-robin
+// pick among the queue heads, and gives a host read or clear a cycle in which
+// no head waits for it. The bank clears its contents in a sweep after reset.
 module bf_csr_counters
   import bf_pkg::*;
   import bf_csr_pkg::*;
@@ -50,6 +50,20 @@ module bf_csr_counters
 
   // Sweep
   logic       [ CntAddrW-1:0]                sweep_addr;
+
+  // Host operation waiting for its bank
+  localparam int HostWaitLimit = 16;
+
+  logic                                      host_held;
+  cnt_op_e                                   host_held_kind;
+  logic       [ CntLaneW-1:0]                host_held_lane;
+  logic       [ CntAddrW-1:0]                host_held_addr;
+  logic       [          4:0]                host_waited;
+  logic                                      host_asks;
+  cnt_op_e                                   host_ask_kind;
+  logic       [ CntLaneW-1:0]                host_ask_lane;
+  logic       [ CntAddrW-1:0]                host_ask_addr;
+  logic                                      host_taken;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -107,6 +121,38 @@ module bf_csr_counters
     end
   end
 
+  // Host operation. It waits while event heads ask for its bank, so that a
+  // bank fed by one source never falls behind it, and goes first once it has
+  // waited HostWaitLimit cycles, so that a saturated bank cannot starve it.
+  assign host_asks = host_valid || host_held;
+  assign host_ask_kind = host_held ? host_held_kind : host_kind;
+  assign host_ask_lane = host_held ? host_held_lane : host_lane;
+  assign host_ask_addr = host_held ? host_held_addr : host_addr;
+  assign host_taken = lane_host != '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      host_held   <= 1'b0;
+      host_waited <= '0;
+    end else if (host_taken) begin
+      host_held   <= 1'b0;
+      host_waited <= '0;
+    end else if (host_asks) begin
+      host_held <= 1'b1;
+      if (host_waited != 5'(HostWaitLimit)) begin
+        host_waited <= host_waited + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_valid && !host_held) begin
+      host_held_kind <= host_kind;
+      host_held_lane <= host_lane;
+      host_held_addr <= host_addr;
+    end
+  end
+
   // Request matrix
   always_comb begin
     lane_req = '0;
@@ -160,8 +206,8 @@ module bf_csr_counters
         .grant_valid(lane_grant_valid[l])
     );
 
-    // A host operation takes the bank for one cycle and the queues wait
-    assign lane_host[l] = host_valid && (host_lane == CntLaneW'(l));
+    assign lane_host[l] = host_asks && (host_ask_lane == CntLaneW'(l)) && !lane_sweeping[l] &&
+        (!lane_grant_valid[l] || host_waited == 5'(HostWaitLimit));
     assign lane_accept[l] = lane_grant_valid[l] && !lane_host[l];
     assign picked = queue_head[lane_grant_index[l]];
 
@@ -177,9 +223,9 @@ module bf_csr_counters
         op_addr  = AddrW'(sweep_addr);
       end else if (lane_host[l]) begin
         op_valid  = 1'b1;
-        op_kind   = host_kind;
+        op_kind   = host_ask_kind;
         op_report = 1'b1;
-        op_addr   = AddrW'(host_addr);
+        op_addr   = AddrW'(host_ask_addr);
       end else if (lane_accept[l]) begin
         op_valid  = 1'b1;
         op_amount = picked.amount;

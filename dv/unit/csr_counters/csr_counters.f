@@ -1,0 +1,6 @@
+-f rtl/pkg/pkg.f
+-f rtl/if/if.f
+-f rtl/common/common.f
+-f rtl/csr/csr.f
+-f rtl/chk/chk_common.f
+dv/unit/csr_counters/tb_csr_counters.sv
