@@ -75,17 +75,17 @@ bad, and the source lookup found no entry, or a dynamic entry with another
 port, a multicast destination or the age flag set. A static entry is never
 learnt over. The port is 0 to 7, or 8 for the host.
 
-A request of a frame with ``at_eof`` goes into a shared queue of four. A
-request of a frame without it waits in the slot of its context until the
-writer's release on ``eof`` shows the frame's head cell, or, for a frame
-that ended before the buffer stage, the stage's end notice on
-``eof_notice``. A good result moves it on, a bad one discards it. When the
-next record of the same context passes cycle 6 while the slot still waits,
-the waiting request is dropped and counted (``CNT_LEARN_DROP``). This can
-happen when the notice is slower than the next record, which takes a frame
-shorter than the pipeline's depth behind an arbiter wait. A request is also dropped and counted when
-the shared queue is full, or when its slot still holds a released request
-that has not left yet.
+A request of a frame with ``at_eof`` goes into a shared queue of sixteen. A
+request of a frame without it waits in one of the two slots of its context
+until the writer's release on ``eof`` shows the frame's head cell, or, for a
+frame that ended before the buffer stage, the stage's end notice on
+``eof_notice``. A good result makes it ready, a bad one discards it. Every
+frame without ``at_eof`` gets exactly one of the two, but the notice of a
+short cut-through frame can come after the next record of its context has
+passed cycle 6, which is why a context has two slots. The older ready slot
+leaves first. A request is dropped and counted (``CNT_LEARN_DROP``) when the
+shared queue is full, or when both slots of its context are taken, waiting
+or ready but not yet sent.
 
 Requests leave one at a time on ``mgmt_req`` as ``TBL_LEARN`` beats, round
 robin over the slots and the shared queue, after any pending aging visit.
@@ -138,11 +138,14 @@ over all contexts (tags, priority tags, unknown VLANs, broadcast, multicast,
 static MAC and stream entries, direct host frames, frames dropped upstream),
 VLAN filtering and flooding, learning, moves and full buckets, aging from
 the middle of the run, a frame looking up an address right behind its learn
-(the read-modify-write bypass), and the full shared learn queue. The learn
-requests, the counters and the statistics registers are checked against the
-model. The test passed at the time of writing, with about 630 addresses
-learnt, 1,500 moves, 580 removed by aging and 1,800 lookups right behind a
-learn.
+(the read-modify-write bypass), end notices 20 to 80 cycles after the
+record so that the next record of the context comes first, and the full
+shared learn queue. The learn requests, the counters and the statistics
+registers are checked against the model, which frees a slot when its
+request is loaded into the output register. The last run checked 8,316
+frames, with 645 addresses learnt, 1,788 moves, 590 removed by aging, 2,296
+lookups right behind a learn and 360 requests waiting behind another of
+their context.
 
 Limitations
 -----------

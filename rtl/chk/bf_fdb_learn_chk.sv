@@ -11,9 +11,7 @@ module bf_fdb_learn_chk
     input logic rec_valid,
     input logic rec_learn,
     input logic rec_wait,
-    input logic [NumCtx-1:0] kill_now,
-    input logic [NumCtx-1:0] refuse_now,
-    input logic [NumCtx-1:0] slot_take
+    input logic [NumCtx-1:0] refuse_now
 );
 
   // A request is held until it is taken
@@ -27,15 +25,10 @@ module bf_fdb_learn_chk
   assert property (@(posedge clk) disable iff (rst)
       req_valid |-> req_mgmt.table_id == TBL_LEARN || req_mgmt.table_id == TBL_AGE);
 
-  // Slot changes come only with a record of their context
-  a_kill_on_record :
-  assert property (@(posedge clk) disable iff (rst) kill_now != '0 |-> rec_valid && $onehot(
-      kill_now
-  ));
-
-  a_take_on_request :
+  // A refusal comes only with a waiting request of its context
+  a_refuse_on_request :
   assert property (@(posedge clk) disable iff (rst)
-      (slot_take | refuse_now) != '0 |-> rec_valid && rec_learn && rec_wait);
+      refuse_now != '0 |-> rec_valid && rec_learn && rec_wait && $onehot(refuse_now));
 
   logic unused_eof;
   assign unused_eof = eof_valid;

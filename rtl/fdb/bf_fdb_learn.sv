@@ -1,14 +1,15 @@
 // Learn request queues, aging pacer and the management request port.
-// A request of a frame that was not complete at lookup waits in its
-// context's slot until the writer's release shows the frame good. Requests of
-// complete good frames, released slots and aging visits leave one at a time
-// as management beats, which the pipeline performs in order with lookups.
+// A request of a frame that was not complete at lookup waits in one of its
+// context's two slots until the writer's release or the buffer stage's end
+// notice shows the frame good. Requests of complete good frames, released
+// slots and aging visits leave one at a time as management beats, which the
+// pipeline performs in order with lookups.
 module bf_fdb_learn
   import bf_pkg::*;
   import bf_fdb_pkg::*;
 #(
     parameter int MAC_BUCKETS = MacBuckets,
-    parameter int QUEUE_DEPTH = 4
+    parameter int QUEUE_DEPTH = 16
 ) (
     input  logic                     clk,
     input  logic                     rst,
@@ -47,9 +48,14 @@ module bf_fdb_learn
     SLOT_READY
   } slot_state_e;
 
-  slot_state_e slot_state[NumCtx];
-  cell_t slot_head[NumCtx];
-  learn_req_t slot_request[NumCtx];
+  // Two slots per context, slot 0 the older. The end notice of a short
+  // cut-through frame can come after the next record of its context has
+  // passed, so a second slot keeps the first request until its notice.
+  localparam int Slots = 2;
+
+  slot_state_e slot_state[NumCtx][Slots];
+  cell_t slot_head[NumCtx][Slots];
+  learn_req_t slot_request[NumCtx][Slots];
 
   // Requests of complete frames
   logic fifo_push;
@@ -88,6 +94,7 @@ module bf_fdb_learn
   assign until_visit = tick - next_visit;
 
   // Output selection
+  logic [NumCtx-1:0] leaving;
   logic load;
   logic [Sources-1:0] source_ready;
   logic [Sources-1:0] grant;
@@ -102,7 +109,7 @@ module bf_fdb_learn
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      source_ready[c] = slot_state[c] == SLOT_READY;
+      source_ready[c] = slot_state[c][0] == SLOT_READY || slot_state[c][1] == SLOT_READY;
     end
     source_ready[FifoSource] = fifo_valid;
   end
@@ -119,6 +126,13 @@ module bf_fdb_learn
       .grant_valid(grant_valid)
   );
 
+  // The older ready slot leaves first
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      leaving[c] = slot_state[c][0] != SLOT_READY;
+    end
+  end
+
   assign load = !req_valid || req_ready;
   assign take_age = load && age_pending;
   assign take_source = load && !age_pending && grant_valid;
@@ -128,7 +142,7 @@ module bf_fdb_learn
     chosen = fifo_request;
     for (int c = 0; c < NumCtx; c++) begin
       if (grant[c]) begin
-        chosen = slot_request[c];
+        chosen = slot_request[c][leaving[c]];
       end
     end
   end
@@ -176,41 +190,53 @@ module bf_fdb_learn
   end
 
   // Context slots
-  slot_state_e slot_next[NumCtx];
-  logic [NumCtx-1:0] slot_take;
-  logic [NumCtx-1:0] kill_now;
+  slot_state_e slot_next[NumCtx][Slots];
+  cell_t head_next[NumCtx][Slots];
+  learn_req_t request_next[NumCtx][Slots];
   logic [NumCtx-1:0] refuse_now;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      slot_next[c]  = slot_state[c];
-      slot_take[c]  = 1'b0;
-      kill_now[c]   = 1'b0;
       refuse_now[c] = 1'b0;
-      if (slot_state[c] == SLOT_WAIT && eof_valid && eof.ctx == ctx_t'(c) &&
-          eof.head == slot_head[c]) begin
-        slot_next[c] = eof.good ? SLOT_READY : SLOT_EMPTY;
-      end
-      if (slot_state[c] == SLOT_WAIT && notice_valid && notice.ctx == ctx_t'(c) &&
-          notice.head == slot_head[c]) begin
-        slot_next[c] = notice.good ? SLOT_READY : SLOT_EMPTY;
-      end
-      if (take_source && grant[c]) begin
-        slot_next[c] = SLOT_EMPTY;
-      end
-      if (rec_valid && rec_ctx == ctx_t'(c)) begin
-        // A new record means the waiting frame has ended without a release
-        if (slot_next[c] == SLOT_WAIT) begin
-          slot_next[c] = SLOT_EMPTY;
-          kill_now[c]  = 1'b1;
+
+      // Releases, end notices and the slot that leaves
+      for (int k = 0; k < Slots; k++) begin
+        slot_next[c][k] = slot_state[c][k];
+        head_next[c][k] = slot_head[c][k];
+        request_next[c][k] = slot_request[c][k];
+        if (slot_state[c][k] == SLOT_WAIT && eof_valid && eof.ctx == ctx_t'(c) &&
+            eof.head == slot_head[c][k]) begin
+          slot_next[c][k] = eof.good ? SLOT_READY : SLOT_EMPTY;
         end
-        if (rec_learn && rec_wait) begin
-          if (slot_next[c] == SLOT_EMPTY) begin
-            slot_next[c] = SLOT_WAIT;
-            slot_take[c] = 1'b1;
-          end else begin
-            refuse_now[c] = 1'b1;
-          end
+        if (slot_state[c][k] == SLOT_WAIT && notice_valid && notice.ctx == ctx_t'(c) &&
+            notice.head == slot_head[c][k]) begin
+          slot_next[c][k] = notice.good ? SLOT_READY : SLOT_EMPTY;
+        end
+        if (take_source && grant[c] && leaving[c] == 1'(k)) begin
+          slot_next[c][k] = SLOT_EMPTY;
+        end
+      end
+
+      // Keep the older request in slot 0
+      if (slot_next[c][0] == SLOT_EMPTY && slot_next[c][1] != SLOT_EMPTY) begin
+        slot_next[c][0] = slot_next[c][1];
+        head_next[c][0] = head_next[c][1];
+        request_next[c][0] = request_next[c][1];
+        slot_next[c][1] = SLOT_EMPTY;
+      end
+
+      // A new waiting request takes the first free slot
+      if (rec_valid && rec_ctx == ctx_t'(c) && rec_learn && rec_wait) begin
+        if (slot_next[c][0] == SLOT_EMPTY) begin
+          slot_next[c][0] = SLOT_WAIT;
+          head_next[c][0] = rec_head;
+          request_next[c][0] = rec_request;
+        end else if (slot_next[c][1] == SLOT_EMPTY) begin
+          slot_next[c][1] = SLOT_WAIT;
+          head_next[c][1] = rec_head;
+          request_next[c][1] = rec_request;
+        end else begin
+          refuse_now[c] = 1'b1;
         end
       end
     end
@@ -219,28 +245,24 @@ module bf_fdb_learn
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int c = 0; c < NumCtx; c++) begin
-        slot_state[c] <= SLOT_EMPTY;
+        for (int k = 0; k < Slots; k++) begin
+          slot_state[c][k] <= SLOT_EMPTY;
+        end
       end
     end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        slot_state[c] <= slot_next[c];
-      end
+      slot_state <= slot_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NumCtx; c++) begin
-      if (slot_take[c]) begin
-        slot_head[c] <= rec_head;
-        slot_request[c] <= rec_request;
-      end
-    end
+    slot_head    <= head_next;
+    slot_request <= request_next;
   end
 
   // Drops, in the cycle of the record so that they never meet the stage's own
   // counter events
   always_comb begin
-    drop_amount = 2'(kill_now != '0) + 2'(refuse_now != '0) + 2'(fifo_push && !fifo_ready);
+    drop_amount = 2'(refuse_now != '0) + 2'(fifo_push && !fifo_ready);
     drop_valid  = drop_amount != '0;
     drop_index  = (rec_ctx == ctx_t'(HostCtx)) ? StreamW'(HostDest) : StreamW'(rec_ctx[PortW:1]);
   end

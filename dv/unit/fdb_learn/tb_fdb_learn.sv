@@ -31,10 +31,7 @@ module tb_fdb_learn;
   bf_beat_if beat_out ();
   bf_mgmt_if mgmt_req ();
   bf_eof_if eof ();
-  // The buffer stage's end notices are exercised by the top-level tests
   bf_eof_if eof_notice ();
-  assign eof_notice.valid = 1'b0;
-  assign eof_notice.eof = '0;
   bf_time_if time_base ();
   bf_cfg_if cfg ();
   bf_reg_if regs ();
@@ -120,18 +117,19 @@ module tb_fdb_learn;
     logic [47:0] mac;
   } learn_m;
 
-  typedef enum {
-    SLOT_EMPTY,
-    SLOT_WAIT
-  } slot_e;
-
   vlan_m vlan_tab[VlansMax];
   mac_m mac_tab[Buckets][Ways];
   static_m static_tab[StreamsMax];
   logic [8:0] mcast_tab[McastSets];
-  slot_e slot_state[NumCtx];
-  int slot_head[NumCtx];
-  learn_m slot_req[NumCtx];
+  // Requests of each context that wait for their frame's end or, once
+  // released good, for their learn beat, oldest first, at most two
+  typedef struct {
+    int head;
+    learn_m request;
+    bit released;
+  } waiting_m;
+  waiting_m waiting[NumCtx][$];
+  int waiting_pairs = 0;
   learn_m learn_expected[$];
   int counts_expected[string];
   int counts_seen[string];
@@ -362,33 +360,51 @@ module tb_fdb_learn;
     end
   endfunction
 
-  // Slot model at the output, after any release of the same cycle
+  // Slot model at the output, after any release or notice of the same cycle
   function automatic void model_record(frame_t f);
     int c;
     learn_m r;
     c = int'(f.ctx);
-    if (slot_state[c] == SLOT_WAIT) begin
-      slot_state[c] = SLOT_EMPTY;
-      count(CNT_LEARN_DROP, c == HostCtx ? 8 : c / 2);
-    end
     if (!f.learn) return;
     r = '{c == HostCtx ? 8 : c / 2, int'(f.fid), f.smac};
     if (f.at_eof) begin
       if (learn_hold) learn_hold_pushed++;
       learn_expected.push_back(r);
+    end else if (waiting[c].size() < 2) begin
+      if (waiting[c].size() == 1) waiting_pairs++;
+      waiting[c].push_back('{int'(f.head), r, 0});
     end else begin
-      slot_state[c] = SLOT_WAIT;
-      slot_head[c]  = int'(f.head);
-      slot_req[c]   = r;
+      count(CNT_LEARN_DROP, c == HostCtx ? 8 : c / 2);
     end
   endfunction
 
   function automatic void model_eof(eof_t e);
     int c;
     c = int'(e.ctx);
-    if (slot_state[c] == SLOT_WAIT && slot_head[c] == int'(e.head)) begin
-      slot_state[c] = SLOT_EMPTY;
-      if (e.good) learn_expected.push_back(slot_req[c]);
+    foreach (waiting[c][i]) begin
+      if (!waiting[c][i].released && waiting[c][i].head == int'(e.head)) begin
+        if (e.good) begin
+          learn_expected.push_back(waiting[c][i].request);
+          waiting[c][i].released = 1;
+        end else begin
+          waiting[c].delete(i);
+        end
+        break;
+      end
+    end
+  endfunction
+
+  // A released request frees its slot when its learn beat leaves
+  function automatic void model_learn_sent(learn_m r);
+    int contexts[2];
+    contexts = r.port == 8 ? '{HostCtx, HostCtx} : '{2 * r.port, 2 * r.port + 1};
+    foreach (contexts[k]) begin
+      foreach (waiting[contexts[k]][i]) begin
+        if (waiting[contexts[k]][i].released && waiting[contexts[k]][i].request == r) begin
+          waiting[contexts[k]].delete(i);
+          return;
+        end
+      end
     end
   endfunction
 
@@ -405,11 +421,13 @@ module tb_fdb_learn;
     eof_t e;
   } eof_event_t;
   eof_event_t eof_queue[$];
+  eof_event_t notice_queue[$];
   int ctx_free_at[NumCtx];
   int next_head = 1;
   logic [47:0] station[Stations];
   int vids[8] = '{1, 10, 20, 1, 10, 20, 30, 4095};
   int frames_checked = 0;
+  localparam int FullQueueFrames = 20;
   int learn_beats = 0;
   int race_lookups = 0;
 
@@ -475,11 +493,43 @@ module tb_fdb_learn;
   end
 
   // Output, releases and counters
+  bit request_before = 0;
+  bit request_taken_before = 0;
+  bit late_eof_valid = 0;
+  bit late_notice_valid = 0;
+  bit late_record_valid = 0;
+  eof_t late_eof;
+  eof_t late_notice;
+  frame_t late_record;
+
   always @(posedge clk) begin
     if (rst) begin
       eof.valid <= 1'b0;
+      eof_notice.valid <= 1'b0;
+      late_eof_valid = 1'b0;
+      late_notice_valid = 1'b0;
+      late_record_valid = 1'b0;
+      request_before = 1'b0;
+      request_taken_before = 1'b0;
     end else begin
-      if (eof.valid) model_eof(eof.eof);
+      // A slot is freed in the cycle its request is loaded into the output
+      // register, which we see one cycle later, so the slot decisions of a
+      // cycle are made one cycle late, after that load.
+      if (mgmt_req.valid && (!request_before || request_taken_before) &&
+          mgmt_req.mgmt.table_id == TBL_LEARN) begin
+        model_learn_sent('{int'(mgmt_req.mgmt.data[67:64]), int'(mgmt_req.mgmt.data[59:48]),
+                           mgmt_req.mgmt.data[47:0]});
+      end
+      request_before = mgmt_req.valid;
+      request_taken_before = mgmt_req.valid && mgmt_req.ready;
+      if (late_eof_valid) model_eof(late_eof);
+      if (late_notice_valid) model_eof(late_notice);
+      if (late_record_valid) model_record(late_record);
+      late_eof_valid = eof.valid;
+      late_eof = eof.eof;
+      late_notice_valid = eof_notice.valid;
+      late_notice = eof_notice.eof;
+      late_record_valid = 1'b0;
       if (beat_out.valid) begin
         beat_t want;
         if (expected.size() == 0) fail("beat with none expected");
@@ -494,14 +544,21 @@ module tb_fdb_learn;
                ));
         end
         if (!want.mgmt_valid) begin
-          model_record(want.frame);
+          late_record_valid = 1'b1;
+          late_record = want.frame;
           frames_checked++;
           if (!want.frame.at_eof) begin
             eof_event_t ev;
             ev.due = cycle + $urandom_range(3, 30);
             ev.e   = '{want.frame.ctx, want.frame.head, $urandom_range(0, 4) != 0, 11'd100, 6'd2};
-            // Some frames end before the buffer stage and never send a release
-            if ($urandom_range(0, 5) != 0) eof_queue.push_back(ev);
+            // Some frames end before the buffer stage, which sends an end
+            // notice late enough to come after the next record
+            if ($urandom_range(0, 5) != 0) begin
+              eof_queue.push_back(ev);
+            end else begin
+              ev.due = cycle + $urandom_range(20, 80);
+              notice_queue.push_back(ev);
+            end
           end
         end
       end
@@ -517,6 +574,13 @@ module tb_fdb_learn;
         ev = eof_queue.pop_front();
         eof.valid <= 1'b1;
         eof.eof   <= ev.e;
+      end
+      eof_notice.valid <= 1'b0;
+      if (notice_queue.size() > 0 && notice_queue[0].due <= cycle) begin
+        eof_event_t ev;
+        ev = notice_queue.pop_front();
+        eof_notice.valid <= 1'b1;
+        eof_notice.eof   <= ev.e;
       end
     end
   end
@@ -594,7 +658,7 @@ module tb_fdb_learn;
       @(posedge clk);
       quiet++;
       if (inject_queue.size() != 0 || learn_queue.size() != 0 || expected.size() != 0 ||
-          eof_queue.size() != 0 || mgmt_req.valid)
+          eof_queue.size() != 0 || notice_queue.size() != 0 || mgmt_req.valid)
         quiet = 0;
     end
   endtask
@@ -660,7 +724,7 @@ module tb_fdb_learn;
       if (crc32(check) != 32'hCBF4_3926) fail("model CRC-32");
     end
     for (int i = 0; i < Stations; i++) station[i] = random_unicast();
-    for (int c = 0; c < NumCtx; c++) slot_state[c] = SLOT_EMPTY;
+    for (int c = 0; c < NumCtx; c++) waiting[c].delete();
     for (int i = 0; i < VlansMax; i++) vlan_tab[i] = '{default: 0};
     for (int b = 0; b < Buckets; b++) for (int w = 0; w < Ways; w++) mac_tab[b][w] = '{default: 0};
     for (int i = 0; i < StreamsMax; i++) static_tab[i] = '{default: 0};
@@ -760,9 +824,9 @@ module tb_fdb_learn;
       d[31] = 1'b1;
       inject_queue.push_back(make_cmd(TBL_VLAN, MGMT_WRITE, 1, d));
       queued = learn_expected.size();
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < FullQueueFrames; i++) begin
         beat_t f;
-        f = make_frame(2 * i, 1);
+        f = make_frame(2 * (i % 8), 1);
         f.frame.at_eof = 1'b1;
         f.frame.good = 1'b1;
         f.frame.len_valid = 1'b1;
@@ -772,12 +836,11 @@ module tb_fdb_learn;
         inject_queue.push_back(f);
       end
       repeat (100) @(posedge clk);
-      if (learn_expected.size() != queued + 8) fail("learn requests of the full-queue case");
-      // One request sits in the output register, four in the queue
-      repeat (3) void'(learn_expected.pop_back());
-      for (int i = 0; i < 8; i++) begin
-        if (i >= 5) count(CNT_LEARN_DROP, i);
-      end
+      if (learn_expected.size() != queued + FullQueueFrames)
+        fail("learn requests of the full-queue case");
+      // One request sits in the output register, sixteen in the queue
+      repeat (FullQueueFrames - 17) void'(learn_expected.pop_back());
+      for (int i = 17; i < FullQueueFrames; i++) count(CNT_LEARN_DROP, i % 8);
     end
     hold_req = 0;
     drain();
@@ -804,8 +867,11 @@ module tb_fdb_learn;
            aged,
            race_lookups
            ));
-    $display("checked %0d frames, %0d learn beats, %0d learned, %0d moved, %0d aged, %0d races",
-             frames_checked, learn_beats, learned, moved, aged, race_lookups);
+    if (waiting_pairs < 5)
+      fail($sformatf("only %0d requests waited behind another of their context", waiting_pairs));
+    $display(
+        "checked %0d frames, %0d learn beats, %0d learned, %0d moved, %0d aged, %0d races, %0d second waits",
+        frames_checked, learn_beats, learned, moved, aged, race_lookups, waiting_pairs);
     $display("PASS fdb_learn");
     $finish;
   end
