@@ -185,6 +185,26 @@ last run are in the table below.
        reset values and cleared counters afterwards
      - pass
 
+``make unit-csr_counters`` drives ``bf_csr_counters`` alone for 20,000
+cycles per case, with every count checked after each case that must not
+lose an event. The last run gave these results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load on one bank
+     - result
+   * - one source at 15 events in 16 cycles, host reads of that bank
+     - nothing lost, host wait at most 10 cycles
+   * - the same on a per-port bank, spread over its codes
+     - nothing lost
+   * - two sources at one event in two cycles each
+     - nothing lost
+   * - one source at one event per cycle, host reads of that bank
+     - events lost, the first after 170 cycles (each read waits 16 cycles)
+   * - two sources at 1.5 events per cycle together
+     - events lost, the first after 16 cycles
+
 Not built yet
 -------------
 
