@@ -143,3 +143,50 @@ is then in the README's known issues.
      - A preemptable frame under 124 bytes must fit whole, and one of unknown
        length needs room for 123 bytes.
      - ``make unit-sched_port`` checks every selection against the rule with preemption active and inactive, with random lengths and unknown lengths. The lengths 123 and 124 are not directed, and a planted change of the 72-byte first fragment to 64 bytes was not caught.
+
+Found after the reviews
+-----------------------
+
+These cases were found by reasoning and by unit tests once the design ran at
+the top level. They are kept in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16
+     - A 90-byte cut-through frame asks to learn its source. It ends before
+       its beat reaches the buffer stage, so its learn request waits for the
+       stage's end notice, and the next record of the same context passes
+       the lookup first. The waiting request was taken as abandoned, dropped
+       and counted, and the address was not learnt.
+     - medium
+     - Each receive context has two learn slots, and a request waits until
+       its release or end notice. A request is dropped only when both slots
+       of its context are taken.
+     - ``make unit-fdb_learn`` (end notices 20 to 80 cycles after the
+       record, behind the next record of the context)
+   * - 17
+     - Eight store-and-forward ports end frames from new source addresses
+       in the same few cycles. While their headers wait, management beats
+       get one beat in sixteen, so eight learn requests meet a shared queue
+       of four and an output register, and three are dropped.
+     - medium
+     - The shared learn queue holds sixteen requests.
+     - ``make unit-fdb_learn`` (a full queue of sixteen). Not covered at the
+       top level yet.
+   * - 18
+     - One unit sends one counter event per cycle to a bank that the host
+       polls. Each read took a bank cycle at once, so the unit's queue grew
+       by one per read and lost events after eight reads.
+     - medium
+     - A host read or clear takes a cycle in which no event waits for the
+       bank, or the next cycle after waiting 16 cycles. Loss now begins only
+       above one operation per bank and cycle, which the Interface document
+       states.
+     - ``make unit-csr_counters``, ``make unit-csr_axil``

@@ -522,6 +522,17 @@ frame has ended good, for VLANs with learning enabled. Dynamic entries age out
 after one to two aging periods without traffic. Static entries are written by
 the host and never age or move.
 
+Learn requests wait for a free management beat, which the pipeline gives at
+least once in sixteen beats while frame headers wait. Requests of frames that
+had ended at lookup share a queue of 16. A request of a cut-through frame
+waits in one of two slots of its receive context until the frame's end is
+known. A request is dropped and counted in ``CNT_LEARN_DROP`` of its ingress
+port when its queue or both slots are full, or when the address's bucket
+holds four other entries. For example, a sustained stream of minimum frames
+from new source addresses on every port at line rate keeps headers waiting,
+so its requests pile up faster than one in sixteen beats drains them, and
+requests are dropped once the queue of 16 is full.
+
 Cut-through applies to a frame received on an express context of a port with
 cut-through enabled, when the frame carries no R-TAG, for each egress port
 with cut-through enabled. Such a copy can start before the frame has ended.

@@ -178,10 +178,16 @@ Failing tests:
   against 8, 6 against 2). Not diagnosed.
 - `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
-  next to a step or set, so a cover point of the test is not reached. It
-  passed before the last merges of this release and is not diagnosed.
-- `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 reads 1 after
-  back-to-back frames of every drop reason, although every address is learnt.
+  next to a step or set, so a cover point of the test is not reached. A
+  frame that reaches an idle port starts on lane 0, as the Interface
+  document states, and the host frames of the test reach ports 6 and 7
+  after their other frame has ended. The test's traffic has to keep those
+  ports busy when the host frame arrives. The design is unchanged.
+- `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 read 1 after
+  back-to-back frames of every drop reason, although every address was
+  learnt. The learn path now has two slots per receive context and a shared
+  queue of 16 (`make unit-fdb_learn` passes), but the top-level test has not
+  been run again on that design, so it stays listed.
 - `make unit-sched_port`: on the merged design the test's plan is seldom
   reached (3 preemptable selections and no unknown-length charge, against
   141 and 14 on the scheduler alone). Not diagnosed.
@@ -206,11 +212,20 @@ Weaknesses:
   express transmit FIFO limit (24 words) and the preemptable start threshold
   (32 words or the frame's end in hand) that keep a fragment from running dry
   were derived by hand and not measured with real readers.
-- A learn request of a cut-through frame is dropped and counted when the next
-  record of the same receive context overtakes the buffer stage's end notice.
-- The per-stream counters lose events when one source sends to one bank
-  faster than the bank serves it for a long time. The loss sets interrupt
-  status bit 8.
+- A learn request is dropped and counted when both learn slots of its
+  receive context are taken or the shared learn queue of 16 is full. While
+  headers wait, management beats get one pipeline beat in sixteen, so a
+  sustained run of frames from new source addresses on every port at line
+  rate will drop learn requests.
+- Counter events are lost (interrupt status bit 8) only above one operation
+  per bank and cycle, as the Interface document states, and `make
+  unit-csr_counters` measures that bound. That every per-port bank stays
+  below it is argued from average rates. Bursts, such as the MAC sending one
+  port's counts in consecutive cycles while other units count for the same
+  port, wait in eight-entry queues, and no test drives the worst burst.
+- The two-step timestamp queue is one queue of 16 records shared by the
+  eight ports, where the architecture plans one per port, so timestamps of
+  one busy port can fill it for all.
 - Gate list writes stage word 0 of an entry once for all ports, so software
   must not interleave the entry writes of two ports.
 - The guard band backlog drains at 4 bytes per core cycle whatever the PHC
@@ -247,12 +262,8 @@ Weaknesses:
   that margin is not seen. Meter behaviour at the 32-bit tick wrap and the
   elapsed-time limit is out of reach of a top-level simulation. The latent
   error count is checked against a range.
-- Tests: the cycle in which a time command takes effect relative to the
-  AXI4-Lite write response is not in the Interface document. The time tests
-  take two cycles before the first `BVALID` cycle, which agrees with the
-  design, so the timestamp figure after a time set rests on that reading.
-  `make top-counters_readout` reads the per-stream counters of three handles
-  only.
+- Tests: `make top-counters_readout` reads the per-stream counters of three
+  handles only.
 - Tests: a frame cut by a reset of its own port is accepted as a prefix of a
   frame that was on an ingress link, so after a core reset its egress port
   is not checked against the model.
