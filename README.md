@@ -134,6 +134,7 @@ formal` and `make model` have not been run on the merged design.
 | redundant stream through two reordering, duplicating links, one path cut | every sequence number exactly once, none in the window lost | 240 of 240 once, recovery counters equal the model's | `make top-uc4_frer` |
 | babbling talker with gate, meter and maximum SDU, store-and-forward and cut-through | drops equal the model's counters, latency of the other streams unchanged | every counter equal, latencies within the test plan's tolerance of the run without the babbler | `make top-uc5_babbler`, `make top-uc5_babbler_ct` |
 | receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.956 ns worst over 210 timestamps (14 next to a step or set not compared); the test fails a cover point (Known issues) | `make top-time_uc6` |
+| counter bank under load, one and two sources on one bank | no event lost at the rates of the Interface document | none lost at 15 events in 16 cycles with host reads, nor at one per cycle from two sources; loss at one per cycle with host reads (first after 170 cycles) and at 1.5 per cycle | `make unit-csr_counters` |
 | PPS edges through a rate trim and steps | edge in the cycle the model gives | every edge of 10 pulses in the model's cycle | `make top-time_pps` |
 | 1,024 streams by null identification at full table size | 1,024 streams | all 1,024 placed and identified, none in the stash | `make top-pipe_stream_1024` |
 | cell ownership protocol | no double free, no leak, no deadlock | 1.9 M and 15.5 M states, no error | `make model` |
@@ -180,9 +181,10 @@ Failing tests:
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
   next to a step or set, so a cover point of the test is not reached. A
   frame that reaches an idle port starts on lane 0, as the Interface
-  document states, and the host frames of the test reach ports 6 and 7
-  after their other frame has ended. The test's traffic has to keep those
-  ports busy when the host frame arrives. The design is unchanged.
+  document states. The egress captures show every host frame of ports 6
+  and 7 starting 19 to 919 bytes after the frame before it, so from an idle
+  port. The test's traffic has to keep those ports busy when the host frame
+  arrives. The design is unchanged.
 - `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 read 1 after
   back-to-back frames of every drop reason, although every address was
   learnt. The learn path now has two slots per receive context and a shared
