@@ -210,8 +210,8 @@ port sends at 10 Gb/s line rate at every frame length. The gap, counted from
 the terminate character (included) to the start character (excluded), is never
 shorter than 9 bytes. A frame that is ready when the gap after the previous
 frame ends starts on the lane that the deficit idle count gives, lane 0 or
-lane 4. A frame that starts on an idle port, later than that, starts on
-lane 0, and the deficit count restarts from zero. For example, a frame that
+lane 4. A frame that is ready only later starts on lane 0 of the first word
+in which it is ready, and the deficit count restarts from zero. For example, a frame that
 reaches an idle port always starts on lane 0, and a lane 4 start needs a
 frame that waits behind another. A cut-through copy that
 runs out of data ends with an error character and a stomped FCS, and is
@@ -973,9 +973,10 @@ the PHC (nanoseconds and fraction) in core cycle n.
      - the snapshot registers hold ``PHC(b-3)``
 
 For example, a set to 1,000 ns answered in cycle b reads 1,000 ns at cycle
-b+8 and 1,003.2 ns at cycle b+9 at the nominal increment. A timestamp whose edge lies within two core
-cycles of the start of cycle b+8 after a step or a set may be given in either
-time base, and the 3.2 ns bound applies to all others.
+b+8 and 1,003.2 ns at cycle b+9 at the nominal increment. A timestamp whose
+edge lies within two core cycles of the start of cycle b+8 after a step or a
+set may be given in either time base, and the 3.2 ns bound applies to all
+others.
 
 AXI4-Lite
 ---------
