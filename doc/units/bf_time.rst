@@ -99,6 +99,10 @@ itself.
      - the snapshot holds ``PHC(a-1)``
      -
 
+The register block raises ``s_axil_bvalid`` two cycles after the acknowledge,
+so cycle a is b-2 in the Interface document's terms, and the PHC shows a
+command from cycle b+8.
+
 ``step`` marks the cycle in which ``phc_ahead_ns`` first carries the new time
 base. ``phc_ns`` follows four cycles later. A step is signed and wraps modulo
 2^64, like the PHC itself.
