@@ -56,6 +56,7 @@ module bf_gate_engine
     output logic                        hold,
     output logic  [          GATES-1:0] prev_gates,
     output tick_t                       change_tick,
+    output tick_t                       entry_tick,
     output logic  [   GateHorizonW-1:0] horizon             [GATES]
 );
 
@@ -131,6 +132,7 @@ module bf_gate_engine
   logic [GATES-1:0] current_states;
   logic current_hold;
   logic [IndexW-1:0] current_index;
+  logic current_started;
   logic head_hold_done;
 
   // Executor events of this cycle
@@ -700,6 +702,7 @@ module bf_gate_engine
       current_states <= IDLE_STATES;
       current_hold <= 1'b0;
       current_index <= '0;
+      current_started <= 1'b0;
       head_hold_done <= 1'b0;
       running <= 1'b0;
       pending <= 1'b0;
@@ -713,6 +716,7 @@ module bf_gate_engine
       change_error <= 1'b0;
     end else begin
       change_error <= 1'b0;
+      current_started <= change_take || pop;
 
       if (step_now) begin
         step_hold <= running;
@@ -774,12 +778,17 @@ module bf_gate_engine
       hold <= 1'b0;
       prev_gates <= IDLE_STATES;
       change_tick <= '0;
+      entry_tick <= '0;
     end else begin
       gates <= current_states;
       hold  <= current_hold;
       if (current_states != gates) begin
         prev_gates  <= gates;
         change_tick <= tick + 1'b1;
+      end
+      // Also a restart of the same entry, which changes no state
+      if (current_started) begin
+        entry_tick <= tick + 1'b1;
       end
     end
   end
