@@ -1049,7 +1049,8 @@ the same rank without it.
      - frames of one meter in consecutive pipeline beats
    * - ``make top-psfp_gate_octets``
      - Octet budget of 1,000 bytes per pass with and without the octets
-       exceeded latch, over two passes, then the latch cleared.
+       exceeded latch, over two passes of a one-entry list (every cycle
+       restarts the entry), then the latch cleared.
      - the latch set, interrupt source 4, a small frame passing what is left
    * - ``make top-psfp_gate_ipv``
      - A gate whose first entry has IPV 7, while ports 1 and 4 fill class 0
@@ -1130,9 +1131,9 @@ time on a shared machine (wall times include that load).
      - pass
      - as planned above
    * - ``make top-psfp_gate_octets``
-     - fails (README, Known issues)
-     - a configuration change reports status 9, and the pass and gate drop
-       counters of handles 112 and 113 differ from the model
+     - passes
+     - 7 gate drops with the latch and 2 without, the budget reloaded in
+       every cycle of the one-entry list
    * - ``make top-ats_order``
      - passes
      - 4 frames held by ATS, the streams interleaved six times, every frame

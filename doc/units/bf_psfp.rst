@@ -166,9 +166,10 @@ Verification
        of filter writes, against the testbench's own filter model
    * - ``psfp_gate``
      - ``make unit-psfp_gate``
-     - five gates against a model of the stream gate rules on a PHC of 3.2 ns
+     - six gates against a model of the stream gate rules on a PHC of 3.2 ns
        per cycle: admin state before the first change, open and closed
-       entries, IPV, octet budgets with and without their latch, closed due
+       entries, IPV, octet budgets with and without their latch, the budget
+       of a one-entry list restarting in every cycle, closed due
        to invalid receive, clearing the latches and the interrupt, frames
        captured just before a change and checked after it, refused list
        writes and configuration changes, list reads of both lists, per-gate

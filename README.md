@@ -172,10 +172,6 @@ Not finished:
   and the guard band rule by `make unit-sched_port`.
 
 Failing tests:
-- `make top-psfp_gate_octets`: a stream gate configuration change reports
-  status 9, and the pass and gate drop counters of handles 112 and 113
-  differ from the model (3 against 4 passed, 8 against 7 dropped, and 4
-  against 8, 6 against 2). Not diagnosed.
 - `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
   next to a step or set, so a cover point of the test is not reached. It
