@@ -129,7 +129,10 @@ Clocks and resets
 
 The seventeen clocks are asynchronous to each other. XGMII clocks may differ
 from 156.25 MHz by up to 100 ppm. Every reset is active high, synchronous to
-its own clock, and must be held for at least one cycle of that clock.
+its own clock, and must be held for at least one cycle of that clock. At
+power-up the resets of all domains must be asserted together for at least
+four cycles of the slowest clock, because a few clock-crossing flops take
+their first defined value only while both of their domains are in reset.
 
 A reset of one domain alone behaves as a link event. No port accepts a
 transfer while the logic behind it is in reset: ``s_axis_tready`` and the

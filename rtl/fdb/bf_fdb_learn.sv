@@ -88,10 +88,12 @@ module bf_fdb_learn
   // Aging pacer
   logic age_pending;
   logic [BucketW-1:0] age_bucket;
-  tick_t next_visit;
-  tick_t until_visit;
+  tick_t last_visit;
+  tick_t since_visit;
 
-  assign until_visit = tick - next_visit;
+  // Unsigned elapsed time against the interval, so that every 32-bit
+  // interval paces correctly
+  assign since_visit = tick - last_visit;
 
   // Output selection
   logic [NumCtx-1:0] leaving;
@@ -174,17 +176,17 @@ module bf_fdb_learn
     if (rst) begin
       age_pending <= 1'b0;
       age_bucket  <= '0;
-      next_visit  <= '0;
+      last_visit  <= '0;
     end else begin
       if (age_interval == '0 || init_busy) begin
         age_pending <= 1'b0;
-        next_visit  <= tick;
+        last_visit  <= tick;
       end else if (take_age) begin
         age_pending <= 1'b0;
         age_bucket  <= (age_bucket == LastBucket) ? '0 : age_bucket + 1'b1;
-      end else if (!age_pending && !until_visit[TickW-1]) begin
+      end else if (!age_pending && since_visit >= age_interval) begin
         age_pending <= 1'b1;
-        next_visit  <= next_visit + age_interval;
+        last_visit  <= tick;
       end
     end
   end

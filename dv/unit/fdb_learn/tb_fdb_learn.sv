@@ -859,19 +859,12 @@ module tb_fdb_learn;
            aged,
            race_lookups
            ));
-<<<<<<< HEAD
-    $display("checked %0d frames, %0d learn beats, %0d learned, %0d moved, %0d aged, %0d races",
-             frames_checked, learn_beats, learned, moved, aged, race_lookups);
-    pass();
-=======
     if (waiting_pairs < 5)
       fail($sformatf("only %0d requests waited behind another of their context", waiting_pairs));
     $display(
         "checked %0d frames, %0d learn beats, %0d learned, %0d moved, %0d aged, %0d races, %0d second waits",
         frames_checked, learn_beats, learned, moved, aged, race_lookups, waiting_pairs);
-    $display("PASS fdb_learn");
-    $finish;
->>>>>>> timecnt
+    pass();
   end
 
 endmodule
