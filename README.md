@@ -185,6 +185,11 @@ Failing tests:
 - `make unit-sched_port`: on the merged design the test's plan is seldom
   reached (3 preemptable selections and no unknown-length charge, against
   141 and 14 on the scheduler alone). Not diagnosed.
+- `make unit-sync_pulse`: a reset of the source side alone, or of the
+  destination side alone while the source toggle is high, makes
+  `bf_sync_pulse` emit one pulse that was never sent. It carries the verify
+  and respond events of the merge sublayer, so a receive or transmit reset
+  can complete a verify without a respond from the partner.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
