@@ -190,6 +190,10 @@ Failing tests:
   `bf_sync_pulse` emit one pulse that was never sent. It carries the verify
   and respond events of the merge sublayer, so a receive or transmit reset
   can complete a verify without a respond from the partner.
+- `make unit-fdb_age_interval`: the aging pacer compares the local tick
+  with an absolute deadline by its sign, so an `FDB_AGE_INTERVAL` above
+  2^31 sends visits back to back (every second cycle at 0xFFFFFFFF) and
+  removes learnt entries within microseconds.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
