@@ -13,6 +13,9 @@ module tb_fdb_age_interval;
   logic req_valid;
   mgmt_t req_mgmt;
   int visits;
+  logic drop_valid;
+  logic [StreamW-1:0] drop_index;
+  logic [1:0] drop_amount;
   int errors;
 
   bf_fdb_learn #(
@@ -36,9 +39,9 @@ module tb_fdb_age_interval;
       .req_valid   (req_valid),
       .req_ready   (1'b1),
       .req_mgmt    (req_mgmt),
-      .drop_valid  (),
-      .drop_index  (),
-      .drop_amount ()
+      .drop_valid  (drop_valid),
+      .drop_index  (drop_index),
+      .drop_amount (drop_amount)
   );
 
   initial begin
@@ -52,7 +55,15 @@ module tb_fdb_age_interval;
   end
 
   always @(posedge clk) begin
-    if (!rst && req_valid && req_mgmt.table_id == TBL_AGE) visits++;
+    if (!rst && req_valid && req_mgmt.table_id == TBL_AGE) visits <= visits + 1;
+  end
+
+  // No records are sent, so nothing may be dropped
+  always @(posedge clk) begin
+    if (!rst && drop_valid) begin
+      $display("ERROR learn drop of %0d at index %0d without a record", drop_amount, drop_index);
+      errors <= errors + 1;
+    end
   end
 
   // The register is unsigned, so an interval of I ticks allows at most

@@ -31,7 +31,7 @@ module tb_sync_pulse;
   end
 
   always @(posedge dst_clk) begin
-    if (!dst_rst && dst_pulse) seen++;
+    if (!dst_rst && dst_pulse) seen <= seen + 1;
   end
 
   task automatic send_one();
