@@ -188,8 +188,9 @@ Failing tests:
 - `make unit-sync_pulse`: a reset of the source side alone, or of the
   destination side alone while the source toggle is high, makes
   `bf_sync_pulse` emit one pulse that was never sent. It carries the verify
-  and respond events of the merge sublayer, so a receive or transmit reset
-  can complete a verify without a respond from the partner.
+  and respond events of the merge sublayer, so a receive reset during a
+  verify can complete it without a respond from the partner, and a
+  transmit reset can send a respond that was not asked for.
 - `make unit-fdb_age_interval`: the aging pacer compares the local tick
   with an absolute deadline by its sign, so an `FDB_AGE_INTERVAL` above
   2^31 sends visits back to back (every second cycle at 0xFFFFFFFF) and
