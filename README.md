@@ -189,6 +189,7 @@ Failing tests:
 - `make unit-sched_port`: on the merged design the test's plan is seldom
   reached (3 preemptable selections and no unknown-length charge, against
   141 and 14 on the scheduler alone). Not diagnosed.
+
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
   top-cut_through_latency`), 32 ns more than before the policing and
