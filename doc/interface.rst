@@ -378,6 +378,19 @@ asserted and preemption is active, the MAC starts no preemptable frame and no
 continuation, and cuts a preemptable frame on the wire at the first allowed
 point. Express frames, verify and respond are not affected.
 
+``hold`` crosses to ``xgmii_tx_clk[p]`` through a two-flop synchronizer.
+Count the rising edges of ``xgmii_tx_clk[p]`` after the core edge at which
+``hold`` changes. The MAC acts on the new value for the word it launches at
+the third edge (the fourth when the first edge falls inside the
+synchronizer's metastability window) and for every later word, where a word
+is launched one edge before it is on ``xgmii_txd`` to be sampled. That word
+is the first that can be held back as a cut point, or as the start word of a
+preemptable frame or continuation. In time, no word launched 12.8 ns or less
+after the core edge sees the change, and every word launched more than
+25.6 ns after it does. For example, with the first edge 2 ns after the
+change of ``hold``, the first word that can be cut is launched at the third
+edge, 14.8 ns after the change, and sampled on ``xgmii_txd`` at 21.2 ns.
+
 Receive
 ~~~~~~~
 
