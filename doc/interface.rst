@@ -1175,7 +1175,9 @@ takes the highest candidate among its own classes, and both contexts can
 have a frame in flight. With preemption not active every class is express.
 A change of the active state is taken over only in a cycle in which both
 transmit contexts of the port are idle and neither has selected in the two
-cycles before, so it never cuts or strands a frame already dequeued.
+cycles before, so it never cuts or strands a frame already dequeued. When
+the takeover moves a class from one context to the other, neither context
+of the port selects in the two cycles after the takeover cycle.
 
 A context selects at most every other cycle, and after a selection on a
 port neither context of that port selects in the next cycle. When both

@@ -260,7 +260,10 @@ context when the port's preemption is active and its bit in
 ``express_class`` is clear. The selector keeps its own copy of
 ``preempt_active`` and takes over a new value only when both readers are
 idle and neither context requested in the two cycles before, so a change
-lands between frames. The host destination uses only its express context.
+lands between frames. When a takeover moves a class to the other context,
+neither context requests in the next two cycles, because the guard band
+bytes and the fit test of those cycles were formed with the old contexts.
+The host destination uses only its express context.
 
 In every cycle each context looks at the classes it owns that have a head
 (``head_valid``) and may start, and picks the highest one. A context may
@@ -387,12 +390,16 @@ Tests
    * - ``sched_port``
      - ``make unit-sched_port``
      - ``bf_sched`` with 16-entry lists, against a model of Scheduling
-       rules, for 120,000 cycles of random traffic on port 0: frames of
+       rules, for 180,000 cycles of random traffic on port 0: frames of
        known and unknown length with random tag edits, eligibility times in
        the past and the future, two shaped classes, a reader model with
        ``copy_end`` and discarded copies, and two changes of the preemption
-       state. Port 0 runs a two-entry list (all open, then a random set) and
-       port 1 an alternating CQF list. Every cycle checks the gate states of
+       state. Port 0 runs a two-entry list (all open, then a set that closes
+       classes 4, 6 and 7, opens class 5 and is random below class 4, with
+       one of them open) and port 1 an alternating CQF list. The second
+       entry leaves room for the preemptable context and for frames of
+       unknown length in the shaped classes, which an open express class
+       would crowd out. Every cycle checks the gate states of
        both ports, the selection (class and context) and the credits. In the
        24 cycles around the configuration change, and in the two cycles
        after a change of the preemption state, a selection is only checked
@@ -407,10 +414,11 @@ Tests
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
        preemption states at all nine destinations, against a model of strict
-       priority, the express and preemptable split and the reader-idle rule.
+       priority, the express and preemptable split, the reader-idle rule and
+       the two cycles without a request after a takeover that moves a class.
        Every class is picked on each context it can use. The same run sends
        random frame and management beats through the pipeline stage and
-       checks the 4-cycle latency, the class map, the eligibility time and
+       checks the 7-cycle latency, the class map, the eligibility time and
        that dropped frames and management beats pass unchanged. The class
        map registers are checked for their reset value, read back and
        refused writes. Halfway through, a core reset in mid-traffic is

@@ -43,15 +43,33 @@ module bf_sched_select
   logic issued_before;
   logic active_used;
   logic [NumClasses-1:0] express_used;
+  logic takeover;
+  logic [NumClasses-1:0] preemptable_next;
+  logic [1:0] settle;
   class_t context_pick[2];
+
+  assign takeover = reader_idle == 2'b11 && issued_last == 2'b00 && !issued_before && !deq_valid;
+  assign preemptable_next = (!HOST && preempt_active) ? ~express_class : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       active_used  <= 1'b0;
       express_used <= '1;
-    end else if (reader_idle == 2'b11 && issued_last == 2'b00 && !issued_before && !deq_valid) begin
+    end else if (takeover) begin
       active_used  <= !HOST && preempt_active;
       express_used <= express_class;
+    end
+  end
+
+  // The guard band terms of bf_sched_port take two cycles to follow a class
+  // that moves between contexts, so we make no request until they have
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settle <= '0;
+    end else if (takeover && preemptable_next != preemptable_classes) begin
+      settle <= 2'd2;
+    end else if (settle != '0) begin
+      settle <= settle - 2'd1;
     end
   end
 
@@ -72,7 +90,8 @@ module bf_sched_select
       // The reader drops its idle bit two cycles after a request, and the
       // guard band test of the cycle after a request has not counted it, so
       // the port makes no request in the cycle after one
-      context_ready[k] = (|context_classes[k]) && reader_idle[k] && issued_last == 2'b00;
+      context_ready[k] = (|context_classes[k]) && reader_idle[k] && issued_last == 2'b00 &&
+          settle == '0;
     end
   end
 

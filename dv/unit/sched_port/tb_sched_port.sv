@@ -4,7 +4,7 @@ module tb_sched_port;
   import bf_pkg::*;
 
   localparam int Entries = 16;
-  localparam int Cycles = 120_000;
+  localparam int Cycles = 180_000;
   localparam int WatchdogCycles = 400_000;
   localparam logic [19:0] SchedBase = 20'h90000;
   localparam longint unsigned HorizonMax = (1 << GateHorizonW) - 1;
@@ -638,6 +638,7 @@ module tb_sched_port;
     logic [31:0] rdata;
     logic err;
     longint unsigned base;
+    logic [7:0] second_states;
 
     rst = 1'b1;
     ahead_ns = 64'd7_000_000_000;
@@ -720,10 +721,17 @@ module tb_sched_port;
     reg_write(16'h0060, 32'd0);
     reg_write(16'h0064, 32'd0);
 
-    // Lists: port 0 all open then a random set, port 1 alternating CQF
-    // gates 2 and 3. The change time is in the future, so it is the base.
+    // Lists: port 0 all open then a set that is random below class 4, port 1
+    // alternating CQF gates 2 and 3. The change time is in the future, so it
+    // is the base.
+    // The second entry of port 0 closes classes 4, 6 and 7 and opens the
+    // shaped class 5, with at least one class below 4 open. Otherwise the
+    // express classes fill the backlog for the whole cycle while preemption
+    // is active, and a draw that leaves them open starves the preemptable
+    // context and the unknown-length charges of the plan.
     base = time_base.phc_ns + 64'd40_000;
-    program_list(0, 8'hFF, 8'($urandom) & 8'hBF, 2600, 1400, base);
+    second_states = 8'h20 | 8'($urandom_range(1, 15));
+    program_list(0, 8'hFF, second_states, 2600, 1400, base);
     reg_refused(16'h0004, 32'd1, "arm while pending");
     reg_refused(16'h0010, 32'd4000, "administrative write while pending");
     reg_refused(16'h8004, 32'd100, "list write while pending");

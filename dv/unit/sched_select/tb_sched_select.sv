@@ -108,8 +108,10 @@ module tb_sched_select;
 
   // Model of selection state. A port's head may start once its length copy
   // has been held for three cycles, and the preemption state is taken over
-  // only between frames.
+  // only between frames. A takeover that moves a class to the other context
+  // is followed by two cycles without a request.
   logic [1:0] issued_last[NumDest];
+  int settle[NumDest];
   logic issued_before[NumDest];
   logic [NumClasses-1:0] tracked[NumDest][3];
   logic active_used[NumPorts];
@@ -117,6 +119,7 @@ module tb_sched_select;
   int busy_until[NumDest][2];
   int picks[NumDest][2][NumClasses];
   int idle_blocked;
+  int settled_takeovers;
   int resets;
   int popped[NumDest];
   int both_ready;
@@ -167,6 +170,7 @@ module tb_sched_select;
       reader_idle[d] = 2'b11;
       issued_last[d] = '0;
       issued_before[d] = 1'b0;
+      settle[d] = 0;
       tracked[d] = '{default: '0};
       popped[d] = -1;
       busy_until[d][0] = 0;
@@ -177,6 +181,7 @@ module tb_sched_select;
       end
     end
     idle_blocked = 0;
+    settled_takeovers = 0;
     resets = 0;
     both_ready = 0;
     beats_checked = 0;
@@ -221,6 +226,7 @@ module tb_sched_select;
         for (int d = 0; d < NumDest; d++) begin
           issued_last[d] = '0;
           issued_before[d] = 1'b0;
+          settle[d] = 0;
           tracked[d] = '{default: '0};
           popped[d] = -1;
           busy_until[d][0] = 0;
@@ -316,7 +322,8 @@ module tb_sched_select;
         mask[1] = head_valid[d] & settled & preemptable;
         for (int k = 0; k < 2; k++) begin
           pick[k]  = highest(mask[k]);
-          ready[k] = (pick[k] >= 0) && reader_idle[d][k] && issued_last[d] == 2'b00;
+          ready[k] = (pick[k] >= 0) && reader_idle[d][k] && issued_last[d] == 2'b00 &&
+              settle[d] == 0;
           if (pick[k] >= 0 && !reader_idle[d][k]) idle_blocked++;
         end
         if (ready == 2'b11) both_ready++;
@@ -326,8 +333,18 @@ module tb_sched_select;
         end
         if (d < NumPorts && reader_idle[d] == 2'b11 && issued_last[d] == 2'b00 &&
             !issued_before[d] && !(|ready)) begin
+          logic [NumClasses-1:0] preemptable_next;
+          preemptable_next = pstate.state[d].preempt_active ? ~cfg.port_cfg[d].express_class : '0;
+          if (preemptable_next != preemptable) begin
+            settle[d] = 2;
+            settled_takeovers++;
+          end else if (settle[d] > 0) begin
+            settle[d]--;
+          end
           active_used[d]  = pstate.state[d].preempt_active;
           express_used[d] = cfg.port_cfg[d].express_class;
+        end else if (settle[d] > 0) begin
+          settle[d]--;
         end
         issued_before[d] = |issued_last[d];
         tracked[d][2] = tracked[d][1];
@@ -364,8 +381,10 @@ module tb_sched_select;
     if (beats_checked < Cycles / 4) fail($sformatf("only %0d beats checked", beats_checked));
     if (both_ready < 100) fail("express and preemptable seldom ready together");
     if (resets != 1) fail("the reset in mid-traffic did not happen");
+    if (settled_takeovers < 20) fail("classes seldom moved between contexts");
     $display("sched_select: %0d beats, %0d waits for an idle reader, %0d express-first choices",
              beats_checked, idle_blocked, both_ready);
+    $display("sched_select: %0d takeovers that moved a class", settled_takeovers);
     $display("PASS sched_select");
     $finish;
   end

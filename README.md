@@ -182,9 +182,6 @@ Failing tests:
   passed before the last merges of this release and is not diagnosed.
 - `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 reads 1 after
   back-to-back frames of every drop reason, although every address is learnt.
-- `make unit-sched_port`: on the merged design the test's plan is seldom
-  reached (3 preemptable selections and no unknown-length charge, against
-  141 and 14 on the scheduler alone). Not diagnosed.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
