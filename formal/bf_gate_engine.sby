@@ -17,9 +17,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D LEMMAS --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_engine.sv bf_gate_engine_formal.sv
-bmc: read_slang -D SYNTHESIS --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_engine.sv bf_gate_engine_formal.sv
-cover: read_slang -D SYNTHESIS -D COVER --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_engine.sv bf_gate_engine_formal.sv
+prove: read_slang -D SYNTHESIS -D LEMMAS --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_sequencer.sv bf_gate_planner.sv bf_gate_executor.sv bf_gate_engine.sv bf_gate_engine_formal.sv
+bmc: read_slang -D SYNTHESIS --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_sequencer.sv bf_gate_planner.sv bf_gate_executor.sv bf_gate_engine.sv bf_gate_engine_formal.sv
+cover: read_slang -D SYNTHESIS -D COVER --top bf_gate_engine_formal bf_pkg.sv bf_ram_1r1w.sv bf_gate_sequencer.sv bf_gate_planner.sv bf_gate_executor.sv bf_gate_engine.sv bf_gate_engine_formal.sv
 prep -top bf_gate_engine_formal
 memory_map
 opt -fast
@@ -27,5 +27,8 @@ opt -fast
 [files]
 rtl/pkg/bf_pkg.sv
 rtl/common/bf_ram_1r1w.sv
+rtl/sched/bf_gate_sequencer.sv
+rtl/sched/bf_gate_planner.sv
+rtl/sched/bf_gate_executor.sv
 rtl/sched/bf_gate_engine.sv
 formal/bf_gate_engine_formal.sv

@@ -182,19 +182,21 @@ module bf_gate_engine_formal
 `ifdef LEMMAS
   // The change time is only written while it is not valid
   always_comb begin
-    if (!rst && (u_dut.seq_state != 4'd0 || u_dut.change_wanted || u_dut.restart_wanted)) begin
+    if (!rst && (u_dut.u_sequencer.seq_state != 4'd0 || u_dut.u_sequencer.change_wanted ||
+                 u_dut.u_sequencer.restart_wanted)) begin
       assert (!time_valid);
     end
     // A restart is started from idle in the cycle after a step
-    if (!rst && u_dut.restart_wanted) begin
-      assert (u_dut.seq_state == 4'd0);
+    if (!rst && u_dut.u_sequencer.restart_wanted) begin
+      assert (u_dut.u_sequencer.seq_state == 4'd0);
     end
     // A compare or hit of the change time belongs to a pending change
-    if (!rst && (u_dut.change_order_valid || u_dut.change_hit)) begin
+    if (!rst && (u_dut.u_executor.change_order_valid || u_dut.u_executor.change_hit)) begin
       assert (pending && time_valid);
     end
     // A change time is computed only for a pending change
-    if (!rst && ((u_dut.seq_state != 4'd0 && !u_dut.seq_restart) || u_dut.change_wanted)) begin
+    if (!rst && ((u_dut.u_sequencer.seq_state != 4'd0 && !u_dut.u_sequencer.seq_restart) ||
+                 u_dut.u_sequencer.change_wanted)) begin
       assert (pending);
     end
   end

@@ -102,13 +102,13 @@ planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
 planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
   "pop_in_flight[list] <= popped && list_count[list] > (CellW + 1)'(1);" \
   "pop_in_flight[list] <= 1'b0;" no_pop_wait
-planted bf_gate_engine bmc rtl/sched/bf_gate_engine.sv \
+planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "!change_hit && !step_now && order_ge(" \
   "!change_hit && !step_now && change_order.low_ge || 1'b0 && order_ge(" swap_on_low_word
-planted bf_gate_engine bmc rtl/sched/bf_gate_engine.sv \
+planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit;" \
   "change_order_valid <= pending && !step_now && !change_hit;" swap_before_time_known
-planted bf_gate_engine bmc rtl/sched/bf_gate_engine.sv \
+planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit;" \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit && !hold_hit;" \
   swap_late_at_hold

@@ -106,7 +106,26 @@ lists of its port in one RAM of ``2 x ENTRIES`` words behind
 ``bf_ram_1r1w``, as two banks, and a bank bit says which one is
 operational. A configuration change flips the bit, so no list is copied.
 
-The engine never searches the list. A planner walks it one entry at a time
+The engine is split into three modules around the RAM, which stays in
+``bf_gate_engine`` with its read arbitration (planner first, then the
+sequencer, then a host read).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bf_gate_planner``
+     - walks the operational list and pushes the next changes into the
+       executor's queue
+   * - ``bf_gate_executor``
+     - the change queue, the time compares, the states, hold and
+       operational parameters, the history and the horizon
+   * - ``bf_gate_sequencer``
+     - the administrative parameters taken at ``arm``, the change time, the
+       restart time after a step and the extension bound
+
+The engine never searches the list. The planner walks it one entry at a time
 and keeps the next three list changes in a small queue, each with its time,
 states, operation, entry number and whether it starts a cycle. An entry
 time is the previous one plus the interval, and a cycle end is the previous
@@ -127,7 +146,7 @@ pending configuration change, and wins when both hit together. A third one
 watches the hold time of the first change (its time minus the hold or
 release advance).
 
-Arming a change starts a sequencer that computes the change time. The base
+Arming a change starts the sequencer, which computes the change time. The base
 time in the past is brought forward with a sequential remainder: the
 difference to ``T0`` is divided by the cycle time one bit per cycle with a
 33-bit compare and subtract, 64 steps in all, and the change time is
@@ -339,7 +358,8 @@ The registers are listed in the Interface document. ``bf_sched_regs`` holds
 them and answers reads, and ``bf_sched_pkg`` has the per-port records it
 exchanges with the engines and the port logic. Gate list accesses go to the
 engine of the port, and reads of a list wait for the RAM's read port. The
-scheduler has no tables yet, so ``init_busy`` is low. A change error of any
+ATS scheduler table is cleared after a core reset, and ``init_busy`` is
+held while it is. A change error of any
 port sets ``IRQ_STATUS`` bit 3 through ``irq``.
 
 Checkers
@@ -352,14 +372,15 @@ requested on its own context, that no higher class of that context was
 waiting, and that the host never uses the preemptable context.
 
 The checker of each gate list engine asserts that no arm comes while a
-change is pending, that a read answer follows a request, that the change
-queue has no holes, is never pushed when full and holds its changes in
-time order, and that the gate states change only two cycles after a shown
-list change or a configuration change. The checker of each port's
-selection terms asserts that no overrun is ever counted, that no class may
-start behind a closed gate, and that a shaped class is not selected while
-the charge of its last frame is outstanding. The list swap property of the
-proof runs as ``bf_gate_engine_formal_sva`` (Formal proofs document).
+change is pending, that a read answer follows a request, and that the gate
+states change only two cycles after a shown list change or a configuration
+change. The checker of its executor asserts that the change queue has no
+holes, is never pushed when full and holds its changes in time order. The
+checker of each port's selection terms asserts that no overrun is ever
+counted, that no class may start behind a closed gate, and that a shaped
+class is not selected while the charge of its last frame is outstanding.
+The list swap property of the proof runs as ``bf_gate_engine_formal_sva``
+(Formal proofs document).
 
 Tests
 -----
@@ -438,8 +459,5 @@ Limits of the tests:
 Not built yet
 -------------
 
-* The ATS scheduler table and the eligibility computation of the pipeline
-  stage. Beats of ``TBL_ATS`` pass without ``done`` and are reported as
-  errors by ``bf_csr``. Selection already waits for ``elig``.
-* The scheduler sends no counter events; its counters live in its own
-  window.
+* The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
+  other counters live in its own window.

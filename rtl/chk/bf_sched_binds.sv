@@ -14,15 +14,20 @@ bind bf_sched_select bf_sched_select_chk #(
     .deq_preemptable    (deq_preemptable)
 );
 
-bind bf_gate_engine bf_gate_engine_chk #(
+bind bf_gate_engine bf_gate_engine_chk u_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .arm           (arm),
+    .pending       (pending),
+    .list_read     (list_read),
+    .list_read_done(list_read_done)
+);
+
+bind bf_gate_executor bf_gate_executor_chk #(
     .GATES(GATES)
 ) u_chk (
     .clk              (clk),
     .rst              (rst),
-    .arm              (arm),
-    .pending          (pending),
-    .list_read        (list_read),
-    .list_read_done   (list_read_done),
     .queue_valid      (queue_valid),
     .queue_first_at   (queue[0].at),
     .queue_second_at  (queue[1].at),

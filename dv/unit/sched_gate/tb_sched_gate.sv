@@ -408,7 +408,7 @@ module tb_sched_gate;
         $display("  running %b pending %b extended %b holding %b C %0d S %0d E %0d", m_running,
                  m_pending, m_extended, m_holding, m_change, m_start, m_end);
         $display("  dut pending %b time_valid %b change_time %0d seq %0d", pending, time_valid,
-                 change_time, u_dut.seq_state);
+                 change_time, u_dut.u_sequencer.seq_state);
         fail("horizon");
       end
     end
@@ -442,12 +442,12 @@ module tb_sched_gate;
         $display(
             "  queue %0d valid %b at %0d hold_at %0d op %0d index %0d boundary %b",
             k,
-            u_dut.queue_valid[k],
-            u_dut.queue[k].at,
-            u_dut.queue[k].hold_at,
-            u_dut.queue[k].operation,
-            u_dut.queue[k].index,
-            u_dut.queue[k].boundary
+            u_dut.u_executor.queue_valid[k],
+            u_dut.u_executor.queue[k].at,
+            u_dut.u_executor.queue[k].hold_at,
+            u_dut.u_executor.queue[k].operation,
+            u_dut.u_executor.queue[k].index,
+            u_dut.u_executor.queue[k].boundary
         );
         for (int i = 0; i < oper_count; i++)
         $display(

@@ -31,6 +31,9 @@ rtl/common/bf_crc32_d64.sv
 rtl/common/bf_rr_arb.sv
 rtl/common/bf_arb_2level.sv
 rtl/sched/bf_sched_pkg.sv
+rtl/sched/bf_gate_sequencer.sv
+rtl/sched/bf_gate_planner.sv
+rtl/sched/bf_gate_executor.sv
 rtl/sched/bf_gate_engine.sv
 rtl/sched/bf_sched_port.sv
 rtl/sched/bf_sched_regs.sv
@@ -46,6 +49,7 @@ rtl/chk/bf_arb_2level_chk.sv
 rtl/chk/bf_common_binds.sv
 rtl/chk/bf_sched_select_chk.sv
 rtl/chk/bf_gate_engine_chk.sv
+rtl/chk/bf_gate_executor_chk.sv
 rtl/chk/bf_sched_port_chk.sv
 rtl/chk/bf_sched_binds.sv
 dv/unit/sched_select/tb_sched_select.sv
