@@ -1,11 +1,11 @@
 // Assertions for the gate list engine
 module bf_gate_engine_chk (
-    input logic             clk,
-    input logic             rst,
-    input logic             arm,
-    input logic             pending,
-    input logic             list_read,
-    input logic             list_read_done
+    input logic clk,
+    input logic rst,
+    input logic arm,
+    input logic pending,
+    input logic list_read,
+    input logic list_read_done
 );
 
   a_arm_not_pending :

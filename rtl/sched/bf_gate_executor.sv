@@ -50,7 +50,7 @@ module bf_gate_executor
     output logic                        hold,
     output logic  [          GATES-1:0] prev_gates,
     output tick_t                       change_tick,
-    output logic  [   GateHorizonW-1:0] horizon             [GATES]
+    output logic  [   GateHorizonW-1:0] horizon              [GATES]
 );
 
   localparam int IndexW = $clog2(ENTRIES);

@@ -6,7 +6,7 @@ module bf_gate_planner
   import bf_pkg::*;
 #(
     parameter int ENTRIES = GateListEntries,
-    parameter int GATES = NumClasses
+    parameter int GATES   = NumClasses
 ) (
     input  logic                       clk,
     input  logic                       rst,

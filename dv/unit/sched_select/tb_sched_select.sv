@@ -321,7 +321,7 @@ module tb_sched_select;
         mask[0] = head_valid[d] & settled & ~preemptable;
         mask[1] = head_valid[d] & settled & preemptable;
         for (int k = 0; k < 2; k++) begin
-          pick[k]  = highest(mask[k]);
+          pick[k] = highest(mask[k]);
           ready[k] = (pick[k] >= 0) && reader_idle[d][k] && issued_last[d] == 2'b00 &&
               settle[d] == 0;
           if (pick[k] >= 0 && !reader_idle[d][k]) idle_blocked++;
