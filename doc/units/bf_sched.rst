@@ -318,6 +318,13 @@ drop by 4 each cycle. The test ``B + W <= X + floor(X / 4)``, with ``X``
 the engine's horizon in ns, is the rule ``0.8 ns x (B + W) <= H - t(n)`` in
 whole bytes. We register it one cycle before it is used.
 
+For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
+port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
+gets ``76 + 64 x addFragSize``, a shorter one ``S + 12``, and an unknown
+length ``135 + 64 x addFragSize``. The three values are an add of the
+shifted ``addFragSize`` to a constant, so the compare that picks the row is
+the only new logic in the path to ``W``.
+
 Each class also has a byte counter loaded with ``B + W`` when it is
 selected and dropped by 4 each cycle. A falling gate while it is not zero
 counts the class's overrun counter.
@@ -449,9 +456,11 @@ Limits of the tests:
 
 * ``sched_gate`` does not cover a hold advance at a cycle end that is then
   extended.
-* ``sched_port`` does not pin the first-fragment size of the guard band.
-  Changing 72 bytes to 64, or the 124-byte split to 125, was not caught,
+* ``sched_port`` does not pin the first-fragment size of the guard band,
   because the horizon is rarely within those few bytes of a waiting frame.
+  With the earlier rows, a planted change of the 72-byte first fragment to
+  64 bytes, or of the split to 125 bytes, was not caught.
+* ``sched_port`` runs with ``addFragSize`` 0 only.
 * No legal stimulus makes an overrun counter count, so its counting path is
   not exercised. The tests only read the counters as zero.
 * No test steps the PHC while CQF frames are in flight.

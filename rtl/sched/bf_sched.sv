@@ -238,6 +238,7 @@ module bf_sched
           .gates              (gate_states[d]),
           .horizon            (horizon[d]),
           .max_frame_len      (cfg.port_cfg[d].max_frame_len),
+          .add_frag_size      (cfg.port_cfg[d].add_frag_size),
           .idle_slope         (port_cfg[d].idle_slope),
           .deq_valid          (egress[d].deq_valid),
           .deq_class          (egress[d].deq_class),

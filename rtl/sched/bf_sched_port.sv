@@ -18,6 +18,7 @@ module bf_sched_port
     input  logic   [  NumClasses-1:0]              gates,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
+    input  logic   [             1:0]              add_frag_size,
     input  logic   [  NumClasses-1:0][ SlopeW-1:0] idle_slope,
     input  logic                                   deq_valid,
     input  class_t                                 deq_class,
@@ -35,9 +36,6 @@ module bf_sched_port
   localparam int ChargeShift = 19;
   localparam int SlopeShift = 5;
   localparam int MinSent = 60;
-  localparam int SplitLength = 124;
-  localparam int FirstFragmentWire = 72;
-  localparam int UnknownPreemptableWire = 131;
   localparam logic [BacklogW-1:0] DrainPerCycle = BacklogW'(4);
   localparam logic signed [CreditW-1:0] CreditMax = {1'b0, {(CreditW - 1) {1'b1}}};
 
@@ -63,6 +61,17 @@ module bf_sched_port
     return (sum < (BytesW + 1)'(MinSent)) ? BytesW'(MinSent) : sum[BytesW-1:0];
   endfunction
 
+  // Preemptable guard band bytes. The first cut falls after
+  // 64 x (1 + addFragSize) frame bytes and leaves at least 60, so a shorter
+  // frame goes whole.
+  logic [BytesW-1:0] split_length;
+  logic [BytesW-1:0] first_fragment_wire;
+  logic [BytesW-1:0] unknown_preemptable_wire;
+
+  assign split_length = BytesW'(124) + BytesW'({add_frag_size, 6'd0});
+  assign first_fragment_wire = BytesW'(76) + BytesW'({add_frag_size, 6'd0});
+  assign unknown_preemptable_wire = BytesW'(135) + BytesW'({add_frag_size, 6'd0});
+
   // Per-class head figures, registered
   logic [NumClasses-1:0] known;
   logic signed [4:0] delta[NumClasses];
@@ -83,15 +92,14 @@ module bf_sched_port
       delta[c] <= head_delta;
       if (length_known[c]) begin
         wire_bytes[c] <= sent + BytesW'(24);
-        if (preemptable_classes[c] && sent + BytesW'(4) >= BytesW'(SplitLength)) begin
-          guard[c] <= BytesW'(FirstFragmentWire);
+        if (preemptable_classes[c] && sent >= split_length) begin
+          guard[c] <= first_fragment_wire;
         end else begin
           guard[c] <= sent + BytesW'(12);
         end
       end else begin
         wire_bytes[c] <= max_frame_len + BytesW'(20);
-        guard[c] <= preemptable_classes[c] ? BytesW'(UnknownPreemptableWire) :
-            max_frame_len + BytesW'(8);
+        guard[c] <= preemptable_classes[c] ? unknown_preemptable_wire : max_frame_len + BytesW'(8);
       end
       guard_used[c]   <= guard[c];
       horizon_held[c] <= horizon[c];

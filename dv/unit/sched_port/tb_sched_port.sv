@@ -278,8 +278,8 @@ module tb_sched_port;
   function automatic int guard_bytes(input frame_t frame, input bit preemptable);
     int sent;
     sent = sent_length(frame.len, frame.vlan_valid, frame.untag, frame.rtag_op, frame.l2_len);
-    if (!frame.known) return preemptable ? 131 : MaxFrame + 8;
-    if (preemptable && sent + 4 >= 124) return 72;
+    if (!frame.known) return preemptable ? 135 : MaxFrame + 8;
+    if (preemptable && sent >= 124) return 76;
     return sent + 12;
   endfunction
 

@@ -237,7 +237,12 @@ Weaknesses:
   gate monitor accepts a change one cycle late, which use case 3 allows. The
   first-fragment size of the guard band is not pinned by a test, the overrun
   counters are only read as zero, and `make top-sched_extension` gives both
-  lists the same extension.
+  lists the same extension. `make unit-sched_port` runs the guard band with
+  `addFragSize` 0 only.
+- The timing of `hold` at the transmit MAC (third or fourth transmit edge
+  after the scheduler changes it, Interface document, Frame preemption) is
+  taken from the design's two-flop synchronizer and combinational cut
+  decision. No unit test measures it.
 - Tests: the stream tests report frames within 3 ticks (meters), 500 ns
   (stream gates) or one timer unit (FRER timeout) of a decision edge as
   undecided and keep the stimulus clear of them, so an error smaller than
