@@ -703,8 +703,10 @@ Two latches close a gate until software clears them in ``SGATE_STATUS``:
   a non-zero octet budget starts each pass with that budget, and each frame
   that arrives during the entry and passes the gate takes L from it. A frame
   with L larger than what is left is dropped as a gate drop and, with the
-  enable set, sets the latch. A frame that arrived before the last change
-  takes nothing from any budget.
+  enable set, sets the latch. A pass starts at every start of the entry,
+  also when a cycle restarts the entry that was already shown (a list of
+  one entry, or a cycle time shorter than entry 0). A frame that arrived
+  before the current pass started takes nothing from any budget.
 
 While a latch is set every frame of the gate is dropped and counted as a gate
 drop. Interrupt source 4 (``IRQ_STATUS``) is asserted while any latch or

@@ -59,6 +59,7 @@ module bf_gate_engine_formal
   logic hold;
   logic [GATES-1:0] prev_gates;
   tick_t change_tick;
+  tick_t entry_tick;
   logic [GateHorizonW-1:0] horizon[GATES];
   logic list_read_done;
   logic [GATES-1:0] list_read_states;
@@ -109,6 +110,7 @@ module bf_gate_engine_formal
       .hold                (hold),
       .prev_gates          (prev_gates),
       .change_tick         (change_tick),
+      .entry_tick          (entry_tick),
       .horizon             (horizon)
   );
 

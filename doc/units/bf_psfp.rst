@@ -65,8 +65,11 @@ entering beat with the change tick of every gate and register, per gate,
 whether the frame sees the state before or after the last change. Cycle 1
 then selects the filter's gate and compares the octets left with L, which
 keeps the cycle short enough for the filter forwarding ahead of it. The
-octets left are reloaded from the engine's states when its entry index or
-change tick moves, and a passing frame takes L in the cycle of its check.
+octets left are reloaded from the engine's states when its entry tick moves,
+and a passing frame takes L in the cycle of its check. The entry tick is
+needed beside the change tick because a one-entry list, or a cycle shorter
+than entry 0, restarts its entry without any change of state or index. A
+frame captured before the entry tick is not charged.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the

@@ -251,6 +251,10 @@ differences along with the queue when a change is shown.
      - out
      - states before the last change of ``gates`` and the tick of the first
        cycle that showed the current ones
+   * - ``entry_tick``
+     - out
+     - tick of the first cycle that showed the current entry, which also
+       moves when a cycle restarts the same entry with the same states
    * - ``horizon``
      - out
      - per gate, 20 bits, as above
@@ -407,8 +411,8 @@ Tests
        2^40 ns back with a power-of-two cycle time), 25 phase steps forward
        and back (12 while a change is pending, each counted as a change
        error), 18 restarts, extended and cut cycles, and rate trims of up to
-       5 %. In every cycle the gate states, the history and the change time
-       are compared exactly, and the horizon is checked to be no later than
+       5 %. In every cycle the gate states, the history, the entry start
+       tick and the change time are compared exactly, and the horizon is checked to be no later than
        the model's and, away from arms, steps and changes, equal to it.
        ``hold`` is compared in every cycle without advance, and on a
        directed list with a 300 ns hold and a 500 ns release advance. Both

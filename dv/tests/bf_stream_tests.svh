@@ -182,6 +182,7 @@ task automatic set_stream_gate(int gate, gate_entry_t entries[$], bit invalid_la
   bf_ref_stream_gate gate_model = new;
   bit [19:0] window = 20'(SgateStride * gate);
   longint cycle_ns = 0;
+  real poll_until_ps;
   bit [31:0] status;
   foreach (entries[e]) begin
     bit [383:0] entry = 0;
@@ -199,11 +200,14 @@ task automatic set_stream_gate(int gate, gate_entry_t entries[$], bit invalid_la
   reg_write(RegSgateExtension + window, 32'd0);
   reg_write(RegSgateLength + window, 32'(entries.size()));
   reg_write(RegSgateCtrl + window, {1'b1, 22'd0, 1'b1, 5'd0, octets_latch, invalid_latch, 1'b1});
-  for (int polls = 0; polls < 200; polls++) begin
+
+  // With the base time in the past the change lands up to one admin cycle
+  // after the arm time plus the change margin
+  poll_until_ps = $realtime + real'(cycle_ns + ChangeLeadNs + 2_000) * 1000.0;
+  do begin
     repeat (50) @(posedge clk_core);
     reg_read(RegSgateStatus + window, status);
-    if (!status[3]) break;
-  end
+  end while (status[3] && $realtime < poll_until_ps);
   if (status[3] || status[4]) tb_error($sformatf("stream gate %0d change: status %08h", gate, status));
   gate_model.enable = 1;
   gate_model.invalid_latch_enable = invalid_latch;

@@ -88,10 +88,10 @@ module bf_psfp_gates
   logic [PhcNsW-1:0] oper_base[GATES];
   logic [31:0] oper_cycle[GATES];
   logic [IndexW:0] oper_length[GATES];
-  logic [IndexW-1:0] entry_index[GATES];
   state_t shown[GATES];
   state_t shown_before[GATES];
   tick_t change_tick[GATES];
+  tick_t entry_tick[GATES];
 
   // Engine inputs
   logic [GATES-1:0] arm;
@@ -163,11 +163,12 @@ module bf_psfp_gates
         .oper_extension      (),
         .oper_length         (oper_length[g]),
         .change_error        (),
-        .entry_index         (entry_index[g]),
+        .entry_index         (),
         .gates               (shown[g]),
         .hold                (),
         .prev_gates          (shown_before[g]),
         .change_tick         (change_tick[g]),
+        .entry_tick          (entry_tick[g]),
         .horizon             ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
@@ -180,7 +181,6 @@ module bf_psfp_gates
   logic [OctetW-1:0] octets_left[GATES];
   logic [GATES-1:0] octets_unlimited;
   tick_t seen_tick[GATES];
-  logic [IndexW-1:0] seen_index[GATES];
   logic take_octets;
   logic [GateW-1:0] take_gate;
   len_t take_len;
@@ -190,14 +190,13 @@ module bf_psfp_gates
       for (int g = 0; g < GATES; g++) begin
         octets_left[g] <= '0;
         seen_tick[g]   <= '0;
-        seen_index[g]  <= '0;
       end
       octets_unlimited <= '1;
     end else begin
       for (int g = 0; g < GATES; g++) begin
-        seen_tick[g]  <= change_tick[g];
-        seen_index[g] <= entry_index[g];
-        if (change_tick[g] != seen_tick[g] || entry_index[g] != seen_index[g]) begin
+        // Every entry start begins a pass, also the restart of a one-entry list
+        seen_tick[g] <= entry_tick[g];
+        if (entry_tick[g] != seen_tick[g]) begin
           octets_left[g]      <= shown[g].octets;
           octets_unlimited[g] <= shown[g].octets == '0;
         end else if (take_octets && take_gate == GateW'(g)) begin
@@ -219,11 +218,13 @@ module bf_psfp_gates
   always_ff @(posedge clk) begin
     for (int g = 0; g < GATES; g++) begin
       tick_t  since;
+      tick_t  since_entry;
       // The octet budget of an entry is taken from the engine when it shows
       /* verilator lint_off UNUSEDSIGNAL */
       state_t arrival_state;
       /* verilator lint_on UNUSEDSIGNAL */
       since = probe_tick - change_tick[g];
+      since_entry = probe_tick - entry_tick[g];
       // A frame captured before the last change sees the states before it
       arrival_state = since[TickW-1] ? shown_before[g] : shown[g];
       if (!control[g].enable) begin
@@ -237,7 +238,7 @@ module bf_psfp_gates
       end else begin
         open1[g]      <= arrival_state.open;
         ipv_valid1[g] <= arrival_state.ipv_valid;
-        counts1[g]    <= !since[TickW-1];
+        counts1[g]    <= !since_entry[TickW-1];
       end
       ipv1[g] <= arrival_state.ipv;
     end

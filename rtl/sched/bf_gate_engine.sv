@@ -55,6 +55,7 @@ module bf_gate_engine
     output logic                        hold,
     output logic  [          GATES-1:0] prev_gates,
     output tick_t                       change_tick,
+    output tick_t                       entry_tick,
     output logic  [   GateHorizonW-1:0] horizon             [GATES]
 );
 
@@ -294,6 +295,7 @@ module bf_gate_engine
       .hold                 (hold),
       .prev_gates           (prev_gates),
       .change_tick          (change_tick),
+      .entry_tick           (entry_tick),
       .horizon              (horizon)
   );
 

@@ -50,6 +50,7 @@ module bf_gate_executor
     output logic                        hold,
     output logic  [          GATES-1:0] prev_gates,
     output tick_t                       change_tick,
+    output tick_t                       entry_tick,
     output logic  [   GateHorizonW-1:0] horizon              [GATES]
 );
 
@@ -104,6 +105,7 @@ module bf_gate_executor
   logic [GATES-1:0] current_states;
   logic current_hold;
   logic [IndexW-1:0] current_index;
+  logic current_started;
   logic head_hold_done;
   logic extended;
 
@@ -227,6 +229,7 @@ module bf_gate_executor
       current_states <= IDLE_STATES;
       current_hold <= 1'b0;
       current_index <= '0;
+      current_started <= 1'b0;
       head_hold_done <= 1'b0;
       running <= 1'b0;
       pending <= 1'b0;
@@ -240,6 +243,7 @@ module bf_gate_executor
       change_error <= 1'b0;
     end else begin
       change_error <= 1'b0;
+      current_started <= change_take || pop;
 
       if (step_now) begin
         step_hold <= running;
@@ -292,12 +296,17 @@ module bf_gate_executor
       hold <= 1'b0;
       prev_gates <= IDLE_STATES;
       change_tick <= '0;
+      entry_tick <= '0;
     end else begin
       gates <= current_states;
       hold  <= current_hold;
       if (current_states != gates) begin
         prev_gates  <= gates;
         change_tick <= tick + 1'b1;
+      end
+      // Also a restart of the same entry, which changes no state
+      if (current_started) begin
+        entry_tick <= tick + 1'b1;
       end
     end
   end

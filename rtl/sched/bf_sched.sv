@@ -138,6 +138,7 @@ module bf_sched
     /* verilator lint_off UNUSEDSIGNAL */
     logic [NumClasses-1:0] prev_gates;
     tick_t change_tick;
+    tick_t entry_tick;
     /* verilator lint_on UNUSEDSIGNAL */
 
     bf_gate_engine #(
@@ -184,6 +185,7 @@ module bf_sched
         .hold                (hold[p]),
         .prev_gates          (prev_gates),
         .change_tick         (change_tick),
+        .entry_tick          (entry_tick),
         .horizon             (horizon[p])
     );
 

@@ -4,7 +4,7 @@ module tb_psfp_gate;
 
   localparam int Streams = 64;
   localparam int Filters = 12;
-  localparam int Used = 6;
+  localparam int Used = 7;
   localparam longint Latency = 7;
   localparam longint WatchdogCycles = 400000;
   localparam longint Guard = 40;
@@ -80,6 +80,8 @@ module tb_psfp_gate;
   int stat_octets;
   int stat_ipv;
   int stat_before;
+  int stat_restart_pass;
+  int stat_restart_octets;
 
   beat_t expected_beat[$];
   longint expected_cycle[$];
@@ -173,12 +175,14 @@ module tb_psfp_gate;
         if (gates[g].invalid_enable) gates[g].invalid_latch = 1'b1;
       end else if (k >= 0) begin
         if (pass_id != gates[g].pass_id) begin
+          if (g == 6 && gates[g].pass_id >= 0) stat_restart_pass++;
           gates[g].pass_id    = pass_id;
           gates[g].octets_left = gates[g].entries[k].octets;
         end
         if (gates[g].entries[k].octets != 0 && len > gates[g].octets_left) begin
           drop = 1'b1;
           stat_octets++;
+          if (g == 6) stat_restart_octets++;
           if (gates[g].octets_enable) gates[g].octets_latch = 1'b1;
         end else begin
           gates[g].octets_left -= len;
@@ -445,6 +449,8 @@ module tb_psfp_gate;
     stat_octets = 0;
     stat_ipv = 0;
     stat_before = 0;
+    stat_restart_pass = 0;
+    stat_restart_octets = 0;
     beat_in.valid = 1'b0;
     beat_in.beat = '0;
     sdu_viol.valid = 1'b0;
@@ -466,7 +472,7 @@ module tb_psfp_gate;
     rst = 1'b0;
     while (init_busy) @(negedge clk);
 
-    // Streams 0 to 11 on gates 0 to 5, stream 11 without its gate
+    // Streams 0 to 11 on gates 0 to 6, stream 11 without its gate
     for (int s = 0; s < Filters; s++) write_filter(s, s != 11, s % Used);
 
     // Gate 0: IPV in its first entry and an octet budget in its third
@@ -488,10 +494,15 @@ module tb_psfp_gate;
     // Gate 4 is enabled but never armed and stays closed, gate 5 stays disabled
     gates[4].entries = '{entry(1, 0, 0, 1000, 0)};
     configure(4, 1'b1, 1'b1, 1'b0, phc_of(cycle) + 30000, 1000);
+    // Gate 6: one entry with a budget, so every cycle restarts the same entry
+    // and no state changes between passes
+    gates[6].entries = '{entry(1, 0, 0, 1200, 2000)};
+    configure(6, 1'b0, 1'b0, 1'b1, phc_of(cycle) + 30000, 1200);
 
     // Frames before the lists start see the admin states
     for (int n = 0; n < 200; n++) random_frame();
     for (int g = 0; g < 4; g++) arm(g);
+    arm(6);
     write_list(0, 0, 0, gates[0].entries[0], 1'b1);
     write_list(0, 1, 0, gates[0].entries[0], 1'b1);
     write_list(5, 0, 0, entry(1, 0, 0, 63, 0), 1'b1);
@@ -583,10 +594,13 @@ module tb_psfp_gate;
 
     if (expected_beat.size() != 0) fail("beats missing at the end");
     if (expected_count_code.size() != 0) fail("counter events missing at the end");
-    if (stat_closed < 500 || stat_latched < 500 || stat_octets < 100 || stat_ipv < 500)
+    if (stat_closed < 500 || stat_latched < 500 || stat_octets < 100 || stat_ipv < 500 ||
+        stat_restart_pass < 100 || stat_restart_octets < 20)
       fail("cases not all seen");
     $display("pass %0d closed %0d latched %0d octets %0d ipv %0d, beats %0d", stat_pass,
              stat_closed, stat_latched, stat_octets, stat_ipv, checked);
+    $display("one-entry list: %0d passes after a restart, %0d octet drops", stat_restart_pass,
+             stat_restart_octets);
     if (errors == 0) $display("PASS psfp_gate");
     $finish;
   end

@@ -112,6 +112,7 @@ module tb_sched_gate;
   logic hold;
   logic [Gates-1:0] prev_gates;
   tick_t change_tick;
+  tick_t entry_tick;
   logic [GateHorizonW-1:0] horizon[Gates];
 
   bf_gate_engine #(
@@ -158,6 +159,7 @@ module tb_sched_gate;
       .hold                (hold),
       .prev_gates          (prev_gates),
       .change_tick         (change_tick),
+      .entry_tick          (entry_tick),
       .horizon             (horizon)
   );
 
@@ -198,6 +200,7 @@ module tb_sched_gate;
   bit m_hold;
   bit [Gates-1:0] m_prev;
   tick_t m_change_tick;
+  tick_t m_entry_tick;
   int m_errors;
   int dut_errors;
   int settle;
@@ -255,6 +258,7 @@ module tb_sched_gate;
     m_states = '1;
     m_prev = '1;
     m_change_tick = '0;
+    m_entry_tick = '0;
     m_hold = 0;
     m_index = 0;
     m_cycle_id = 0;
@@ -344,6 +348,7 @@ module tb_sched_gate;
         m_cycle_id++;
         m_index = 0;
         m_shown_cycle = m_cycle_id;
+        m_entry_tick = now;
         m_states = oper_list[0].states;
         m_hold = hold_after(oper_list[0].operation, m_hold);
         settle = 0;
@@ -369,6 +374,7 @@ module tb_sched_gate;
       if (index != m_index || m_cycle_id != m_shown_cycle) begin
         m_index = index;
         m_shown_cycle = m_cycle_id;
+        m_entry_tick = now;
         m_states = oper_list[index].states;
         m_hold = hold_after(oper_list[index].operation, m_hold);
       end
@@ -460,6 +466,11 @@ module tb_sched_gate;
         fail("hold");
       end
       if (prev_gates !== m_prev || change_tick !== m_change_tick) fail("gate history");
+      if (entry_tick !== m_entry_tick) begin
+        $display("cycle %0d t %0d entry tick %0d expected %0d", cycle, phc_ns, entry_tick,
+                 m_entry_tick);
+        fail("entry start tick");
+      end
       if (settle > 200 && time_valid && m_pending && change_time !== m_change) begin
         $display("cycle %0d change time %0d expected %0d", cycle, change_time, m_change);
         fail("change time");
