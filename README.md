@@ -239,6 +239,12 @@ Weaknesses:
   counters are only read as zero, and `make top-sched_extension` gives both
   lists the same extension. `make unit-sched_port` runs the guard band with
   `addFragSize` 0 only.
+- The guard band backlog of the preemptable context drains at line rate
+  from a frame's selection, also while `hold` keeps the rest of a cut frame
+  back. When hold is released at a gate opening, that rest goes first and a
+  preemptable frame selected at the opening can run past its own close.
+  Not fixed and not tested; releasing hold a maximum frame time before the
+  opening avoids it.
 - The timing of `hold` at the transmit MAC (third or fourth transmit edge
   after the scheduler changes it, Interface document, Frame preemption) is
   taken from the design's two-flop synchronizer and combinational cut
