@@ -728,7 +728,7 @@ module tb_sched_port;
     // shaped class 5, with at least one class below 4 open. Otherwise the
     // express classes fill the backlog for the whole cycle while preemption
     // is active, and a draw that leaves them open starves the preemptable
-    // context and the unknown-length charges of the plan.
+    // context and the unknown-length charges that the run must reach.
     base = time_base.phc_ns + 64'd40_000;
     second_states = 8'h20 | 8'($urandom_range(1, 15));
     program_list(0, 8'hFF, second_states, 2600, 1400, base);
