@@ -386,6 +386,19 @@ asserted and preemption is active, the MAC starts no preemptable frame and no
 continuation, and cuts a preemptable frame on the wire at the first allowed
 point. Express frames, verify and respond are not affected.
 
+``hold`` crosses to ``xgmii_tx_clk[p]`` through a two-flop synchronizer.
+Count the rising edges of ``xgmii_tx_clk[p]`` after the core edge at which
+``hold`` changes. The MAC acts on the new value for the word it launches at
+the third edge (the fourth when the first edge falls inside the
+synchronizer's metastability window) and for every later word, where a word
+is launched one edge before it is on ``xgmii_txd`` to be sampled. That word
+is the first that can be held back as a cut point, or as the start word of a
+preemptable frame or continuation. In time, no word launched 12.8 ns or less
+after the core edge sees the change, and every word launched more than
+25.6 ns after it does. For example, with the first edge 2 ns after the
+change of ``hold``, the first word that can be cut is launched at the third
+edge, 14.8 ns after the change, and sampled on ``xgmii_txd`` at 21.2 ns.
+
 Receive
 ~~~~~~~
 
@@ -1224,7 +1237,9 @@ takes the highest candidate among its own classes, and both contexts can
 have a frame in flight. With preemption not active every class is express.
 A change of the active state is taken over only in a cycle in which both
 transmit contexts of the port are idle and neither has selected in the two
-cycles before, so it never cuts or strands a frame already dequeued.
+cycles before, so it never cuts or strands a frame already dequeued. When
+the takeover moves a class from one context to the other, neither context
+of the port selects in the two cycles after the takeover cycle.
 
 A context selects at most every other cycle, and after a selection on a
 port neither context of that port selects in the next cycle. When both
@@ -1364,12 +1379,21 @@ port's maximum frame length (with FCS):
      - ``S + 12`` (preamble and SFD, frame, FCS)
    * - express, or any frame while preemption is not active, length unknown
      - ``M + 8``
-   * - preemptable with preemption active, ``S + 4 >= 124``
-     - 72 (the first 64-byte fragment and its preamble)
-   * - preemptable with preemption active, ``S + 4 < 124``
-     - ``S + 12``, because the frame cannot be split
+   * - preemptable with preemption active, ``S >= 124 + 64 x addFragSize``
+     - ``64 x (1 + addFragSize) + 12``, the first fragment with its mCRC and
+       preamble (76 with ``addFragSize`` 0)
+   * - preemptable with preemption active, ``S < 124 + 64 x addFragSize``
+     - ``S + 12``, because the frame cannot be cut
    * - preemptable with preemption active, length unknown
-     - 131
+     - ``64 x (1 + addFragSize) + 71``, room for the longest frame that
+       cannot be cut (135 with ``addFragSize`` 0)
+
+The preemptable rows follow the cut rule of Frame preemption: the first
+cut falls after ``64 x (1 + addFragSize)`` frame bytes and leaves at least
+60. With ``addFragSize`` 0 a frame under 128 bytes with FCS (``S`` under
+124) therefore goes whole and must fit whole, and a frame of 128 bytes or
+more needs room for its first fragment of 68 bytes and the 8 bytes before
+it.
 
 ``B`` is a per-port count of wire bytes of frames already selected. Each
 selection adds the frame's full wire bytes ``S + 24`` (preamble, FCS and a
@@ -1389,7 +1413,10 @@ closed (``SCHED_OVERRUN``). A frame counts as being sent from its
 selection until ``B + W`` bytes (the values of its own guard band test)
 have been taken off at 4 bytes a cycle, the first 4 in the cycle of the
 selection. The counter counts one when the class's gate closes while that
-has not happened. It must stay zero.
+has not happened. In normal operation it stays zero. Because the bytes are
+taken off per core cycle while the horizon is in PHC time, a PHC increment
+above 3.2 ns lets a frame that passed its test with less than the rate
+difference to spare be counted.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~

@@ -106,7 +106,26 @@ lists of its port in one RAM of ``2 x ENTRIES`` words behind
 ``bf_ram_1r1w``, as two banks, and a bank bit says which one is
 operational. A configuration change flips the bit, so no list is copied.
 
-The engine never searches the list. A planner walks it one entry at a time
+The engine is split into three modules around the RAM, which stays in
+``bf_gate_engine`` with its read arbitration (planner first, then the
+sequencer, then a host read).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bf_gate_planner``
+     - walks the operational list and pushes the next changes into the
+       executor's queue
+   * - ``bf_gate_executor``
+     - the change queue, the time compares, the states, hold and
+       operational parameters, the history and the horizon
+   * - ``bf_gate_sequencer``
+     - the administrative parameters taken at ``arm``, the change time, the
+       restart time after a step and the extension bound
+
+The engine never searches the list. The planner walks it one entry at a time
 and keeps the next three list changes in a small queue, each with its time,
 states, operation, entry number and whether it starts a cycle. An entry
 time is the previous one plus the interval, and a cycle end is the previous
@@ -127,7 +146,7 @@ pending configuration change, and wins when both hit together. A third one
 watches the hold time of the first change (its time minus the hold or
 release advance).
 
-Arming a change starts a sequencer that computes the change time. The base
+Arming a change starts the sequencer, which computes the change time. The base
 time in the past is brought forward with a sequential remainder: the
 difference to ``T0`` is divided by the cycle time one bit per cycle with a
 33-bit compare and subtract, 64 steps in all, and the change time is
@@ -264,7 +283,10 @@ context when the port's preemption is active and its bit in
 ``express_class`` is clear. The selector keeps its own copy of
 ``preempt_active`` and takes over a new value only when both readers are
 idle and neither context requested in the two cycles before, so a change
-lands between frames. The host destination uses only its express context.
+lands between frames. When a takeover moves a class to the other context,
+neither context requests in the next two cycles, because the guard band
+bytes and the fit test of those cycles were formed with the old contexts.
+The host destination uses only its express context.
 
 In every cycle each context looks at the classes it owns that have a head
 (``head_valid``) and may start, and picks the highest one. A context may
@@ -299,6 +321,13 @@ when one is added, plus 6 for an R-TAG insert, minus 6 for a strip with
 drop by 4 each cycle. The test ``B + W <= X + floor(X / 4)``, with ``X``
 the engine's horizon in ns, is the rule ``0.8 ns x (B + W) <= H - t(n)`` in
 whole bytes. We register it one cycle before it is used.
+
+For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
+port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
+gets ``76 + 64 x addFragSize``, a shorter one ``S + 12``, and an unknown
+length ``135 + 64 x addFragSize``. The three values are an add of the
+shifted ``addFragSize`` to a constant, so the compare that picks the row is
+the only new logic in the path to ``W``.
 
 Each class also has a byte counter loaded with ``B + W`` when it is
 selected and dropped by 4 each cycle. A falling gate while it is not zero
@@ -340,7 +369,8 @@ The registers are listed in the Interface document. ``bf_sched_regs`` holds
 them and answers reads, and ``bf_sched_pkg`` has the per-port records it
 exchanges with the engines and the port logic. Gate list accesses go to the
 engine of the port, and reads of a list wait for the RAM's read port. The
-scheduler has no tables yet, so ``init_busy`` is low. A change error of any
+ATS scheduler table is cleared after a core reset, and ``init_busy`` is
+held while it is. A change error of any
 port sets ``IRQ_STATUS`` bit 3 through ``irq``.
 
 Checkers
@@ -353,14 +383,15 @@ requested on its own context, that no higher class of that context was
 waiting, and that the host never uses the preemptable context.
 
 The checker of each gate list engine asserts that no arm comes while a
-change is pending, that a read answer follows a request, that the change
-queue has no holes, is never pushed when full and holds its changes in
-time order, and that the gate states change only two cycles after a shown
-list change or a configuration change. The checker of each port's
-selection terms asserts that no overrun is ever counted, that no class may
-start behind a closed gate, and that a shaped class is not selected while
-the charge of its last frame is outstanding. The list swap property of the
-proof runs as ``bf_gate_engine_formal_sva`` (Formal proofs document).
+change is pending, that a read answer follows a request, and that the gate
+states change only two cycles after a shown list change or a configuration
+change. The checker of its executor asserts that the change queue has no
+holes, is never pushed when full and holds its changes in time order. The
+checker of each port's selection terms asserts that no overrun is ever
+counted, that no class may start behind a closed gate, and that a shaped
+class is not selected while the charge of its last frame is outstanding.
+The list swap property of the proof runs as ``bf_gate_engine_formal_sva``
+(Formal proofs document).
 
 Tests
 -----
@@ -391,12 +422,16 @@ Tests
    * - ``sched_port``
      - ``make unit-sched_port``
      - ``bf_sched`` with 16-entry lists, against a model of Scheduling
-       rules, for 120,000 cycles of random traffic on port 0: frames of
+       rules, for 180,000 cycles of random traffic on port 0: frames of
        known and unknown length with random tag edits, eligibility times in
        the past and the future, two shaped classes, a reader model with
        ``copy_end`` and discarded copies, and two changes of the preemption
-       state. Port 0 runs a two-entry list (all open, then a random set) and
-       port 1 an alternating CQF list. Every cycle checks the gate states of
+       state. Port 0 runs a two-entry list (all open, then a set that closes
+       classes 4, 6 and 7, opens class 5 and is random below class 4, with
+       one of them open) and port 1 an alternating CQF list. The second
+       entry leaves room for the preemptable context and for frames of
+       unknown length in the shaped classes, which an open express class
+       would crowd out. Every cycle checks the gate states of
        both ports, the selection (class and context) and the credits. In the
        24 cycles around the configuration change, and in the two cycles
        after a change of the preemption state, a selection is only checked
@@ -411,10 +446,11 @@ Tests
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
        preemption states at all nine destinations, against a model of strict
-       priority, the express and preemptable split and the reader-idle rule.
+       priority, the express and preemptable split, the reader-idle rule and
+       the two cycles without a request after a takeover that moves a class.
        Every class is picked on each context it can use. The same run sends
        random frame and management beats through the pipeline stage and
-       checks the 4-cycle latency, the class map, the eligibility time and
+       checks the 7-cycle latency, the class map, the eligibility time and
        that dropped frames and management beats pass unchanged. The class
        map registers are checked for their reset value, read back and
        refused writes. Halfway through, a core reset in mid-traffic is
@@ -424,9 +460,11 @@ Limits of the tests:
 
 * ``sched_gate`` does not cover a hold advance at a cycle end that is then
   extended.
-* ``sched_port`` does not pin the first-fragment size of the guard band.
-  Changing 72 bytes to 64, or the 124-byte split to 125, was not caught,
+* ``sched_port`` does not pin the first-fragment size of the guard band,
   because the horizon is rarely within those few bytes of a waiting frame.
+  With the earlier rows, a planted change of the 72-byte first fragment to
+  64 bytes, or of the split to 125 bytes, was not caught.
+* ``sched_port`` runs with ``addFragSize`` 0 only.
 * No legal stimulus makes an overrun counter count, so its counting path is
   not exercised. The tests only read the counters as zero.
 * No test steps the PHC while CQF frames are in flight.
@@ -434,8 +472,5 @@ Limits of the tests:
 Not built yet
 -------------
 
-* The ATS scheduler table and the eligibility computation of the pipeline
-  stage. Beats of ``TBL_ATS`` pass without ``done`` and are reported as
-  errors by ``bf_csr``. Selection already waits for ``elig``.
-* The scheduler sends no counter events; its counters live in its own
-  window.
+* The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
+  other counters live in its own window.

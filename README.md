@@ -186,9 +186,6 @@ Failing tests:
   learnt. The learn path now has two slots per receive context and a shared
   queue of 16 (`make unit-fdb_learn` passes), but the top-level test has not
   been run again on that design, so it stays listed.
-- `make unit-sched_port`: on the merged design the test's plan is seldom
-  reached (3 preemptable selections and no unknown-length charge, against
-  141 and 14 on the scheduler alone). Not diagnosed.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -253,7 +250,18 @@ Weaknesses:
   gate monitor accepts a change one cycle late, which use case 3 allows. The
   first-fragment size of the guard band is not pinned by a test, the overrun
   counters are only read as zero, and `make top-sched_extension` gives both
-  lists the same extension.
+  lists the same extension. `make unit-sched_port` runs the guard band with
+  `addFragSize` 0 only.
+- The guard band backlog of the preemptable context drains at line rate
+  from a frame's selection, also while `hold` keeps the rest of a cut frame
+  back. When hold is released at a gate opening, that rest goes first and a
+  preemptable frame selected at the opening can run past its own close.
+  Not fixed and not tested; releasing hold a maximum frame time before the
+  opening avoids it.
+- The timing of `hold` at the transmit MAC (third or fourth transmit edge
+  after the scheduler changes it, Interface document, Frame preemption) is
+  taken from the design's two-flop synchronizer and combinational cut
+  decision. No unit test measures it.
 - Tests: the stream tests report frames within 3 ticks (meters), 500 ns
   (stream gates) or one timer unit (FRER timeout) of a decision edge as
   undecided and keep the stimulus clear of them, so an error smaller than
