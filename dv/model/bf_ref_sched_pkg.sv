@@ -11,15 +11,24 @@ package bf_ref_sched_pkg;
   localparam real WheelPs = 10 * CorePeriodPs;
   localparam real LineRateBps = 10.0e9;
 
-  // Preemption limits of the guard band
-  localparam int FirstFragmentBytes = 64;
-  localparam int SplitMinBytes = 124;
-  localparam int UnknownPreemptableBytes = 123;
+  // Cut rule of the merge sublayer, in frame bytes without FCS: cuts fall
+  // on multiples of 8, a fragment holds at least 60 + 64 x addFragSize
+  // frame bytes and the last one at least 60
+  localparam int CutGrainBytes = 8;
+  localparam int FragmentMinBytes = 60;
+  localparam int FinalMinFrameBytes = 60;
+  localparam int MCrcBytes = 4;
 
   // One gate control list. The intervals are in nanoseconds of PHC time.
+  // Gate list entry operations
+  localparam bit [1:0] OpSetGates = 2'd0;
+  localparam bit [1:0] OpSetHold = 2'd1;
+  localparam bit [1:0] OpSetRelease = 2'd2;
+
   class bf_gate_list;
     bit [7:0] states[$];
     longint intervals[$];
+    bit [1:0] operations[$];
     longint base_time = 0;
     longint cycle_time = 1000;
     longint extension = 0;
@@ -28,15 +37,18 @@ package bf_ref_sched_pkg;
       bf_gate_list other = new;
       other.states = states;
       other.intervals = intervals;
+      other.operations = operations;
       other.base_time = base_time;
       other.cycle_time = cycle_time;
       other.extension = extension;
       return other;
     endfunction
 
-    function automatic void add(bit [7:0] gate_states, longint interval);
+    function automatic void add(bit [7:0] gate_states, longint interval,
+                                bit [1:0] operation = OpSetGates);
       states.push_back(gate_states);
       intervals.push_back(interval);
+      operations.push_back(operation);
     endfunction
 
     function automatic longint total();
@@ -72,6 +84,70 @@ package bf_ref_sched_pkg;
     cycles = (t0 - base_time + cycle_time - 1) / cycle_time;
     return base_time + cycles * cycle_time;
   endfunction
+
+  // First frame byte at which the merge sublayer may cut a fragment
+  function automatic int first_cut_bytes(int add_frag_size);
+    int least = FragmentMinBytes + 64 * add_frag_size;
+    return (least + CutGrainBytes - 1) / CutGrainBytes * CutGrainBytes;
+  endfunction
+
+  function automatic bit splittable(int frame_bytes, int add_frag_size);
+    return frame_bytes - first_cut_bytes(add_frag_size) >= FinalMinFrameBytes;
+  endfunction
+
+  // Bytes W of the guard band test for a frame of the given length with
+  // FCS. A preemptable frame that can be cut needs room for its first
+  // fragment with mCRC and preamble. One that cannot, or one of unknown
+  // length, needs room for the longest frame that cannot be cut.
+  function automatic int guard_band_bytes(int length, bit known, bit preemptable, int add_frag_size,
+                                          int max_frame);
+    int longest_whole = first_cut_bytes(add_frag_size) + FinalMinFrameBytes - 1;
+    if (preemptable) begin
+      if (!known) return longest_whole + 4 + PreambleBytes;
+      if (splittable(length - 4, add_frag_size)) begin
+        return first_cut_bytes(add_frag_size) + MCrcBytes + PreambleBytes;
+      end
+    end
+    return (known ? length : max_frame) + PreambleBytes;
+  endfunction
+
+  // Cut points in frame bytes from the start of the frame
+  function automatic bit cut_allowed(int at, int fragment_start, int frame_bytes, int add_frag_size);
+    return at % CutGrainBytes == 0 && at - fragment_start >= FragmentMinBytes + 64 * add_frag_size &&
+        frame_bytes - at >= FinalMinFrameBytes;
+  endfunction
+
+  // First cut point at or after a byte position of a fragment that began
+  // at fragment_start, or -1 when the frame must run to its end
+  function automatic int first_cut_from(int position, int fragment_start, int frame_bytes,
+                                        int add_frag_size);
+    int at = fragment_start + FragmentMinBytes + 64 * add_frag_size;
+    if (position > at) at = position;
+    at = (at + CutGrainBytes - 1) / CutGrainBytes * CutGrainBytes;
+    if (frame_bytes - at < FinalMinFrameBytes) return -1;
+    return at;
+  endfunction
+
+  // Guard band test of a head selected with t_ns to the horizon, both in
+  // PHC nanoseconds
+  function automatic bit guard_fits(longint bytes, real t_ns, real horizon_ns);
+    return 0.8 * real'(bytes) <= horizon_ns - t_ns;
+  endfunction
+
+  // Overrun rule: a frame selected in a cycle at t_ns is being sent until
+  // its B + W bytes have gone at 4 bytes a cycle, the first 4 in its own
+  // cycle. The close is shown in the first cycle at or after close_ns, so
+  // it is overrun when that cycle comes sooner.
+  function automatic bit overrun_at(longint bytes, real t_ns, real close_ns, real increment_ns);
+    longint cycles_to_close = longint'($ceil((close_ns - t_ns) / increment_ns));
+    longint cycles_sending = (bytes + 3) / 4;
+    return cycles_to_close < cycles_sending;
+  endfunction
+
+  typedef struct {
+    longint at_ns;
+    bit value;
+  } hold_edge_t;
 
   // Gate timeline of one port as a function of PHC time. Lookups move a
   // cursor, so a run of increasing times costs one step per entry.
@@ -204,6 +280,44 @@ package bf_ref_sched_pkg;
         probe = change_at;
       end
       return TimeNever;
+    endfunction
+
+    // Edges of hold up to until_ns from the set and hold and set and
+    // release entries, in PHC time. Entry 0 of a list acts at its change
+    // time without advance.
+    function automatic void hold_edges(longint hold_advance, longint release_advance, longint until_ns,
+                                       ref hold_edge_t edges[$]);
+      edges.delete();
+      foreach (eras[e]) begin
+        bf_gate_list list = eras[e].list;
+        longint t = eras[e].start_time;
+        for (int guard = 0; guard < 100000 && t < eras[e].end_time && t < until_ns; guard++) begin
+          longint cycle_start;
+          longint cycle_end;
+          longint offset;
+          cycle_of(e, t, cycle_start, cycle_end);
+          offset = cycle_start;
+          for (int k = 0; k < list.states.size(); k++) begin
+            hold_edge_t change;
+            bit [1:0] operation = k < list.operations.size() ? list.operations[k] : OpSetGates;
+            bit first = k == 0 && offset == eras[e].start_time;
+            if (offset >= cycle_end || offset >= eras[e].end_time) break;
+            if (operation == OpSetHold) begin
+              change.at_ns = first ? offset : offset - hold_advance;
+              change.value = 1;
+              edges.push_back(change);
+            end else if (operation == OpSetRelease) begin
+              change.at_ns = first ? offset : offset - release_advance;
+              change.value = 0;
+              edges.push_back(change);
+            end
+            offset += list.intervals[k];
+          end
+          if (cycle_end <= t) break;
+          t = cycle_end;
+        end
+      end
+      edges.sort() with (item.at_ns);
     endfunction
 
     // Restart R after a step: the first cycle start of the operational
@@ -447,6 +561,13 @@ package bf_ref_sched_pkg;
     // Added on both sides of every compared start: the gap of the deficit
     // idle count, the lane of the start and the cycle of a gate change
     real slack_ps = 3 * ByteTimePs + 4 * ByteTimePs + CorePeriodPs;
+    // Cycles from a gate opening to the selection of a head that waits
+    // for it
+    int select_delay_cycles = 8;
+    // From a rise of hold at the scheduler to the byte on XGMII before which
+    // the MAC cuts: the synchronizer, the word in hand and the transmit
+    // pipeline, less a lane of slack. The documents give no figure.
+    real hold_to_cut_ps[2] = '{-4_000.0, 64_000.0};
   endclass
 
   // Egress scheduler of one port
@@ -485,13 +606,12 @@ package bf_ref_sched_pkg;
       return real'(PreambleBytes + length + GapBytes) * byte_ps;
     endfunction
 
+    int add_frag_size = 0;
+
     // Bytes W of the guard band test, from the frame length with FCS
     function automatic int guard_bytes(bf_sched_item item);
-      if (preempt_active && item.preemptable) begin
-        if (!item.length_known) return UnknownPreemptableBytes + PreambleBytes;
-        if (item.length >= SplitMinBytes) return FirstFragmentBytes + PreambleBytes;
-      end
-      return (item.length_known ? item.length : max_frame) + PreambleBytes;
+      return guard_band_bytes(item.length, item.length_known, preempt_active && item.preemptable,
+                              add_frag_size, max_frame);
     endfunction
 
     // The guard band counts the bytes ahead on the wire at 4 bytes a core

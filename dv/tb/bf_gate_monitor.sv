@@ -6,6 +6,7 @@ module bf_gate_monitor #(
     input logic             clk_core,
     input logic             rst_core,
     input logic [7:0][ 7:0] gate_states,
+    input logic [      7:0] hold,
     input logic [     63:0] phc_ns
 );
   import bf_tb_pkg::*;
@@ -46,6 +47,21 @@ module bf_gate_monitor #(
   longint hold_until[NumPorts];
   int next_era[NumPorts];
 
+  // Hold of each port against its edges from the lists, once a test has
+  // planned them. The rise and fall times are those of the model, in
+  // simulation time of the cycle that shows them.
+  bit hold_planned[NumPorts];
+  hold_edge_t hold_plan[NumPorts][$];
+  int hold_cursor[NumPorts];
+  bit hold_expected[NumPorts];
+  bit hold_expected_last[NumPorts];
+  real hold_rise_ps[NumPorts][$];
+  real hold_fall_ps[NumPorts][$];
+  longint hold_cycles_compared = 0;
+  int hold_edges_exact = 0;
+  int hold_edges_late = 0;
+  int hold_mismatches = 0;
+
   // Pending configuration changes, for the guard band horizon
   real armed_ps[NumPorts][$];
   longint armed_change[NumPorts][$];
@@ -77,8 +93,28 @@ module bf_gate_monitor #(
       changes_seen[p] = 0;
       armed_ps[p].delete();
       armed_change[p].delete();
+      hold_planned[p] = 0;
+      hold_plan[p].delete();
+      hold_cursor[p] = 0;
+      hold_expected[p] = 0;
+      hold_expected_last[p] = 0;
+      hold_rise_ps[p].delete();
+      hold_fall_ps[p].delete();
     end
     have_last = 0;
+    hold_cycles_compared = 0;
+    hold_edges_exact = 0;
+    hold_edges_late = 0;
+    hold_mismatches = 0;
+  endfunction
+
+  // Hold edges of a port up to until_ns, from its lists as armed so far
+  function automatic void plan_hold(int port, longint hold_advance, longint release_advance,
+                                    longint until_ns);
+    timeline[port].hold_edges(hold_advance, release_advance, until_ns, hold_plan[port]);
+    hold_planned[port] = 1;
+    hold_cursor[port] = 0;
+    timeline[port].forget();
   endfunction
 
   initial restart();
@@ -214,6 +250,33 @@ module bf_gate_monitor #(
         end
         if (short_left[p] > 0) short_left[p]--;
         expected_last[p] = expected;
+
+        // Hold, which may also follow its edge by one cycle
+        if (hold_planned[p]) begin
+          while (hold_cursor[p] < hold_plan[p].size() && hold_plan[p][hold_cursor[p]].at_ns <= phc) begin
+            hold_expected[p] = hold_plan[p][hold_cursor[p]].value;
+            hold_cursor[p]++;
+          end
+          if (have_last && hold_expected[p] != hold_expected_last[p]) begin
+            if (hold_expected[p]) hold_rise_ps[p].push_back(cycle_ps);
+            else hold_fall_ps[p].push_back(cycle_ps);
+          end
+          if (PROBE_PRESENT) begin
+            hold_cycles_compared++;
+            if (have_last && hold_expected[p] != hold_expected_last[p]) begin
+              if (hold[p] === hold_expected[p]) hold_edges_exact++;
+              else hold_edges_late++;
+            end
+            if (hold[p] !== hold_expected[p] && hold[p] !== hold_expected_last[p]) begin
+              hold_mismatches++;
+              if (hold_mismatches <= 10) begin
+                tb_error($sformatf("gate monitor: port %0d shows hold %0b at PHC %0d ns, the lists give %0b",
+                                   p, hold[p], phc, hold_expected[p]));
+              end
+            end
+          end
+          hold_expected_last[p] = hold_expected[p];
+        end
       end
       cycles_compared++;
       last_phc  = phc;

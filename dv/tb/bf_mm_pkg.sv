@@ -181,4 +181,44 @@ package bf_mm_pkg;
     );
   endfunction
 
+  localparam int CrcBytes = 4;
+
+  // Preemptable frames of a link, rebuilt from the partner's mPackets
+  class bf_wire_frame;
+    real start_ps[$];
+    real end_ps[$];
+    int offset[$];
+    int bytes[$];
+    int frame_bytes = 0;
+    bit complete = 0;
+  endclass
+
+  function automatic void wire_frames(int link, ref bf_wire_frame frames[$]);
+    bf_wire_frame open[4];
+    frames.delete();
+    foreach (mm_seen[link][i]) begin
+      mpacket_t packet = mm_seen[link][i];
+      bf_wire_frame frame;
+      if (packet.kind == MP_START) begin
+        frame = new;
+        open[packet.frame_count] = frame;
+        frames.push_back(frame);
+      end else if (packet.kind == MP_CONTINUE) begin
+        frame = open[packet.frame_count];
+        if (frame == null) continue;
+      end else begin
+        continue;
+      end
+      frame.offset.push_back(frame.frame_bytes);
+      frame.start_ps.push_back(packet.start_ps);
+      frame.end_ps.push_back(packet.end_ps);
+      frame.bytes.push_back(packet.length - CrcBytes);
+      frame.frame_bytes += packet.length - CrcBytes;
+      if (packet.final_fragment) begin
+        frame.complete = 1;
+        open[packet.frame_count] = null;
+      end
+    end
+  endfunction
+
 endpackage

@@ -293,8 +293,10 @@ module tb_top;
   // model's timeline for the capture checks.
 `ifdef BF_GATE_PROBE
   logic [7:0][7:0] probe_gates;
+  logic [7:0] probe_hold;
   for (genvar p = 0; p < 8; p++) begin : g_probe
     assign probe_gates[p] = dut.u_sched.gate_states[p];
+    assign probe_hold[p]  = dut.u_sched.hold[p];
   end
 
   bf_gate_monitor #(
@@ -303,6 +305,7 @@ module tb_top;
       .clk_core   (clk_core),
       .rst_core   (rst_core),
       .gate_states(probe_gates),
+      .hold       (probe_hold),
       .phc_ns     (dut.time_base.phc_ns)
   );
 `else
@@ -310,6 +313,7 @@ module tb_top;
       .clk_core   (clk_core),
       .rst_core   (rst_core),
       .gate_states('0),
+      .hold       ('0),
       .phc_ns     ('0)
   );
 `endif

@@ -929,8 +929,351 @@ task automatic test_pre_resets();
   finish_partners(8'b0000_0011);
 endtask
 
+// Guard band and hold with preemption, against the scheduler model
+
+localparam int SchedHoldAdvance = 'h40;
+localparam int SchedReleaseAdvance = 'h44;
+localparam int CounterTxHold = 25;
+localparam longint HoldPlanNs = 3_000_000;
+
+// Frame bytes of the fragment that are on the wire at a time, behind its
+// start character, preamble and SMD
+function automatic int bytes_out(real at_ps, real fragment_ps, int offset);
+  int sent = int'($floor((at_ps - fragment_ps) / ByteTimePs)) - PreambleBytes;
+  return offset + (sent > 0 ? sent : 0);
+endfunction
+
+// Every preemptable fragment against hold: none starts while hold is seen,
+// one on the wire when hold takes effect is cut at the first point the cut
+// rule allows after that, and any other cut lies where an express frame may
+// wait
+task automatic check_hold_cuts(string name, int port, int add_frag_size, real express_from[$],
+                               real express_to[$], output int hold_cuts, output int pinned,
+                               output int first_fragment_bytes);
+  bf_wire_frame frames[$];
+  real rises[$] = u_gate_monitor.hold_rise_ps[port];
+  real falls[$] = u_gate_monitor.hold_fall_ps[port];
+  real early_ps = sched_latency.hold_to_cut_ps[0];
+  real late_ps = sched_latency.hold_to_cut_ps[1];
+  hold_cuts = 0;
+  pinned = 0;
+  first_fragment_bytes = 1 << 30;
+  wire_frames(port, frames);
+  foreach (frames[f]) begin
+    bf_wire_frame frame = frames[f];
+    if (!frame.complete) begin
+      tb_error($sformatf("%s: port %0d frame from %.1f ns never got its last fragment", name, port,
+                         frame.start_ps[0] / 1000.0));
+      continue;
+    end
+    foreach (frame.start_ps[i]) begin
+      real from_ps = frame.start_ps[i];
+      real to_ps = frame.end_ps[i];
+      int offset = frame.offset[i];
+      bit last = i == frame.start_ps.size() - 1;
+      int cut = last ? -1 : offset + frame.bytes[i];
+      bit explained = 0;
+      foreach (rises[r]) begin
+        real fall_ps = 1.0e18;
+        foreach (falls[g]) begin
+          if (falls[g] > rises[r]) begin
+            fall_ps = falls[g];
+            break;
+          end
+        end
+        if (from_ps > rises[r] + late_ps + sched_latency.slack_ps && from_ps < fall_ps) begin
+          tb_error($sformatf("%s: port %0d fragment at %.1f ns started while hold was set (from %.1f ns to %.1f ns)",
+                             name, port, from_ps / 1000.0, rises[r] / 1000.0, fall_ps / 1000.0));
+        end
+        if (from_ps < rises[r] + late_ps && to_ps > rises[r] + early_ps) begin
+          int low = first_cut_from(bytes_out(rises[r] + early_ps, from_ps, offset), offset,
+                                   frame.frame_bytes, add_frag_size);
+          int high = first_cut_from(bytes_out(rises[r] + late_ps, from_ps, offset), offset,
+                                    frame.frame_bytes, add_frag_size);
+          bit fits;
+          if (low < 0) fits = cut < 0;
+          else if (cut < 0) fits = high < 0;
+          else fits = cut >= low && (high < 0 || cut <= high);
+          if (!fits) begin
+            tb_error($sformatf("%s: port %0d frame of %0d bytes cut at %0d, hold at %.1f ns allows %0d to %0d (-1 is no cut)",
+                               name, port, frame.frame_bytes, cut, rises[r] / 1000.0, low, high));
+          end else if (cut >= 0) begin
+            hold_cuts++;
+            if (low == high) pinned++;
+            if (i == 0 && frame.bytes[0] + MCrcBytes < first_fragment_bytes) begin
+              first_fragment_bytes = frame.bytes[0] + MCrcBytes;
+            end
+          end
+          explained = 1;
+        end
+      end
+      if (cut >= 0 && !explained) begin
+        bit express = 0;
+        foreach (express_from[e]) if (to_ps >= express_from[e] && to_ps <= express_to[e]) express = 1;
+        if (!express) begin
+          tb_error($sformatf("%s: port %0d frame cut at %0d (%.1f ns) with neither hold nor an express frame",
+                             name, port, cut, to_ps / 1000.0));
+        end else if (!cut_allowed(cut, offset, frame.frame_bytes, add_frag_size)) begin
+          tb_error($sformatf("%s: port %0d frame of %0d bytes cut at %0d, not a point the cut rule allows",
+                             name, port, frame.frame_bytes, cut));
+        end
+      end
+    end
+  end
+endtask
+
+// PHC offset into a running list, for reads in a quiet part of its cycle
+task automatic wait_list_offset(longint change_at, longint cycle_ns, longint from_ns, longint to_ns);
+  for (int polls = 0; polls < 1_000_000; polls++) begin
+    longint offset = (u_gate_monitor.phc_now - change_at) % cycle_ns;
+    if (offset >= from_ns && offset < to_ns) break;
+    @(posedge clk_core);
+  end
+endtask
+
+task automatic check_hold_count(string name, int port);
+  longint unsigned holds;
+  read_counter(CounterTxHold, port, holds);
+  check_count($sformatf("%s: CNT_TX_HOLD of port %0d against the rises of the lists", name, port),
+              int'(holds), u_gate_monitor.hold_rise_ps[port].size());
+  tb_note($sformatf("%s: hold compared in %0d port cycles, %0d edges exact, %0d one cycle late, %0d mismatches",
+                    name, u_gate_monitor.hold_cycles_compared, u_gate_monitor.hold_edges_exact,
+                    u_gate_monitor.hold_edges_late, u_gate_monitor.hold_mismatches));
+endtask
+
+// Bridge with a merge sublayer partner on one port, preemption verified
+// there, and the scheduler models
+task automatic sched_preempt_setup(int port, bit [7:0] ct_ports, bit [2:0] port2_pcp);
+  setup_partners(8'(1) << port);
+  foreach (model.ports[p]) if (p < HostPort) model.ports[p].ct_enable = ct_ports[p];
+  preempt_port(model, port, 1);
+  model.ports[2].default_pcp = port2_pcp;
+  program_bridge_with(model);
+  foreach (model.ports[p]) if (p < HostPort) add_static_mac(0, station(p), p);
+  record_free_cells();
+  scoreboard.check_priority = 0;
+  sched_latency = new;
+  foreach (sched_ports[p]) begin
+    sched_ports[p] = new(p);
+    sched_ports[p].byte_ps = ByteTimePs / (1.0 + tx_offset_ppm(p) * 1.0e-6);
+    sched_list_changes[p] = 0;
+  end
+  sched_ports[port].preempt_active = 1;
+  sched_ports[port].express = 8'h80;
+  u_gate_monitor.restart();
+  u_gate_monitor.enabled = 1;
+  wait_verify_status(0, port, 2, $sformatf("port %0d", port));
+endtask
+
+function automatic bf_frame preempt_frame(bf_frame template, int egress, int ingress, int index,
+                                          bit [2:0] pcp);
+  return frame_with_pcp(template, station(egress), station(ingress, index), pcp);
+endfunction
+
+// Design review case 15: guard band with preemption at the lengths around
+// the shortest frame the MAC can cut. Port 1 opens class 0 in a narrow
+// window of 96 ns and a wide one of 160 ns per 8 us cycle, with hold at each
+// close and release 1.5 us before each opening. Known lengths of 123 to 129
+// bytes come from port 0 (store-and-forward), and frames of unknown length
+// from port 2, which is still sending them when their window opens.
+localparam longint GuardCycleNs = 8000;
+localparam longint GuardNarrowNs = 96;
+localparam longint GuardWideNs = 160;
+localparam longint GuardReleaseNs = 1500;
+
+task automatic test_pre_guard_band();
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  longint lengths_ns[$] = '{GuardNarrowNs, GuardWideNs};
+  int known_lengths[$] = '{123, 124, 127, 128, 1000, 125, 129, 126};
+  real opens[$];
+  real closes[$];
+  int window_of[$];
+  bit overrun_of[$];
+  int overruns;
+  int compared;
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  int unknown_sent = 0;
+  bf_sched_item items[$];
+  real express_none[$];
+  bit [31:0] overrun_count;
+  watchdog_cycles = 3_000_000;
+  sched_preempt_setup(1, 8'b0000_0110, 3'd0);
+  load_frames("lengths.pcap", templates);
+
+  // List of port 1 and its hold edges
+  list.add(8'h80, GuardReleaseNs, OpSetRelease);
+  list.add(8'h81, GuardNarrowNs);
+  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardNarrowNs, OpSetHold);
+  list.add(8'h80, GuardReleaseNs, OpSetRelease);
+  list.add(8'h81, GuardWideNs);
+  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardWideNs, OpSetHold);
+  list.cycle_time = GuardCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 0);
+  reg_write(sched_reg(1, SchedReleaseAdvance), 0);
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+  sched_wait_change(1, change_at);
+
+  // Known lengths, queued behind the closed gate
+  foreach (known_lengths[i]) begin
+    send(0, preempt_frame(template_of_length(templates, known_lengths[i]), 1, 0, i, 3'd0));
+  end
+
+  // Unknown lengths: 1,500-byte cut-through frames that start 700 ns before
+  // a narrow window of cycle 7 and wide windows of cycles 8 and 9
+  for (int c = 7; c <= 9; c++) begin
+    longint open_ns = change_at + c * GuardCycleNs + GuardReleaseNs + (c == 7 ? 0 : GuardCycleNs / 2);
+    send_at(2, preempt_frame(template_of_length(templates, 1500), 1, 2, 100 + c, 3'd0),
+            phc_to_ps(open_ns, 3.2) - 700_000.0);
+    unknown_sent++;
+  end
+  wait_sent_and_received();
+  while (u_gate_monitor.phc_now < change_at + 11 * GuardCycleNs) @(posedge clk_core);
+  wait_egress_quiet(2_000_000.0);
+
+  // Start decisions from the model at every window of class 0
+  sched_collect(1);
+  items = sched_ports[1].items;
+  items.sort() with (item.copy.ingress_start_ps);
+  foreach (items[k]) items[k].preemptable = 1;
+  class_windows(1, 0, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  predict_windows("guard_preempt", items, opens, closes, lengths_ns, 3.2, 1, 0, 1522, window_of, overrun_of,
+                  overruns);
+  compared = check_window_starts("guard_preempt", 1, items, opens, window_of, 1);
+  foreach (items[k]) begin
+    if (window_of[k] < 0) continue;
+    tb_note($sformatf("guard_preempt: copy %0d, %0d bytes%s, window %0d (%0d ns), started %.1f ns after its opening",
+                      items[k].copy.serial, items[k].length,
+                      items[k].copy.cut_through ? " cut-through" : "", window_of[k],
+                      lengths_ns[window_of[k] % 2], (items[k].seen_start_ps - opens[window_of[k]]) / 1000.0));
+  end
+
+  // A frame that cannot be cut must end inside its window
+  foreach (items[k]) begin
+    if (window_of[k] < 0 || splittable(items[k].length - 4, 0)) continue;
+    if (items[k].seen_end_ps - items[k].seen_start_ps >
+        closes[window_of[k]] - opens[window_of[k]] + sched_latency.slack_ps) begin
+      tb_error($sformatf("guard_preempt: copy %0d of %0d bytes, which cannot be cut, is on the wire %.1f ns in a window of %.1f ns",
+                         items[k].copy.serial, items[k].length,
+                         (items[k].seen_end_ps - items[k].seen_start_ps) / 1000.0,
+                         (closes[window_of[k]] - opens[window_of[k]]) / 1000.0));
+    end
+  end
+
+  // Fragments against hold, and the overrun counter
+  check_hold_cuts("guard_preempt", 1, 0, express_none, express_none, hold_cuts, pinned, first_fragment);
+  tb_note($sformatf("guard_preempt: %0d starts compared, %0d cuts by hold, %0d of them at a single allowed point, smallest first fragment %0d bytes",
+                    compared, hold_cuts, pinned, first_fragment));
+  if (compared != known_lengths.size() + unknown_sent) begin
+    tb_error($sformatf("guard_preempt: %0d of %0d starts compared", compared, known_lengths.size() + unknown_sent));
+  end
+  if (hold_cuts == 0) tb_error("guard_preempt: cover: no frame was cut by hold");
+  reg_read(sched_reg(1, SchedOverrun), overrun_count);
+  check_count("guard_preempt: SCHED_OVERRUN of port 1 class 0", int'(overrun_count), overruns);
+  wait_list_offset(change_at, GuardCycleNs, 2500, 3000);
+  check_hold_count("guard_preempt", 1);
+  sched_check_monitor("guard_preempt");
+  finish_partners(8'b0000_0010);
+endtask
+
+// Hold and release from a gate list: port 1 runs a 10 us cycle with an
+// express window of 2 us (set and hold) and a preemptable window of 8 us
+// (set and release), with hold advanced by 300 ns and release by 200 ns.
+// Port 0 keeps the preemptable classes busy with long frames and port 2
+// sends express frames at random times.
+localparam longint HoldCycleNs = 10000;
+localparam longint HoldExpressNs = 2000;
+localparam longint HoldAdvanceNs = 300;
+localparam longint ReleaseAdvanceNs = 200;
+localparam int HoldPreemptableFrames = 32;
+localparam int HoldExpressFrames = 36;
+
+task automatic test_pre_hold_release();
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  real opens[$];
+  real closes[$];
+  real express_from[$];
+  real express_to[$];
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  int outside = 0;
+  int express_seen = 0;
+  real release_ps;
+  watchdog_cycles = 4_000_000;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h80, HoldExpressNs, OpSetHold);
+  list.add(8'h7F, HoldCycleNs - HoldExpressNs, OpSetRelease);
+  list.cycle_time = HoldCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 32'(HoldAdvanceNs));
+  reg_write(sched_reg(1, SchedReleaseAdvance), 32'(ReleaseAdvanceNs));
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, HoldAdvanceNs, ReleaseAdvanceNs, change_at + HoldPlanNs);
+  sched_wait_change(1, change_at);
+
+  // Long preemptable frames and express frames at random times
+  release_ps = $realtime;
+  for (int i = 0; i < HoldPreemptableFrames; i++) begin
+    int length = 400 + $urandom_range(600);
+    send(0, preempt_frame(template_of_length(templates, length), 1, 0, i, 3'($urandom_range(3))));
+  end
+  for (int i = 0; i < HoldExpressFrames; i++) begin
+    int length = 64 + $urandom_range(236);
+    release_ps += 300_000.0 + real'($urandom_range(2400)) * 1000.0;
+    send_at(2, preempt_frame(template_of_length(templates, length), 1, 2, i, 3'd7), release_ps);
+  end
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  // Express frames whole inside their window, mapped back by the latency
+  // bounds
+  sched_collect(1);
+  sched_ports[1].gates = u_gate_monitor.record[1];
+  foreach (sched_ports[1].items[k]) begin
+    bf_sched_item item = sched_ports[1].items[k];
+    if (item.traffic_class != 7) continue;
+    express_seen++;
+    if (!sched_ports[1].wire_in_window(item, sched_latency, "hold_release")) outside++;
+  end
+  check_count("hold_release: express frames delivered", express_seen, HoldExpressFrames);
+
+  // Preemptable fragments against hold. Express frames may cut from their
+  // window's opening until they have all left.
+  class_windows(1, 7, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  foreach (opens[w]) begin
+    express_from.push_back(opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
+    express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
+  end
+  check_hold_cuts("hold_release", 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
+  tb_note($sformatf("hold_release: %0d express frames, %0d outside their window, %0d cuts by hold (%0d at a single allowed point), smallest first fragment %0d bytes, %0d continuations",
+                    express_seen, outside, hold_cuts, pinned, first_fragment, count_mpackets(1, MP_CONTINUE)));
+  if (hold_cuts == 0) tb_error("hold_release: cover: no frame was cut by hold");
+  for (int c = 0; c < NumClasses; c++) begin
+    bit [31:0] overruns;
+    reg_read(sched_reg(1, SchedOverrun + 4 * c), overruns);
+    if (overruns != 0) tb_error($sformatf("hold_release: SCHED_OVERRUN of port 1 class %0d is %0d", c, overruns));
+  end
+  wait_list_offset(change_at, HoldCycleNs, 3000, 5000);
+  check_hold_count("hold_release", 1);
+  expect_counter("hold_release: CNT_TX_FRAGMENTS of port 1", CounterTxFragments, 1, count_mpackets(1, MP_CONTINUE));
+  sched_check_monitor("hold_release");
+  finish_partners(8'b0000_0010);
+endtask
+
 `BF_TEST(uc2_preempt)
 `BF_TEST(pre_verify)
 `BF_TEST(pre_fragments)
 `BF_TEST(pre_sweep)
 `BF_TEST(pre_resets)
+`BF_TEST(pre_guard_band)
+`BF_TEST(pre_hold_release)

@@ -81,7 +81,8 @@ task automatic sched_write_list(int port, bf_gate_list list);
   sched_list_lock.get();
   foreach (list.states[e]) begin
     bit [19:0] address = RegSchedLists + 20'('h1000 * port + 8 * e);
-    reg_write(address, {24'd0, list.states[e]});
+    bit [1:0] operation = e < list.operations.size() ? list.operations[e] : OpSetGates;
+    reg_write(address, {22'd0, operation, list.states[e]});
     reg_write(address + 20'd4, 32'(list.intervals[e]));
   end
   reg_write(sched_reg(port, SchedAdminBase), list.base_time[31:0]);
@@ -521,8 +522,10 @@ task automatic test_sched_base_past();
 endtask
 
 // Cycle time extension at its limit: the last cycle end before the change
-// is exactly the extension of the armed list before it on port 4
-// (extended) and 1 ns more on port 5 (a short cycle is run)
+// is exactly the running list's extension of 1,000 ns before it on port 4
+// (extended) and 1 ns more on port 5 (a short cycle is run). The armed
+// lists carry 400 ns and 2,500 ns, which would give the opposite outcome on
+// both ports if the armed list's extension were taken.
 task automatic test_sched_extension();
   bf_frame templates[$];
   longint change_at[2];
@@ -553,7 +556,7 @@ task automatic test_sched_extension();
     list.add(8'h81, 1800);
     list.add(8'h7E, 1800);
     list.cycle_time = 3600;
-    list.extension = 1000;
+    list.extension = k == 0 ? 400 : 2500;
     list.base_time = cycle_end + 1000 + k;
     sched_change(4 + k, list, taken);
   end
@@ -874,6 +877,238 @@ task automatic test_sched_priority();
   sched_check_counters("priority");
 endtask
 
+// Start decisions at gate windows and overrun counters
+
+localparam bit [19:0] RegIncFrac = 20'h2_0020;
+localparam bit [19:0] RegIncNs = 20'h2_0024;
+
+// Opening and closing of one class's gate, in simulation time of the
+// cycles that show them, from the monitor's record after the list change
+function automatic void class_windows(int port, int traffic_class, real after_ps, ref real opens[$],
+                                      ref real closes[$]);
+  bf_gate_record record = u_gate_monitor.record[port];
+  bit open = 1;
+  bit first = 1;
+  opens.delete();
+  closes.delete();
+  foreach (record.changes[k]) begin
+    bit now_open = record.changes[k].states[traffic_class];
+    if (record.changes[k].at_ps < after_ps) continue;
+    // A gate open at the list change opens a window there
+    if (first) open = 0;
+    first = 0;
+    if (now_open && !open) opens.push_back(record.changes[k].at_ps);
+    if (!now_open && open && opens.size() != 0) closes.push_back(record.changes[k].at_ps);
+    open = now_open;
+  end
+  if (closes.size() < opens.size()) void'(opens.pop_back());
+endfunction
+
+// Start decisions of the heads of one class at a series of windows. Each
+// window takes its head when the guard band passes from the opening cycle to
+// the last cycle the selection may take, none when it fails at the opening,
+// and leaves the test undecided otherwise. A length is unknown while a
+// cut-through copy is still arriving.
+task automatic predict_windows(string name, bf_sched_item items[$], real opens[$], real closes[$],
+                               longint lengths_ns[$], real increment_ns, bit preemptable,
+                               int add_frag_size, int max_frame, ref int window_of[$],
+                               ref bit overrun_of[$], output int overruns);
+  int head = 0;
+  real delay_ns = real'(sched_latency.select_delay_cycles) * increment_ns;
+  overruns = 0;
+  window_of.delete();
+  overrun_of.delete();
+  foreach (items[k]) begin
+    window_of.push_back(-1);
+    overrun_of.push_back(0);
+  end
+  for (int w = 0; w < opens.size() && head < items.size(); w++) begin
+    bf_sched_item item = items[head];
+    real length_ns = real'(lengths_ns[w % lengths_ns.size()]);
+    real ready_early = (item.copy.cut_through ? item.copy.ingress_start_ps : item.copy.ingress_end_ps) +
+        sched_latency.end_to_ready_ps[0];
+    real ready_late = (item.copy.cut_through ? item.copy.ingress_start_ps : item.copy.ingress_end_ps) +
+        sched_latency.end_to_ready_ps[1];
+    int options[$];
+    bit all = 1;
+    bit none = 1;
+    bit overrun_all = 1;
+    bit overrun_none = 1;
+    if (ready_early > closes[w]) continue;
+    if (ready_late > opens[w]) begin
+      tb_error($sformatf("%s: copy %0d may become ready inside window %0d, so the test leaves it open",
+                         name, item.copy.serial, w));
+      return;
+    end
+    if (!item.copy.cut_through || item.copy.ingress_end_ps + sched_latency.end_to_ready_ps[1] < opens[w]) begin
+      options.push_back(guard_band_bytes(item.length, 1, preemptable, add_frag_size, max_frame));
+    end
+    if (item.copy.cut_through && item.copy.ingress_end_ps > opens[w] - real'(sched_latency.select_delay_cycles) * CorePeriodPs) begin
+      options.push_back(guard_band_bytes(item.length, 0, preemptable, add_frag_size, max_frame));
+    end
+    if (options.size() == 0) begin
+      tb_error($sformatf("%s: copy %0d ends too close to window %0d to know its length", name,
+                         item.copy.serial, w));
+      return;
+    end
+    foreach (options[o]) begin
+      if (!guard_fits(options[o], delay_ns, length_ns)) all = 0;
+      if (guard_fits(options[o], 0.0, length_ns)) none = 0;
+      for (int k = -1; k <= sched_latency.select_delay_cycles + 1; k++) begin
+        if (overrun_at(options[o], real'(k) * increment_ns, length_ns, increment_ns)) overrun_none = 0;
+        else overrun_all = 0;
+      end
+    end
+    if (none) continue;
+    if (!all || !(overrun_all || overrun_none)) begin
+      tb_error($sformatf("%s: window %0d of %0d ns does not decide copy %0d (%0d bytes)", name, w,
+                         lengths_ns[w % lengths_ns.size()], item.copy.serial, item.length));
+      return;
+    end
+    window_of[head] = w;
+    overrun_of[head] = overrun_all;
+    if (overrun_all) overruns++;
+    // The next head would need room behind this one's wire bytes
+    if (head + 1 < items.size()) begin
+      int next_bytes = guard_band_bytes(items[head+1].length, 1, preemptable, add_frag_size, max_frame);
+      if (guard_fits(item.length + 20 + next_bytes, 0.0, length_ns)) begin
+        tb_error($sformatf("%s: window %0d could take a second frame, which the test does not decide", name, w));
+      end
+    end
+    head++;
+  end
+endtask
+
+// Each predicted start against the capture: within the selection delay of
+// its window's opening, or after the next fall of hold when the MAC was
+// already held
+function automatic int check_window_starts(string name, int port, bf_sched_item items[$],
+                                           real opens[$], int window_of[$], bit use_hold);
+  int compared = 0;
+  real falls[$] = u_gate_monitor.hold_fall_ps[port];
+  foreach (items[k]) begin
+    bf_sched_item item = items[k];
+    int w = window_of[k];
+    real low;
+    real high;
+    bit ok;
+    if (w < 0) begin
+      tb_error($sformatf("%s: port %0d copy %0d (%0d bytes) started at %.1f ns, but the model gives it no window",
+                         name, port, item.copy.serial, item.length, item.seen_start_ps / 1000.0));
+      continue;
+    end
+    low = opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    high = opens[w] + sched_latency.select_to_wire_ps[1] +
+        real'(sched_latency.select_delay_cycles) * CorePeriodPs + sched_latency.slack_ps;
+    ok = item.seen_start_ps >= low && item.seen_start_ps <= high;
+    if (!ok && use_hold) begin
+      foreach (falls[f]) begin
+        if (falls[f] < opens[w]) continue;
+        ok = item.seen_start_ps >= falls[f] - sched_latency.slack_ps &&
+            item.seen_start_ps <= falls[f] + sched_latency.hold_to_cut_ps[1] +
+            sched_latency.select_to_wire_ps[1] + sched_latency.slack_ps;
+        break;
+      end
+    end
+    compared++;
+    if (!ok) begin
+      tb_error($sformatf("%s: port %0d copy %0d (%0d bytes) started at %.1f ns, the model selects it in the window from %.1f ns (start %.1f to %.1f ns)",
+                         name, port, item.copy.serial, item.length, item.seen_start_ps / 1000.0,
+                         opens[w] / 1000.0, low / 1000.0, high / 1000.0));
+    end
+  end
+  return compared;
+endfunction
+
+// Simulation time at which the PHC reaches a value, at the present rate
+function automatic real phc_to_ps(longint phc, real increment_ns);
+  return $realtime + real'(phc - u_gate_monitor.phc_now) * CorePeriodPs / increment_ns;
+endfunction
+
+// Overrun with a fast PHC: the increment is trimmed to 3.5 ns, so the PHC
+// gains 9.4 % on the 4 bytes a cycle that the guard band and the overrun
+// counter take off. Port 4 opens class 5 in windows of 1,150, 1,266, 1,420
+// and 1,300 ns for 1,500-byte frames, which need 1,208 ns by the guard band
+// and 1,320 ns of PHC time at this rate before the counter lets them go.
+localparam longint TrimGapNs = 4000;
+localparam int TrimFrames = 6;
+
+task automatic test_sched_overrun_trim();
+  bf_frame templates[$];
+  bf_frame template = null;
+  bf_gate_list list = new;
+  longint change_at;
+  longint lengths_ns[$] = '{1150, 1266, 1420, 1300};
+  longint used = 0;
+  real opens[$];
+  real closes[$];
+  int window_of[$];
+  bit overrun_of[$];
+  int overruns;
+  int compared;
+  bf_sched_item items[$];
+  watchdog_cycles = 3_000_000;
+  sched_setup();
+  load_frames("lengths.pcap", templates);
+  foreach (templates[i]) begin
+    if (templates[i].data.size() >= 1496 && templates[i].data.size() <= 1504 && templates[i].has_tag()) begin
+      template = templates[i];
+      break;
+    end
+  end
+  if (template == null) begin
+    tb_error("overrun_trim: no tagged template of about 1,500 bytes");
+    return;
+  end
+
+  // PHC at 3.5 ns a cycle
+  reg_write(RegIncFrac, 32'h8000_0000);
+  reg_write(RegIncNs, 32'd3);
+  repeat (100) @(posedge clk_core);
+
+  foreach (lengths_ns[w]) begin
+    list.add(8'hDF, TrimGapNs);
+    list.add(8'hFF, lengths_ns[w]);
+    used += TrimGapNs + lengths_ns[w];
+  end
+  list.add(8'hDF, TrimGapNs);
+  list.cycle_time = used + TrimGapNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  sched_change(4, list, change_at);
+  sched_wait_change(4, change_at);
+  for (int i = 0; i < TrimFrames; i++) send(0, frame_with_pcp(template, station(4), station(0, 50 + i), 3'd5));
+  wait_sent_and_received();
+  while (u_gate_monitor.phc_now < change_at + 2 * list.cycle_time + TrimGapNs) @(posedge clk_core);
+  wait_egress_quiet(1_000_000.0);
+
+  sched_collect(4);
+  items = sched_ports[4].items;
+  items.sort() with (item.copy.ingress_start_ps);
+  class_windows(4, 5, u_gate_monitor.record[4].change_ps[0], opens, closes);
+  foreach (opens[w]) begin
+    real shown_ns = (closes[w] - opens[w]) / CorePeriodPs * 3.5;
+    if (shown_ns < real'(lengths_ns[w % lengths_ns.size()]) - 4.0 ||
+        shown_ns > real'(lengths_ns[w % lengths_ns.size()]) + 4.0) begin
+      tb_error($sformatf("overrun_trim: window %0d lasts %.1f ns of PHC, the list gives %0d ns", w, shown_ns,
+                         lengths_ns[w % lengths_ns.size()]));
+    end
+  end
+  predict_windows("overrun_trim", items, opens, closes, lengths_ns, 3.5, 0, 0, 1522, window_of, overrun_of,
+                  overruns);
+  compared = check_window_starts("overrun_trim", 4, items, opens, window_of, 0);
+  for (int c = 0; c < NumClasses; c++) begin
+    bit [31:0] count;
+    reg_read(sched_reg(4, SchedOverrun + 4 * c), count);
+    check_count($sformatf("overrun_trim: SCHED_OVERRUN of port 4 class %0d", c), int'(count),
+                c == 5 ? overruns : 0);
+  end
+  tb_note($sformatf("overrun_trim: %0d starts compared, %0d overruns expected", compared, overruns));
+  check_count("overrun_trim: starts compared", compared, TrimFrames);
+  if (overruns == 0) tb_error("overrun_trim: cover: the model expects no overrun");
+  sched_check_monitor("overrun_trim");
+  sched_check_counters("overrun_trim");
+endtask
+
 `BF_TEST(sched_priority)
 `BF_TEST(sched_uc3_gates)
 `BF_TEST(sched_change_in_guard)
@@ -885,3 +1120,4 @@ endtask
 `BF_TEST(sched_cqf)
 `BF_TEST(sched_dr_step_cqf)
 `BF_TEST(sched_dr_gate_trim)
+`BF_TEST(sched_overrun_trim)
