@@ -1302,12 +1302,21 @@ port's maximum frame length (with FCS):
      - ``S + 12`` (preamble and SFD, frame, FCS)
    * - express, or any frame while preemption is not active, length unknown
      - ``M + 8``
-   * - preemptable with preemption active, ``S + 4 >= 124``
-     - 72 (the first 64-byte fragment and its preamble)
-   * - preemptable with preemption active, ``S + 4 < 124``
-     - ``S + 12``, because the frame cannot be split
+   * - preemptable with preemption active, ``S >= 124 + 64 x addFragSize``
+     - ``64 x (1 + addFragSize) + 12``, the first fragment with its mCRC and
+       preamble (76 with ``addFragSize`` 0)
+   * - preemptable with preemption active, ``S < 124 + 64 x addFragSize``
+     - ``S + 12``, because the frame cannot be cut
    * - preemptable with preemption active, length unknown
-     - 131
+     - ``64 x (1 + addFragSize) + 71``, room for the longest frame that
+       cannot be cut (135 with ``addFragSize`` 0)
+
+The preemptable rows follow the cut rule of Frame preemption: the first
+cut falls after ``64 x (1 + addFragSize)`` frame bytes and leaves at least
+60. With ``addFragSize`` 0 a frame under 128 bytes with FCS (``S`` under
+124) therefore goes whole and must fit whole, and a frame of 128 bytes or
+more needs room for its first fragment of 68 bytes and the 8 bytes before
+it.
 
 ``B`` is a per-port count of wire bytes of frames already selected. Each
 selection adds the frame's full wire bytes ``S + 24`` (preamble, FCS and a
@@ -1327,7 +1336,10 @@ closed (``SCHED_OVERRUN``). A frame counts as being sent from its
 selection until ``B + W`` bytes (the values of its own guard band test)
 have been taken off at 4 bytes a cycle, the first 4 in the cycle of the
 selection. The counter counts one when the class's gate closes while that
-has not happened. It must stay zero.
+has not happened. In normal operation it stays zero. Because the bytes are
+taken off per core cycle while the horizon is in PHC time, a PHC increment
+above 3.2 ns lets a frame that passed its test with less than the rate
+difference to spare be counted.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~

@@ -935,6 +935,9 @@ localparam int SchedHoldAdvance = 'h40;
 localparam int SchedReleaseAdvance = 'h44;
 localparam int CounterTxHold = 25;
 localparam longint HoldPlanNs = 3_000_000;
+// A preemptable frame that may be cut waits until eight words or its end
+// are in view of the merge sublayer, up to eight transmit cycles
+localparam real PreemptableLookAheadPs = 8 * XgmiiPeriodPs;
 
 // Frame bytes of the fragment that are on the wire at a time, behind its
 // start character, preamble and SMD
@@ -1142,12 +1145,12 @@ task automatic test_pre_guard_band();
   items.sort() with (item.copy.ingress_start_ps);
   foreach (items[k]) items[k].preemptable = 1;
   class_windows(1, 0, u_gate_monitor.record[1].change_ps[0], opens, closes);
-  predict_windows("guard_preempt", items, opens, closes, lengths_ns, 3.2, 1, 0, 1522, window_of, overrun_of,
+  predict_windows("pre_guard_band", items, opens, closes, lengths_ns, 3.2, 1, 0, 1522, window_of, overrun_of,
                   overruns);
-  compared = check_window_starts("guard_preempt", 1, items, opens, window_of, 1);
+  compared = check_window_starts("pre_guard_band", 1, items, opens, window_of, 1, PreemptableLookAheadPs);
   foreach (items[k]) begin
     if (window_of[k] < 0) continue;
-    tb_note($sformatf("guard_preempt: copy %0d, %0d bytes%s, window %0d (%0d ns), started %.1f ns after its opening",
+    tb_note($sformatf("pre_guard_band: copy %0d, %0d bytes%s, window %0d (%0d ns), started %.1f ns after its opening",
                       items[k].copy.serial, items[k].length,
                       items[k].copy.cut_through ? " cut-through" : "", window_of[k],
                       lengths_ns[window_of[k] % 2], (items[k].seen_start_ps - opens[window_of[k]]) / 1000.0));
@@ -1158,7 +1161,7 @@ task automatic test_pre_guard_band();
     if (window_of[k] < 0 || splittable(items[k].length - 4, 0)) continue;
     if (items[k].seen_end_ps - items[k].seen_start_ps >
         closes[window_of[k]] - opens[window_of[k]] + sched_latency.slack_ps) begin
-      tb_error($sformatf("guard_preempt: copy %0d of %0d bytes, which cannot be cut, is on the wire %.1f ns in a window of %.1f ns",
+      tb_error($sformatf("pre_guard_band: copy %0d of %0d bytes, which cannot be cut, is on the wire %.1f ns in a window of %.1f ns",
                          items[k].copy.serial, items[k].length,
                          (items[k].seen_end_ps - items[k].seen_start_ps) / 1000.0,
                          (closes[window_of[k]] - opens[window_of[k]]) / 1000.0));
@@ -1166,18 +1169,18 @@ task automatic test_pre_guard_band();
   end
 
   // Fragments against hold, and the overrun counter
-  check_hold_cuts("guard_preempt", 1, 0, express_none, express_none, hold_cuts, pinned, first_fragment);
-  tb_note($sformatf("guard_preempt: %0d starts compared, %0d cuts by hold, %0d of them at a single allowed point, smallest first fragment %0d bytes",
+  check_hold_cuts("pre_guard_band", 1, 0, express_none, express_none, hold_cuts, pinned, first_fragment);
+  tb_note($sformatf("pre_guard_band: %0d starts compared, %0d cuts by hold, %0d of them at a single allowed point, smallest first fragment %0d bytes",
                     compared, hold_cuts, pinned, first_fragment));
   if (compared != known_lengths.size() + unknown_sent) begin
-    tb_error($sformatf("guard_preempt: %0d of %0d starts compared", compared, known_lengths.size() + unknown_sent));
+    tb_error($sformatf("pre_guard_band: %0d of %0d starts compared", compared, known_lengths.size() + unknown_sent));
   end
-  if (hold_cuts == 0) tb_error("guard_preempt: cover: no frame was cut by hold");
+  if (hold_cuts == 0) tb_error("pre_guard_band: cover: no frame was cut by hold");
   reg_read(sched_reg(1, SchedOverrun), overrun_count);
-  check_count("guard_preempt: SCHED_OVERRUN of port 1 class 0", int'(overrun_count), overruns);
+  check_count("pre_guard_band: SCHED_OVERRUN of port 1 class 0", int'(overrun_count), overruns);
   wait_list_offset(change_at, GuardCycleNs, 2500, 3000);
-  check_hold_count("guard_preempt", 1);
-  sched_check_monitor("guard_preempt");
+  check_hold_count("pre_guard_band", 1);
+  sched_check_monitor("pre_guard_band");
   finish_partners(8'b0000_0010);
 endtask
 
@@ -1243,9 +1246,9 @@ task automatic test_pre_hold_release();
     bf_sched_item item = sched_ports[1].items[k];
     if (item.traffic_class != 7) continue;
     express_seen++;
-    if (!sched_ports[1].wire_in_window(item, sched_latency, "hold_release")) outside++;
+    if (!sched_ports[1].wire_in_window(item, sched_latency, "pre_hold_release")) outside++;
   end
-  check_count("hold_release: express frames delivered", express_seen, HoldExpressFrames);
+  check_count("pre_hold_release: express frames delivered", express_seen, HoldExpressFrames);
 
   // Preemptable fragments against hold. Express frames may cut from their
   // window's opening until they have all left.
@@ -1254,19 +1257,19 @@ task automatic test_pre_hold_release();
     express_from.push_back(opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
     express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
   end
-  check_hold_cuts("hold_release", 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
-  tb_note($sformatf("hold_release: %0d express frames, %0d outside their window, %0d cuts by hold (%0d at a single allowed point), smallest first fragment %0d bytes, %0d continuations",
+  check_hold_cuts("pre_hold_release", 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
+  tb_note($sformatf("pre_hold_release: %0d express frames, %0d outside their window, %0d cuts by hold (%0d at a single allowed point), smallest first fragment %0d bytes, %0d continuations",
                     express_seen, outside, hold_cuts, pinned, first_fragment, count_mpackets(1, MP_CONTINUE)));
-  if (hold_cuts == 0) tb_error("hold_release: cover: no frame was cut by hold");
+  if (hold_cuts == 0) tb_error("pre_hold_release: cover: no frame was cut by hold");
   for (int c = 0; c < NumClasses; c++) begin
     bit [31:0] overruns;
     reg_read(sched_reg(1, SchedOverrun + 4 * c), overruns);
-    if (overruns != 0) tb_error($sformatf("hold_release: SCHED_OVERRUN of port 1 class %0d is %0d", c, overruns));
+    if (overruns != 0) tb_error($sformatf("pre_hold_release: SCHED_OVERRUN of port 1 class %0d is %0d", c, overruns));
   end
   wait_list_offset(change_at, HoldCycleNs, 3000, 5000);
-  check_hold_count("hold_release", 1);
-  expect_counter("hold_release: CNT_TX_FRAGMENTS of port 1", CounterTxFragments, 1, count_mpackets(1, MP_CONTINUE));
-  sched_check_monitor("hold_release");
+  check_hold_count("pre_hold_release", 1);
+  expect_counter("pre_hold_release: CNT_TX_FRAGMENTS of port 1", CounterTxFragments, 1, count_mpackets(1, MP_CONTINUE));
+  sched_check_monitor("pre_hold_release");
   finish_partners(8'b0000_0010);
 endtask
 

@@ -983,7 +983,8 @@ endtask
 // its window's opening, or after the next fall of hold when the MAC was
 // already held
 function automatic int check_window_starts(string name, int port, bf_sched_item items[$],
-                                           real opens[$], int window_of[$], bit use_hold);
+                                           real opens[$], int window_of[$], bit use_hold,
+                                           real extra_ps = 0.0);
   int compared = 0;
   real falls[$] = u_gate_monitor.hold_fall_ps[port];
   foreach (items[k]) begin
@@ -999,14 +1000,14 @@ function automatic int check_window_starts(string name, int port, bf_sched_item 
     end
     low = opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
     high = opens[w] + sched_latency.select_to_wire_ps[1] +
-        real'(sched_latency.select_delay_cycles) * CorePeriodPs + sched_latency.slack_ps;
+        real'(sched_latency.select_delay_cycles) * CorePeriodPs + sched_latency.slack_ps + extra_ps;
     ok = item.seen_start_ps >= low && item.seen_start_ps <= high;
     if (!ok && use_hold) begin
       foreach (falls[f]) begin
         if (falls[f] < opens[w]) continue;
         ok = item.seen_start_ps >= falls[f] - sched_latency.slack_ps &&
             item.seen_start_ps <= falls[f] + sched_latency.hold_to_cut_ps[1] +
-            sched_latency.select_to_wire_ps[1] + sched_latency.slack_ps;
+            sched_latency.select_to_wire_ps[1] + sched_latency.slack_ps + extra_ps;
         break;
       end
     end
@@ -1057,7 +1058,7 @@ task automatic test_sched_overrun_trim();
     end
   end
   if (template == null) begin
-    tb_error("overrun_trim: no tagged template of about 1,500 bytes");
+    tb_error("sched_overrun_trim: no tagged template of about 1,500 bytes");
     return;
   end
 
@@ -1089,24 +1090,24 @@ task automatic test_sched_overrun_trim();
     real shown_ns = (closes[w] - opens[w]) / CorePeriodPs * 3.5;
     if (shown_ns < real'(lengths_ns[w % lengths_ns.size()]) - 4.0 ||
         shown_ns > real'(lengths_ns[w % lengths_ns.size()]) + 4.0) begin
-      tb_error($sformatf("overrun_trim: window %0d lasts %.1f ns of PHC, the list gives %0d ns", w, shown_ns,
+      tb_error($sformatf("sched_overrun_trim: window %0d lasts %.1f ns of PHC, the list gives %0d ns", w, shown_ns,
                          lengths_ns[w % lengths_ns.size()]));
     end
   end
-  predict_windows("overrun_trim", items, opens, closes, lengths_ns, 3.5, 0, 0, 1522, window_of, overrun_of,
+  predict_windows("sched_overrun_trim", items, opens, closes, lengths_ns, 3.5, 0, 0, 1522, window_of, overrun_of,
                   overruns);
-  compared = check_window_starts("overrun_trim", 4, items, opens, window_of, 0);
+  compared = check_window_starts("sched_overrun_trim", 4, items, opens, window_of, 0);
   for (int c = 0; c < NumClasses; c++) begin
     bit [31:0] count;
     reg_read(sched_reg(4, SchedOverrun + 4 * c), count);
-    check_count($sformatf("overrun_trim: SCHED_OVERRUN of port 4 class %0d", c), int'(count),
+    check_count($sformatf("sched_overrun_trim: SCHED_OVERRUN of port 4 class %0d", c), int'(count),
                 c == 5 ? overruns : 0);
   end
-  tb_note($sformatf("overrun_trim: %0d starts compared, %0d overruns expected", compared, overruns));
-  check_count("overrun_trim: starts compared", compared, TrimFrames);
-  if (overruns == 0) tb_error("overrun_trim: cover: the model expects no overrun");
-  sched_check_monitor("overrun_trim");
-  sched_check_counters("overrun_trim");
+  tb_note($sformatf("sched_overrun_trim: %0d starts compared, %0d overruns expected", compared, overruns));
+  check_count("sched_overrun_trim: starts compared", compared, TrimFrames);
+  if (overruns == 0) tb_error("sched_overrun_trim: cover: the model expects no overrun");
+  sched_check_monitor("sched_overrun_trim");
+  sched_check_counters("sched_overrun_trim");
 endtask
 
 `BF_TEST(sched_priority)
