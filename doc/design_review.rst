@@ -140,6 +140,12 @@ is then in the README's known issues.
        before the gate closes, but a frame under 124 bytes cannot be split,
        so it overruns the close by 59 bytes.
      - medium
-     - A preemptable frame under 124 bytes must fit whole, and one of unknown
-       length needs room for 123 bytes.
-     - ``make unit-sched_port`` checks every selection against the rule with preemption active and inactive, with random lengths and unknown lengths. The lengths 123 and 124 are not directed, and a planted change of the 72-byte first fragment to 64 bytes was not caught.
+     - A preemptable frame that the MAC cannot cut must fit whole, and one of
+       unknown length needs room for the longest such frame. Because cuts
+       fall on multiples of 8 frame bytes, that is every frame under 128
+       bytes, a cut frame needs room for a 68-byte first fragment, and an
+       unknown length room for 127 bytes (Interface document, Guard band).
+     - ``make top-pre_guard_band`` directs 123 to 129 bytes and unknown
+       lengths at a narrow and a wide window against the model, with hold at
+       the close. ``make unit-sched_port`` checks every selection against the
+       rule as it stood before, with random and unknown lengths.

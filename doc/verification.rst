@@ -235,7 +235,7 @@ identification, stream policing, FRER, gates, CBS, ATS, timestamps, PPS and
 interrupts (stream identification, policing, FRER and ATS have their own
 tests below), a maximum frame
 
-These are not checked by any top-level test yet: preemption hold, stream identification,
+These are not checked by any top-level test yet: stream identification,
 PSFP, FRER, gates, CBS, ATS, timestamps, PPS and interrupts, a maximum frame
 length other than the reset value, VLAN filtering drops, the frame and byte
 counters against the model in the tests of this section (only the drop
@@ -629,9 +629,21 @@ Tests
    * - ``make top-sched_extension``
      - Ports 4 and 5 run a 4 µs cycle with a 1 µs extension. The next base
        time is exactly the extension after a cycle end on port 4, and 1 ns
-       more on port 5.
+       more on port 5. The armed lists carry extensions of 400 ns and
+       2,500 ns, so the outcome on both ports would flip if the armed list's
+       extension were used.
      - as above
      - port 4 runs an extended cycle, port 5 does not
+   * - ``make top-sched_overrun_trim``
+     - PHC increment 3.5 ns. Port 4 opens class 5 in windows of 1,150,
+       1,266, 1,420 and 1,300 ns of PHC time, 4 µs apart, for six frames of
+       about 1,500 bytes from port 0.
+     - The window of every start as the model gives it from the guard band
+       in PHC time, and ``SCHED_OVERRUN`` of class 5 equal to the model's
+       count of frames whose bytes were not all taken off at their close
+       (four), every other class 0. Window lengths at selection against the
+       list.
+     - a non-zero overrun count
    * - ``make top-sched_cbs``
      - Classes 6 and 5 of port 4 shaped at 19,661 and 13,107 (30 % and 20 %),
        class 7 above at a tenth of the line, class 0 below from a port at
@@ -661,9 +673,8 @@ Tests
 
 Design review case 10 (every gate change against its scheduled time, across
 a list change) is the gate monitor in ``sched_uc3_gates``. Case 15 (guard
-band with preemption at 123, 124 and unknown lengths) has no test, because
-preemption is not exercised at the top level. The model applies the rule
-of section Guard band to preemptable frames, but no test feeds it one.
+band with preemption at 123, 124 and unknown lengths) is ``make
+top-pre_guard_band`` among the preemption tests.
 
 Results
 ~~~~~~~
@@ -732,9 +743,10 @@ Known issues and weaknesses of these tests:
   only.
 * The monitor accepts changes one cycle late, which the requirement allows
   and the Interface document does not.
-* ``sched_extension`` gives the running and the armed list the same
-  extension, so it cannot tell which of the two the bridge uses. Only the
-  random extensions of ``sched_uc3_gates`` can.
+* ``sched_overrun_trim`` takes a selection delay of up to eight cycles after
+  a gate opens, which is the testbench's allowance and not a documented
+  figure. Its windows keep every decision at least four cycles from the
+  overrun boundary.
 * The ``sched_dr_step_cqf`` step comes while CQF frames are queued, but the
   test does not check that a frame arrived just before the step.
 
@@ -885,12 +897,55 @@ Tests
        ``CNT_RX_SMD_ERROR`` the three continuations after them,
        ``CNT_RX_ASSEMBLY_ERR`` none.
 
-No top-level test drives hold from a gate list yet, so hold at the MAC is
-covered only by ``make unit-mac_preempt``. The sweep places
+The sweep places
 the express frame by its ingress time, so its arrival at the MAC moves by a
 few cycles of clock-crossing and wheel phase around each word. The express
 bound is checked as the model's worst case for every frame, not against a
 per-frame prediction of the cut point.
+
+Guard band and hold with a gate list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two tests run a gate list with set and hold and set and release entries on
+port 1, with a verified partner. The gate monitor compares ``u_sched.hold``
+in every cycle with the edges the lists give (``T - HOLD_ADVANCE`` and
+``T - RELEASE_ADVANCE``, entry 0 at the change itself), one cycle late
+accepted as for the gates. From the partner's mPackets the tests rebuild
+each preemptable frame and check that no fragment starts while hold is seen,
+and that a fragment on the wire when hold rises is cut at the first point the
+cut rule allows after hold reached the MAC, or runs whole when there is
+none. The model places that point between -4 ns and +64 ns from the probe's
+rise on XGMII (the synchronizer, the word in hand and the transmit
+pipeline), which the documents do not give. Any other cut must fall where an
+express frame may wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - stimulus
+     - checks
+   * - ``make top-pre_guard_band``
+     - Design review case 15. Class 0 of port 1 (preemptable) opens for
+       96 ns and for 160 ns in an 8 µs cycle, with hold at each close and
+       release 1.5 µs before each opening. Port 0 queues frames of 123, 124,
+       127, 128, 1,000, 125, 129 and 126 bytes (store-and-forward), and port
+       2 sends 1,500-byte cut-through frames that are still arriving when a
+       narrow and two wide windows open (unknown length).
+     - The window of every start from the model's guard band rows, with the
+       frame's start on XGMII within the selection delay of that opening or
+       after the release that follows. A frame that cannot be cut on the
+       wire no longer than its window. Hold and cuts as above,
+       ``SCHED_OVERRUN`` of class 0 as the model, ``CNT_TX_HOLD`` equal to
+       the rises of the lists.
+   * - ``make top-pre_hold_release``
+     - A 10 µs cycle on port 1: an express window of 2 µs (set and hold,
+       advance 300 ns) and a preemptable window of 8 µs (set and release,
+       advance 200 ns). Port 0 sends 32 preemptable frames of 400 to 1,000
+       bytes, port 2 36 express frames of 64 to 300 bytes at random times.
+     - Express frames whole inside their window, hold and cuts as above,
+       every frame byte for byte, ``CNT_TX_HOLD`` and ``CNT_TX_FRAGMENTS``,
+       no overrun.
 
 Results of the preemption tests, seed 7:
 
