@@ -629,9 +629,13 @@ Tests
    * - ``make top-sched_extension``
      - Ports 4 and 5 run a 4 µs cycle with a 1 µs extension. The next base
        time is exactly the extension after a cycle end on port 4, and 1 ns
-       more on port 5. The armed lists carry extensions of 400 ns and
-       2,500 ns, so the outcome on both ports would flip if the armed list's
-       extension were used.
+       more on port 5.
+     - as above
+     - port 4 runs an extended cycle, port 5 does not
+   * - ``make top-sched_extension_armed``
+     - As ``sched_extension``, with armed lists of 400 ns and 2,500 ns
+       extension, so the outcome on both ports would flip if the armed
+       list's extension were used.
      - as above
      - port 4 runs an extended cycle, port 5 does not
    * - ``make top-sched_overrun_trim``

@@ -523,10 +523,9 @@ endtask
 
 // Cycle time extension at its limit: the last cycle end before the change
 // is exactly the running list's extension of 1,000 ns before it on port 4
-// (extended) and 1 ns more on port 5 (a short cycle is run). The armed
-// lists carry 400 ns and 2,500 ns, which would give the opposite outcome on
-// both ports if the armed list's extension were taken.
-task automatic test_sched_extension();
+// (extended) and 1 ns more on port 5 (a short cycle is run). The armed lists
+// carry their own extensions, which decide nothing at this change.
+task automatic sched_extension_run(string name, longint armed_port4, longint armed_port5);
   bf_frame templates[$];
   longint change_at[2];
   watchdog_cycles = 600_000;
@@ -556,16 +555,26 @@ task automatic test_sched_extension();
     list.add(8'h81, 1800);
     list.add(8'h7E, 1800);
     list.cycle_time = 3600;
-    list.extension = k == 0 ? 400 : 2500;
+    list.extension = k == 0 ? armed_port4 : armed_port5;
     list.base_time = cycle_end + 1000 + k;
     sched_change(4 + k, list, taken);
   end
   sched_drain();
-  sched_check_monitor("extension");
-  sched_check_ports("extension");
-  sched_check_counters("extension");
-  if (u_gate_monitor.timeline[4].extended == 0) tb_error("extension: port 4 ran no extended cycle (cover)");
-  if (u_gate_monitor.timeline[5].extended != 0) tb_error("extension: port 5 extended a cycle past its limit");
+  sched_check_monitor(name);
+  sched_check_ports(name);
+  sched_check_counters(name);
+  if (u_gate_monitor.timeline[4].extended == 0) tb_error($sformatf("%s: port 4 ran no extended cycle (cover)", name));
+  if (u_gate_monitor.timeline[5].extended != 0) tb_error($sformatf("%s: port 5 extended a cycle past its limit", name));
+endtask
+
+task automatic test_sched_extension();
+  sched_extension_run("extension", 1000, 1000);
+endtask
+
+// The armed lists carry 400 ns and 2,500 ns, so both ports would show the
+// opposite outcome if the armed list's extension were taken
+task automatic test_sched_extension_armed();
+  sched_extension_run("extension_armed", 400, 2500);
 endtask
 
 // CBS: two shaped classes between strict-priority traffic above and below
@@ -1117,6 +1126,7 @@ endtask
 `BF_TEST(sched_step_forward)
 `BF_TEST(sched_base_past)
 `BF_TEST(sched_extension)
+`BF_TEST(sched_extension_armed)
 `BF_TEST(sched_cbs)
 `BF_TEST(sched_cqf)
 `BF_TEST(sched_dr_step_cqf)
