@@ -166,10 +166,21 @@ Not finished:
   (gate list engine, scheduler port, ATS stage, meters, stream gates, FRER
   recovery, RAM tiles). Rows m04, m07 and m17 lost their lines when their
   files changed.
-- No top-level test drives preemption hold from a gate list, and design
-  review case 15 (guard band with preemption at 123, 124 and unknown
-  lengths) has no top-level test. Hold is tested by `make unit-mac_preempt`
-  and the guard band rule by `make unit-sched_port`.
+- `make top-pre_guard_band` (design review case 15, guard band with
+  preemption at 123 to 129 bytes and unknown lengths), `make
+  top-pre_hold_release` (hold and release from a gate list), `make
+  top-sched_overrun_trim` (a non-zero overrun count under a fast PHC) and
+  `make top-sched_extension_armed` (armed lists with extensions of their
+  own) have been written but not run. No top-level binary could be built
+  for them while the shared build slots were taken, so they are listed in
+  `dv/known_failures.txt` until they have run.
+- The guard band rows for preemptable frames in the Interface document were
+  changed to follow the cut rule of the merge sublayer (a frame under 128
+  bytes cannot be cut, a cut frame's first fragment is 68 bytes, an unknown
+  length needs room for 127 bytes). The scheduler and `make
+  unit-sched_port` still follow the old rows (72 bytes from 124 bytes, 131
+  for an unknown length), so `make top-pre_guard_band` is expected to fail
+  until they do.
 
 Failing tests:
 - `make top-psfp_gate_octets`: a stream gate configuration change reports
@@ -237,10 +248,18 @@ Weaknesses:
   traffic tests compare a start time only where no other head could have
   been taken within the latency bounds, and those bounds (selection to
   XGMII, the reader's lead) are the testbench's reading of the budgets. The
-  gate monitor accepts a change one cycle late, which use case 3 allows. The
-  first-fragment size of the guard band is not pinned by a test, the overrun
-  counters are only read as zero, and `make top-sched_extension` gives both
-  lists the same extension.
+  gate monitor accepts a change one cycle late, which use case 3 allows.
+- Tests: the hold tests take the cut as the first allowed point after hold
+  reached the MAC between -4 ns and +64 ns from the scheduler's hold on
+  XGMII, and a selection up to eight cycles after a gate opens. Neither
+  figure is in the documents, so the first fragment is pinned only where
+  hold arrives before its 64th byte within that bound. With an idle port the
+  64-ns minimum entry interval cannot tell a first fragment of 72 from one of
+  76 bytes, and no test loads the backlog to do so.
+- The guard band's backlog does not count the rest of a preemptable frame
+  cut by hold. That rest is sent first at the release, so a frame selected
+  at the same opening waits behind it and can run past its close. This was
+  found by reasoning and no test covers it.
 - Tests: the stream tests report frames within 3 ticks (meters), 500 ns
   (stream gates) or one timer unit (FRER timeout) of a decision edge as
   undecided and keep the stimulus clear of them, so an error smaller than
