@@ -947,7 +947,8 @@ express frame may wait.
        advance 300 ns) and a preemptable window of 8 µs (set and release,
        advance 200 ns). Port 0 sends 32 preemptable frames of 400 to 1,000
        bytes, port 2 36 express frames of 64 to 300 bytes at random times.
-     - Express frames whole inside their window, hold and cuts as above,
+     - Express frames whole inside their window, allowing the express wait
+       bound of use case 2 once hold has fallen, hold and cuts as above,
        every frame byte for byte, ``CNT_TX_HOLD`` and ``CNT_TX_FRAGMENTS``,
        no overrun.
 

@@ -1210,6 +1210,7 @@ task automatic test_pre_hold_release();
   int outside = 0;
   int express_seen = 0;
   real release_ps;
+  bf_sched_latency express_latency;
   watchdog_cycles = 4_000_000;
   sched_preempt_setup(1, 8'b0000_0000, 3'd7);
   load_frames("lengths.pcap", templates);
@@ -1239,14 +1240,17 @@ task automatic test_pre_hold_release();
   wait_egress_quiet(2_000_000.0);
 
   // Express frames whole inside their window, mapped back by the latency
-  // bounds
+  // bounds. Once hold has fallen an express frame may also wait for the
+  // preemptable fragment on the wire, up to the bound of use case 2.
+  express_latency = new;
+  express_latency.select_to_wire_ps[1] += express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs;
   sched_collect(1);
   sched_ports[1].gates = u_gate_monitor.record[1];
   foreach (sched_ports[1].items[k]) begin
     bf_sched_item item = sched_ports[1].items[k];
     if (item.traffic_class != 7) continue;
     express_seen++;
-    if (!sched_ports[1].wire_in_window(item, sched_latency, "pre_hold_release")) outside++;
+    if (!sched_ports[1].wire_in_window(item, express_latency, "pre_hold_release")) outside++;
   end
   check_count("pre_hold_release: express frames delivered", express_seen, HoldExpressFrames);
 
