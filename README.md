@@ -166,23 +166,25 @@ Not finished:
   (gate list engine, scheduler port, ATS stage, meters, stream gates, FRER
   recovery, RAM tiles). Rows m04, m07 and m17 lost their lines when their
   files changed.
-- `make top-pre_guard_band` (design review case 15, guard band with
-  preemption at 123 to 129 bytes and unknown lengths), `make
-  top-pre_hold_release` (hold and release from a gate list), `make
-  top-sched_overrun_trim` (a non-zero overrun count under a fast PHC) and
-  `make top-sched_extension_armed` (armed lists with extensions of their
-  own) have been written but not run. No top-level binary could be built
-  for them while the shared build slots were taken, so they are listed in
-  `dv/known_failures.txt` until they have run.
 - The guard band rows for preemptable frames in the Interface document were
   changed to follow the cut rule of the merge sublayer (a frame under 128
   bytes cannot be cut, a cut frame's first fragment is 68 bytes, an unknown
   length needs room for 127 bytes). The scheduler and `make
   unit-sched_port` still follow the old rows (72 bytes from 124 bytes, 131
-  for an unknown length), so `make top-pre_guard_band` is expected to fail
-  until they do.
+  for an unknown length).
 
 Failing tests:
+- `make top-pre_guard_band` (design review case 15): the scheduler selects
+  a 124-byte preemptable frame in a 96 ns window, by the old guard band
+  rows, where the Interface document now asks for 105.6 ns. Every later
+  start moves with it, so the test reports seven wrong windows. Hold (45
+  edges), the gates, the overrun counter, `CNT_TX_HOLD` and the frames
+  agree with the model, and the one frame cut by hold has a first fragment
+  of 68 bytes.
+- `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
+  bridge's own assertion `a_no_overrun` stops the run at the first close
+  where the Interface document lets `SCHED_OVERRUN` count, so the counter
+  is never read.
 - `make top-psfp_gate_octets`: a stream gate configuration change reports
   status 9, and the pass and gate drop counters of handles 112 and 113
   differ from the model (3 against 4 passed, 8 against 7 dropped, and 4
