@@ -710,9 +710,13 @@ One run of each target with seed 7, with the scheduler merged.
    * - ``make top-sched_base_past``
      - passes
      - 16 of 134 starts compared, change times as the rule gives
-   * - ``make top-sched_extension``
-     - passes
+   * - ``make top-sched_extension``, ``make top-sched_extension_armed``
+     - pass
      - port 4 extended its last cycle, port 5 ran a short one
+   * - ``make top-sched_overrun_trim``
+     - fails
+     - the bridge's assertion ``a_no_overrun`` stops the run at the first
+       overrun the model expects, so ``SCHED_OVERRUN`` is not read
    * - ``make top-sched_cbs``
      - passes
      - class 6 at 3.044 Gb/s against 3.047 Gb/s in the model (idle slope
@@ -974,6 +978,17 @@ Results of the preemption tests, seed 7:
      - pass
      - 69 continuations from the partner, 2 fragment count wraps from the
        bridge, smallest non-final fragment 196 bytes with addFragSize 2
+   * - ``make top-pre_guard_band``
+     - fails
+     - the 124-byte frame is selected in the 96 ns window (old rows), and 7
+       later starts move with it. Hold 45 edges and gates 47 changes all in
+       their exact cycle, 11 frames byte for byte, one cut by hold with a
+       68-byte first fragment, the cut-through frames held at the MAC until
+       the release
+   * - ``make top-pre_hold_release``
+     - passes
+     - 36 express frames inside their windows, hold 14 edges in their exact
+       cycle, 2 cuts by hold, 68 frames byte for byte
 
 Stream policing and FRER tests
 ------------------------------
