@@ -254,8 +254,11 @@ Weaknesses:
 - Tests: the hold tests take the cut as the first allowed point after hold
   reached the MAC between -4 ns and +64 ns from the scheduler's hold on
   XGMII, and a selection up to eight cycles after a gate opens. Neither
-  figure is in the documents, so the first fragment is pinned only where
-  hold arrives before its 64th byte within that bound. With an idle port the
+  figure is in the documents, so a cut is pinned to one point only where
+  hold arrives before the frame's 64th byte within that bound. No run has
+  done so yet: the one frame cut by hold in `make top-pre_guard_band` had a
+  68-byte first fragment, which the bound allowed but did not force, and
+  `make top-pre_hold_release` saw two cuts by hold. With an idle port the
   64-ns minimum entry interval cannot tell a first fragment of 72 from one of
   76 bytes, and no test loads the backlog to do so.
 - The guard band's backlog does not count the rest of a preemptable frame
