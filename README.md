@@ -167,12 +167,25 @@ Not finished:
   (gate list engine, scheduler port, ATS stage, meters, stream gates, FRER
   recovery, RAM tiles). Rows m04, m07 and m17 lost their lines when their
   files changed.
-- No top-level test drives preemption hold from a gate list, and design
-  review case 15 (guard band with preemption at 123, 124 and unknown
-  lengths) has no top-level test. Hold is tested by `make unit-mac_preempt`
-  and the guard band rule by `make unit-sched_port`.
+- The guard band rows for preemptable frames in the Interface document were
+  changed to follow the cut rule of the merge sublayer (a frame under 128
+  bytes cannot be cut, a cut frame's first fragment is 68 bytes, an unknown
+  length needs room for 127 bytes). The scheduler and `make
+  unit-sched_port` still follow the old rows (72 bytes from 124 bytes, 131
+  for an unknown length).
 
 Failing tests:
+- `make top-pre_guard_band` (design review case 15): the scheduler selects
+  a 124-byte preemptable frame in a 96 ns window, by the old guard band
+  rows, where the Interface document now asks for 105.6 ns. Every later
+  start moves with it, so the test reports seven wrong windows. Hold (45
+  edges), the gates, the overrun counter, `CNT_TX_HOLD` and the frames
+  agree with the model, and the one frame cut by hold has a first fragment
+  of 68 bytes.
+- `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
+  bridge's own assertion `a_no_overrun` stops the run at the first close
+  where the Interface document lets `SCHED_OVERRUN` count, so the counter
+  is never read.
 - `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
   next to a step or set, so a cover point of the test is not reached. A
@@ -247,11 +260,18 @@ Weaknesses:
   traffic tests compare a start time only where no other head could have
   been taken within the latency bounds, and those bounds (selection to
   XGMII, the reader's lead) are the testbench's reading of the budgets. The
-  gate monitor accepts a change one cycle late, which use case 3 allows. The
-  first-fragment size of the guard band is not pinned by a test, the overrun
-  counters are only read as zero, and `make top-sched_extension` gives both
-  lists the same extension. `make unit-sched_port` runs the guard band with
-  `addFragSize` 0 only.
+  gate monitor accepts a change one cycle late, which use case 3 allows.
+  `make unit-sched_port` runs the guard band with `addFragSize` 0 only.
+- Tests: the hold tests take the cut as the first allowed point after hold
+  reached the MAC between -4 ns and +64 ns from the scheduler's hold on
+  XGMII, and a selection up to eight cycles after a gate opens. Neither
+  figure is in the documents, so a cut is pinned to one point only where
+  hold arrives before the frame's 64th byte within that bound. No run has
+  done so yet: the one frame cut by hold in `make top-pre_guard_band` had a
+  68-byte first fragment, which the bound allowed but did not force, and
+  `make top-pre_hold_release` saw two cuts by hold. With an idle port the
+  64-ns minimum entry interval cannot tell a first fragment of 72 from one of
+  76 bytes, and no test loads the backlog to do so.
 - The guard band backlog of the preemptable context drains at line rate
   from a frame's selection, also while `hold` keeps the rest of a cut frame
   back. When hold is released at a gate opening, that rest goes first and a
