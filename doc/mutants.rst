@@ -4,8 +4,8 @@ Mutation testing
 We check the unit tests by planting deliberate bugs in the RTL and seeing whether the tests
 notice. Each bug (a mutant) is a change of one operator on one line. It is planted only in a
 copy of the tree under ``build/mutants/<id>/tree``, never in ``rtl/``, and the copy runs the
-one unit test that should catch it. The 30 mutants live in one table,
-``dv/mutants/mutants.tsv``. Every row gives the file and line, the line before and after the
+one unit test that should catch it. The mutants live in one table, ``dv/mutants/mutants.tsv``:
+the 30 of the first draw and the rows that later draws added. Every row gives the file and line, the line before and after the
 change, whether the line is control or data logic, and the make target of the test.
 
 A unit's rows join CI in the landing where that unit's test first passes. Mutants do not wait
@@ -66,7 +66,7 @@ It reads the ``.sv`` files of the eleven units and of ``rtl/common``. A line is 
 when at least one operator below applies to it. Comments, declarations, port and parameter
 lists, parameter overrides, loop headers, ``initial`` blocks, assertions and the insides of
 preprocessor conditionals (``ifdef`` blocks) are skipped, as are generate conditions on
-parameters alone.
+parameters alone. A declaration that runs over several lines is skipped as a whole.
 Bound checkers in ``rtl/chk`` are not drawn from.
 
 A line is control when it holds an ``if`` or ``case`` condition or a ``?:`` select, or when
@@ -100,6 +100,19 @@ bit_index     a constant index ``[k]`` made ``[k-1]``, or ``[0]`` made ``[1]``
 The table is committed before any run. A row leaves it only when it does not build or its
 line is gone, and a later draw (``--add``) only appends rows, skipping lines already in the
 table.
+
+A later draw can be limited to new files with ``--files``. The lines are then grouped by the
+unit test that the file maps to (``FILE_TEST`` in the script), not by unit, and each test gets
+one control and one data row. Rows m31 to m42 were added this way, again with seed 7, for the
+files that arrived after the first draw::
+
+    python3 dv/mutants/draw.py --add --files bf_sched_port.sv bf_sched_ats.sv \
+        bf_psfp_meter.sv bf_psfp_gates.sv 'bf_frer*.sv' 'bf_ram_tile*.sv'
+
+No operator fits a data line of ``bf_ram_tiles`` or ``bf_ram_tile``, so both rows of
+``ram_tiles`` are control. The gate list engine (``bf_gate_engine*.sv``, test
+``sched_gate``) was left out of this draw because its file is being split, and it has no
+rows yet.
 
 Results
 -------

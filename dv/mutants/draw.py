@@ -2,6 +2,7 @@
 """Draws the mutant lines with shuf and writes or extends dv/mutants/mutants.tsv."""
 
 import argparse
+import fnmatch
 import os
 import re
 import subprocess
@@ -33,7 +34,18 @@ FILE_TEST = {
     "bf_parse_extract.sv": "parse_extract", "bf_qm_refcount.sv": "qm_refcount",
     "bf_arb_2level.sv": "arb", "bf_rr_arb.sv": "arb", "bf_crc32_d64.sv": "crc",
     "bf_fifo.sv": "fifo", "bf_ram_1p.sv": "ram", "bf_ram_1r1w.sv": "ram",
+    "bf_gate_engine*.sv": "sched_gate", "bf_sched_port.sv": "sched_port",
+    "bf_sched_ats.sv": "sched_ats", "bf_psfp_meter.sv": "psfp_meter",
+    "bf_psfp_gates.sv": "psfp_gate", "bf_frer*.sv": "frer_recovery",
+    "bf_ram_tile*.sv": "ram_tiles",
 }
+
+
+def test_of(unit, name):
+    for pattern, test in FILE_TEST.items():
+        if fnmatch.fnmatchcase(name, pattern):
+            return test
+    return DEFAULT_TEST[unit]
 
 # Lines that are never drawn
 SKIP_START = re.compile(
@@ -44,6 +56,10 @@ SKIP_START = re.compile(
     r"always\w*\b|generate\b|endgenerate\b|return\b|\)|#\(|[A-Z]\w*\s*,?$)")
 SKIP_ANY = re.compile(
     r"\$(display|error|fatal|warning|info|finish|stop)|\bassert\b|\.[A-Z]\w*\s*\(")
+# Continuation lines of these statements are skipped as well
+DECLARATION = re.compile(
+    r"^(logic|wire|reg|bit|int|integer|input|output|inout|parameter|localparam|typedef|genvar|"
+    r"function|task)\b")
 TYPE_DECL = re.compile(r"^\w+_[te]\s+\w+(\s*\[[^\]]*\])*\s*[;,]")
 
 # Assignment targets that count as control
@@ -241,6 +257,8 @@ def candidates(path):
             continue
         if SKIP_START.match(code) or SKIP_ANY.search(code) or TYPE_DECL.match(code):
             continue
+        if previous and DECLARATION.match(previous):
+            continue
         if elaboration_only(code):
             continue
         ops = [(name, fn(code)) for name, fn in OPERATORS]
@@ -330,6 +348,10 @@ def main():
     parser.add_argument("--seed", default="7", help="line repeated as shuf's random source")
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--add", action="store_true", help="append rows to the existing table")
+    parser.add_argument("--files", nargs="+", metavar="PATTERN",
+                        help="draw only from files whose name matches, per test instead of per unit")
+    parser.add_argument("--per-kind", type=int, default=1,
+                        help="with --files, rows of each kind per test")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -346,28 +368,49 @@ def main():
             continue
         weights[unit] = sum(code_lines(path) for path in files)
         for path in files:
+            if args.files and not any(fnmatch.fnmatchcase(path.name, pattern)
+                                      for pattern in args.files):
+                continue
+            group = test_of(unit, path.name) if args.files else unit
             for number, kind, old, new, operator in candidates(path):
                 if (str(path), old) in taken:
                     continue
-                pool.setdefault((unit, kind), []).append(
-                    (str(path), number, kind, old, new, operator, path.name))
+                pool.setdefault((group, kind), []).append(
+                    (unit, str(path), number, kind, old, new, operator, path.name))
 
-    split = split_kinds(quotas(weights, args.total))
+    # A draw on named files takes the same number of rows of each kind from every test
+    if args.files:
+        groups = sorted({group for group, _ in pool})
+        split = {}
+        for group in groups:
+            have = {kind: len(pool.get((group, kind), [])) for kind in ("control", "data")}
+            want = {kind: min(args.per_kind, have[kind]) for kind in have}
+            # A kind without enough lines leaves its rows to the other kind
+            for kind, other in (("control", "data"), ("data", "control")):
+                short = args.per_kind - want[kind]
+                if short:
+                    want[other] = min(have[other], want[other] + short)
+                    print(f"draw: {group} has {have[kind]} {kind} lines, "
+                          f"{short} row(s) go to {other}", file=sys.stderr)
+            split[group] = want
+    else:
+        groups = UNITS
+        split = split_kinds(quotas(weights, args.total))
     drawn = []
-    for unit in UNITS:
+    for group in groups:
         for kind in ("control", "data"):
-            want = split.get(unit, {}).get(kind, 0)
-            items = pool.get((unit, kind), [])
+            want = split.get(group, {}).get(kind, 0)
+            items = pool.get((group, kind), [])
             if want > len(items):
-                sys.exit(f"draw: {unit} has {len(items)} {kind} lines, {want} wanted")
+                sys.exit(f"draw: {group} has {len(items)} {kind} lines, {want} wanted")
             if want:
                 for pick in sorted(shuf(range(len(items)), want, args.seed)):
-                    drawn.append((unit, items[pick]))
+                    drawn.append(items[pick])
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     out = []
-    for unit, (path, number, kind, old, new, operator, name) in drawn:
-        test = FILE_TEST.get(name, DEFAULT_TEST[unit])
+    for unit, path, number, kind, old, new, operator, name in drawn:
+        test = test_of(unit, name)
         out.append([f"m{next_id:02d}", unit, path, str(number), kind, old, new, f"unit-{test}",
                     "not run"])
         print(f"m{next_id:02d} {unit:6} {kind:7} {operator:10} {path}:{number}", file=sys.stderr)
