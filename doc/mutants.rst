@@ -16,7 +16,10 @@ Running
 
 ``make mutants`` first runs the unit test of every row on the unmodified tree. A row whose
 test fails there is reported as ``NOTRUN`` and is not counted, because a test that fails
-anyway cannot catch anything. The other rows run in parallel (``MUTANT_JOBS``, by default
+anyway cannot catch anything. A test that hits the wall-clock limit there makes its rows
+``ERROR``. With ``MUTANT_BASELINE`` set to the log folder of a ``make test`` run on the same
+tree (``build/test-logs``), the unit results of that run are taken instead of running the
+tests again, which is what CI does. The other rows run in parallel (``MUTANT_JOBS``, by default
 the number of cores), each in its own copy, and every row prints one line.
 
 ============  ===============================================================================
@@ -31,7 +34,8 @@ NOBUILD       Verilator rejected the mutant, or the old text is no longer on its
 ERROR         The run hit the wall-clock limit (``MUTANT_TIMEOUT``, 1,800 s), crashed, left
               no result line, or the row names a unit test that does not exist. This is not
               a kill.
-NOTRUN        The unit test fails without the mutant.
+NOTRUN        The unit test fails without the mutant (it is listed in
+              ``dv/known_failures.txt``).
 ============  ===============================================================================
 
 A tally follows. The target fails when a mutant survives without a waiver or a proof of

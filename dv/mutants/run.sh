@@ -17,16 +17,24 @@ test_of() {
   field "$1" 8 | sed 's/^unit-//'
 }
 
-# Unmodified run of one unit test
+# Unmodified run of one unit test. MUTANT_BASELINE names the log folder of a
+# make test run on the same tree, whose results are taken instead.
 baseline() {
-  local test=$1
+  local test=$1 rc
   mkdir -p "$root/base"
-  if timeout --kill-after=30 "$limit" make --no-print-directory "unit-$test" \
-    BUILD="$root/base" > "$root/base/$test.log" 2>&1; then
-    echo pass > "$root/base/$test.result"
+  if [ -n "${MUTANT_BASELINE:-}" ] && [ -f "$MUTANT_BASELINE/unit-$test.rc" ]; then
+    rc=$(cat "$MUTANT_BASELINE/unit-$test.rc")
+    cp "$MUTANT_BASELINE/unit-$test.log" "$root/base/$test.log"
   else
-    echo fail > "$root/base/$test.result"
+    timeout --kill-after=30 "$limit" make --no-print-directory "unit-$test" \
+      BUILD="$root/base" > "$root/base/$test.log" 2>&1
+    rc=$?
   fi
+  case $rc in
+    0) echo pass ;;
+    124 | 137) echo timeout ;;
+    *) echo fail ;;
+  esac > "$root/base/$test.result"
 }
 
 # Plants one mutant in a fresh copy and runs its test there
@@ -139,6 +147,9 @@ for id in "${ids[@]}"; do
     printf 'ERROR\t%s\tno unit test %s\n' "$id" "$test" > "$root/$id/result"
   elif [ "$(cat "$root/base/$test.result" 2>/dev/null)" = pass ]; then
     ready+=("$id")
+  elif [ "$(cat "$root/base/$test.result" 2>/dev/null)" = timeout ]; then
+    mkdir -p "$root/$id"
+    printf 'ERROR\t%s\tunit-%s hit the wall-clock limit unmodified\n' "$id" "$test" > "$root/$id/result"
   else
     notrun+=("$id")
     rm -rf "${root:?}/$id"
