@@ -23,7 +23,8 @@ TOP_TESTS  :=
 -include dv/top.mk
 -include dv/mutants.mk
 
-.PHONY: all lint lint-verilator lint-slang test top-build elab model formal synth clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
+        formal synth clean
 
 all: lint test elab
 
@@ -37,14 +38,27 @@ unit-%:
 	  rc=$$?; grep -E '^(PASS|FAIL) ' run.log || echo "FAIL $*: no result line"; \
 	  grep -q '^PASS $*$$' run.log && [ $$rc -eq 0 ]
 
-# The top-level binary is built once before the tests run in parallel
+# The top-level binary is built once, while the unit tests run, and the
+# top-level tests then run in parallel
+TEST_RUN := TEST_LOGS=$(BUILD)/test-logs bash dv/run_tests.sh
+
 test:
-	@$(MAKE) --no-print-directory top-build
-	@TEST_LOGS=$(BUILD)/test-logs bash dv/run_tests.sh $(addprefix unit-,$(UNIT_TESTS)) \
-	  $(addprefix top-,$(TOP_TESTS))
+	@TEST_BUILD="$(MAKE) --no-print-directory top-bin" $(TEST_RUN) \
+	  $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+
+# The two halves of make test, for a CI that builds the top level beside other work
+test-unit:
+	@$(TEST_RUN) $(addprefix unit-,$(UNIT_TESTS))
+
+test-top:
+	@TEST_BUILD="$(MAKE) --no-print-directory top-bin" $(TEST_RUN) $(addprefix top-,$(TOP_TESTS))
 
 top-build:
 	@$(MAKE) --no-print-directory $(TOP_BIN) || true
+
+# Same build, but a failure fails the target
+top-bin:
+	@$(MAKE) --no-print-directory $(TOP_BIN)
 
 # Lint: Verilator -Wall and slang, full size and reduced size
 lint: lint-verilator lint-slang
