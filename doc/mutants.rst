@@ -115,17 +115,19 @@ files that arrived after the first draw::
 
 No operator fits a data line of ``bf_ram_tiles`` or ``bf_ram_tile``, so both rows of
 ``ram_tiles`` are control. The gate list engine (``bf_gate_engine*.sv``, test
-``sched_gate``) was left out of this draw because its file is being split, and it has no
-rows yet.
+``sched_gate``) was left out of this draw because its single file is to be split into
+several, which would take every drawn line away. Its rows are to be drawn the same way with
+``--files 'bf_gate_engine*.sv'`` once the split has landed.
 
 Results
 -------
 
-The table below is from ``make mutants-record``. Every unit test named in the table passed on
-the unmodified tree, so all rows ran. After the first run ``buf_path`` got a stronger check
+The first table below is from ``make mutants-record`` on the first 30 rows. Every unit test
+named in them passed on the unmodified tree, so all of them ran. After the first run ``buf_path`` got a stronger check
 (see m22), and m20 and m22 were run again with ``bash dv/mutants/run.sh m20 m22``. The
 equivalence of m03 was proved with ``dv/mutants/equiv.sh``. A last run of all rows
-(``bash dv/mutants/run.sh``) gave the verdicts below and passed.
+(``bash dv/mutants/run.sh``) gave the verdicts below and passed, except that the row of m07
+is from the later run described after the table.
 
 ===  ======  =======  ==========  ==================  ==========  =================================
 id   unit    kind     operator    test                result      caught by
@@ -136,7 +138,7 @@ m03  mac     control  bit_index   unit-mac_rx         equivalent  eqy proof
 m04  mac     data     const_flip  unit-mac_rx         line gone   not run
 m05  mac     data     const_flip  unit-mac_tx         killed      cycle watchdog
 m06  edit    control  drop_not    unit-edit           killed      FAIL line
-m07  edit    data     plus_minus  unit-edit           line gone   not run                          
+m07  edit    data     plus_minus  unit-edit           killed      assertion a_buffer_bound
 m08  time    control  if_invert   unit-time_phc       killed      FAIL line
 m09  time    data     bit_index   unit-time_phc       killed      FAIL line
 m10  parse   control  eq_ne       unit-parse_sid      killed      FAIL line
@@ -162,9 +164,35 @@ m29  common  control  and_or      unit-cdc_fifo       killed      FAIL line
 m30  common  data     bit_index   unit-crc            killed      FAIL line
 ===  ======  =======  ==========  ==================  ==========  =================================
 
-In the last run (``make mutants``) 27 rows ran: 25 were killed, one is equivalent and one is
-waived. Rows m04, m07 and m17 lost their lines. The waived row and the rows that were not
-killed by their test are explained here.
+In that run (``make mutants``) 27 rows ran: 25 were killed, one is equivalent and one is
+waived. Rows m04, m07 and m17 had lost their lines. Of the first 30 rows only m07 has been
+run since, after it was anchored again (below).
+
+The rows of the second draw and m07 were run once with
+``bash dv/mutants/run.sh --record m07 m31 ... m42``, with ``MUTANT_JOBS=3`` and
+``MUTANT_TIMEOUT=3600``, the longer limit because the machine was loaded by other builds.
+Eleven rows were killed. m41 and m42 were not run, because ``unit-sched_port`` fails on the
+unmodified design (it is in ``dv/known_failures.txt``), so they are not counted until that
+test passes.
+
+===  ======  =======  ==========  ==================  ==========  =================================
+id   unit    kind     operator    test                result      caught by
+===  ======  =======  ==========  ==================  ==========  =================================
+m31  frer    control  bit_index   unit-frer_recovery  killed      FAIL line
+m32  frer    data     bit_index   unit-frer_recovery  killed      FAIL line
+m33  psfp    control  bit_index   unit-psfp_gate      killed      FAIL line
+m34  psfp    data     const_flip  unit-psfp_gate      killed      FAIL line
+m35  psfp    control  and_or      unit-psfp_meter     killed      FAIL line
+m36  psfp    data     plus_minus  unit-psfp_meter     killed      FAIL line
+m37  common  control  eq_ne       unit-ram_tiles      killed      FAIL line
+m38  common  control  if_invert   unit-ram_tiles      killed      FAIL line
+m39  sched   control  const_flip  unit-sched_ats      killed      FAIL line
+m40  sched   data     bit_index   unit-sched_ats      killed      FAIL line
+m41  sched   control  if_invert   unit-sched_port     not run     test fails unmodified
+m42  sched   data     plus_minus  unit-sched_port     not run     test fails unmodified
+===  ======  =======  ==========  ==================  ==========  =================================
+
+The waived row and the rows that were not killed by their test are explained here.
 
 m03 (``bf_mac_port``) connects the ``wr_level`` output of the receive FIFO to the second
 element of ``rx_wr_level`` instead of the first. Nothing in the port reads
@@ -172,20 +200,23 @@ element of ``rx_wr_level`` instead of the first. Nothing in the port reads
 equivalent to the design on ``bf_mac_port`` with both FIFOs reduced to four entries
 (``-G TX_FIFO_DEPTH_LOG2=2 -G RX_FIFO_DEPTH_LOG2=2``). Every partition was proved.
 
-m04 (``bf_mac_rx``) was drawn from line 257, but the MAC was being changed at the time of
-the run, and its old text ``event_only: 1'b0,`` is no longer on that line and occurs six
-times in the file. The runner does not guess between them and reports the row as line gone.
-Under the table rules such a row leaves the table.
+m04 (``bf_mac_rx``) was drawn from line 257 of a version of the file that was never
+committed, since the MAC was being changed at the time. No committed version has its old
+text ``event_only: 1'b0,`` on that line, and the file now holds it six times. Nothing shows
+which of the six was drawn, so the row stays line gone. Under the table rules such a row
+leaves the table.
 
 m07 (``bf_edit_ctx``) was killed in the first run. The edit has since been changed for the
-DEI marking and for both contexts of a port, and its old text is no longer on line 184 and
-occurs twice elsewhere in the file, so the runner reports it as line gone.
+DEI marking and for both contexts of a port, and the line moved from 184 to 195. Lines 178
+to 242 of the drawn version are unchanged as lines 189 to 253 of the present file, so line
+195 holds the same statement in the same place, and the row was anchored there again. It
+was killed by the bound checker's ``a_buffer_bound``.
 
 m17 (``bf_frer``) tied the counter output high while nothing was counted. It was killed in
-the run above, but the line went when sequence recovery was built, since ``cnt`` is now driven
-from the event registers, and ``bash dv/mutants/run.sh m17`` now reports it as line gone. The
-row leaves the table under the same rule, and ``bf_frer`` has no row until a later draw adds
-one.
+the first run, but the tie-off went when sequence recovery was built, since ``cnt`` is now a
+register loaded from the event registers. The fault no longer exists anywhere in the file,
+so the row stays line gone and leaves the table under the same rule. ``bf_frer`` now has
+rows m31 and m32 from the second draw.
 
 m20 (``bf_buf_writer``) keeps the writer from discarding the rest of a frame it refused at
 sop. For a frame of two or more words this makes no difference, because the writer also

@@ -96,7 +96,11 @@ make synth     # ASAP7 synthesis at full size, timing at the slow and fast corne
 ```
 
 CI runs `.ci/run`, which installs tshark (apt) and scapy (pip) and runs
-`make lint`, `make elab`, `make test` and `make mutants`. `make formal`,
+`make lint`, `make elab`, `make test` and `make mutants`. It starts the
+top-level build first and runs lint, elab, the unit tests and the mutants
+while it builds, so `make test` runs as its two halves, `make test-unit` and
+`make test-top`, and the mutants take their unmodified results from
+`make test-unit`. `make formal`,
 `make model` and `make synth` run outside CI: the proofs take over 15
 minutes and `make synth` needs the OpenROAD flow in `FLOW_HOME` and runs for
 over an hour. Verilator 5, Yosys with `read_slang`, slang and, for
@@ -141,7 +145,7 @@ formal` and `make model` have not been run on the merged design.
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 25 killed, 1 equivalent (eqy), 1 waived, 3 lines gone | `make mutants` |
+| planted test faults | 30, at most two waived | 42 rows. m07 and m31 to m42 run on the merged design: 11 killed, m41 and m42 not run (their test fails unmodified). The other rows keep their earlier status: 24 killed, 1 equivalent (eqy), 1 waived, 2 lines gone | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
@@ -162,10 +166,11 @@ Not finished:
   exceptions of the SDC and the report reader have not run on a netlist.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
-- The mutant table has no rows drawn on the files added since it was drawn
-  (gate list engine, scheduler port, ATS stage, meters, stream gates, FRER
-  recovery, RAM tiles). Rows m04, m07 and m17 lost their lines when their
-  files changed.
+- The gate list engine has no mutant rows yet. They will be drawn once its
+  file has been split, because a split would take every drawn line away.
+  Rows m41 and m42 (scheduler port) are not counted while
+  `make unit-sched_port` fails. Rows m04 and m17 lost their lines. Rows m01
+  to m30 other than m07 were not run again on the merged design.
 - No top-level test drives preemption hold from a gate list, and design
   review case 15 (guard band with preemption at 123, 124 and unknown
   lengths) has no top-level test. Hold is tested by `make unit-mac_preempt`
