@@ -191,7 +191,12 @@ merge_sublayer         224,188      659,577       1 s
 
 The merge_sublayer row is from a later run of ``make model``, after the rule
 that a discarded frame counts once was added, in which the other two runs gave
-the same state counts. No error was found in any of the three. The planted bugs below are deliberate test bugs,
+the same state counts. No error was found in any of the three.
+
+``make model`` was run twice more on the merged design, on the same kind of machine with a
+load average of about 20 to 30. Both runs gave the state counts above for cell_ownership and
+merge_sublayer and caught every planted bug, but cell_three_frames reached no result within
+its 300 s limit, so both runs failed. Its 157 s above were measured at a lower load. The planted bugs below are deliberate test bugs,
 each applied by ``model/run.sh`` to a copy of a model in ``build/model/``. Each must be caught,
 so that we know the checks can fail. The cell bugs run in the small size (two frames, queues
 of one, no transmit reset) on one thread, so the trace is a shortest one.

@@ -121,8 +121,8 @@ proofs and Murphi models, `doc/mutants.rst` the planted faults, and
 Figures from the make targets named, at the full size, seed 7. Nothing has
 been placed, and the full-size synthesis has not finished (see Known issues),
 so there is no timing figure. The proof and protocol model rows come from
-runs of their own tasks before the units were merged; the whole `make
-formal` and `make model` have not been run on the merged design.
+one run of `make formal` and two runs of `make model` on the merged design,
+on a machine shared with other builds.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -140,7 +140,7 @@ formal` and `make model` have not been run on the merged design.
 | receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.956 ns worst over 210 timestamps (14 next to a step or set not compared); the test fails a cover point (Known issues) | `make top-time_uc6` |
 | PPS edges through a rate trim and steps | edge in the cycle the model gives | every edge of 10 pulses in the model's cycle | `make top-time_pps` |
 | 1,024 streams by null identification at full table size | 1,024 streams | all 1,024 placed and identified, none in the stash | `make top-pipe_stream_1024` |
-| cell ownership protocol | no double free, no leak, no deadlock | 1.9 M and 15.5 M states, no error | `make model` |
+| cell ownership protocol | no double free, no leak, no deadlock | 1.9 M states at two frames, no error; the three-frame run gave no result within its 300 s limit (Known issues) | `make model` |
 | merge sublayer protocol | no error, every planted bug caught | 224,188 states, seven planted bugs caught | `make model` |
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
@@ -177,6 +177,11 @@ Not finished:
   and the guard band rule by `make unit-sched_port`.
 
 Failing tests:
+- `make model`: the task cell_three_frames gave no result within its 300 s
+  limit in both runs on the merged design, at load averages of 20 to 30 on
+  the eight-thread machine, so the target fails. The model files have not
+  changed since the run recorded in the Protocol models document. The other
+  two models and the seven planted bugs passed.
 - `make top-psfp_gate_octets`: a stream gate configuration change reports
   status 9, and the pass and gate drop counters of handles 112 and 113
   differ from the model (3 against 4 passed, 8 against 7 dropped, and 4
