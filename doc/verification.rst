@@ -109,6 +109,12 @@ no error and every egress capture passes ``check_pcap.py`` (tshark must be
 installed). ``make top`` runs every test in ``TOP_TESTS`` and fails only for
 tests that are not listed in ``dv/known_failures.txt``.
 
+``make test`` builds the binary while the unit tests run, then runs the
+top-level tests, and ends with one tally. If the build fails, every top-level
+test fails with it. ``make test-unit`` and ``make test-top`` are its two
+halves. CI runs them apart so that lint, elab and the mutants run while the
+binary is built.
+
 Every test has a watchdog on core cycles. Every test ends by checking that
 traffic stopped cleanly: ``FREE_CELLS`` is back at its value after
 initialization (which must equal ``CELLS``), and ``CELLS_IN_USE``,

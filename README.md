@@ -176,6 +176,10 @@ Not finished:
   lengths) has no top-level test. Hold is tested by `make unit-mac_preempt`
   and the guard band rule by `make unit-sched_port`.
 
+- `make formal` on the merged design was stopped before its last three SVA
+  runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
+  Every proof task in it passed and every planted bug was caught.
+
 Failing tests:
 - `make model`: the task cell_three_frames gave no result within its 300 s
   limit in both runs on the merged design, at load averages of 20 to 30 on
@@ -266,7 +270,15 @@ Weaknesses:
 - Tests: a frame cut by a reset of its own port is accepted as a prefix of a
   frame that was on an ingress link, so after a core reset its egress port
   is not checked against the model.
-- Several top-level tests take 30 to 120 s of wall time on a loaded machine,
-  and the top-level binary, which now holds two bridges for the pair tests,
-  takes about 10 minutes to build, so CI runs longer than the ten minutes it
-  aims at.
+- CI aims at ten minutes and has not been timed as a whole since `.ci/run`
+  was changed to build the top-level binary (two bridges) while lint, elab,
+  the unit tests and the mutants run. Its time is now about that build plus
+  the top-level tests, which take 30 to 120 s each. In a partial run of the
+  new first part on a clean checkout, on a machine shared with other builds
+  (load average 12 to 30 on eight threads), lint took 94 s, elab 118 s and
+  the top-level verilation about 260 s, but `make test-unit` had finished
+  only 7 of 33 unit tests after 32 minutes, so there is no figure
+  for the whole. The C++ stays at -O1: at -O0 the `sched_ats` unit test
+  compiled in 35 instead of 46 CPU seconds but ran for 13.3 instead of 1.3.
+  Every unit and mutant build compiles Verilator's run-time library again
+  (12 CPU seconds each).
