@@ -175,7 +175,6 @@ Not finished:
   review case 15 (guard band with preemption at 123, 124 and unknown
   lengths) has no top-level test. Hold is tested by `make unit-mac_preempt`
   and the guard band rule by `make unit-sched_port`.
-
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
