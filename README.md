@@ -96,7 +96,11 @@ make synth     # ASAP7 synthesis at full size, timing at the slow and fast corne
 ```
 
 CI runs `.ci/run`, which installs tshark (apt) and scapy (pip) and runs
-`make lint`, `make elab`, `make test` and `make mutants`. `make formal`,
+`make lint`, `make elab`, `make test` and `make mutants`. It starts the
+top-level build first and runs lint, elab, the unit tests and the mutants
+while it builds, so `make test` runs as its two halves, `make test-unit` and
+`make test-top`, and the mutants take their unmodified results from
+`make test-unit`. `make formal`,
 `make model` and `make synth` run outside CI: the proofs take over 15
 minutes and `make synth` needs the OpenROAD flow in `FLOW_HOME` and runs for
 over an hour. Verilator 5, Yosys with `read_slang`, slang and, for
@@ -117,8 +121,8 @@ proofs and Murphi models, `doc/mutants.rst` the planted faults, and
 Figures from the make targets named, at the full size, seed 7. Nothing has
 been placed, and the full-size synthesis has not finished (see Known issues),
 so there is no timing figure. The proof and protocol model rows come from
-runs of their own tasks before the units were merged; the whole `make
-formal` and `make model` have not been run on the merged design.
+one run of `make formal` and two runs of `make model` on the merged design,
+on a machine shared with other builds.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
@@ -137,12 +141,12 @@ formal` and `make model` have not been run on the merged design.
 | counter bank under load, one and two sources on one bank | no event lost at the rates of the Interface document | none lost at 15 events in 16 cycles with host reads, nor at one per cycle from two sources; loss at one per cycle with host reads (first after 170 cycles) and at 1.5 per cycle | `make unit-csr_counters` |
 | PPS edges through a rate trim and steps | edge in the cycle the model gives | every edge of 10 pulses in the model's cycle | `make top-time_pps` |
 | 1,024 streams by null identification at full table size | 1,024 streams | all 1,024 placed and identified, none in the stash | `make top-pipe_stream_1024` |
-| cell ownership protocol | no double free, no leak, no deadlock | 1.9 M and 15.5 M states, no error | `make model` |
+| cell ownership protocol | no double free, no leak, no deadlock | 1.9 M states at two frames, no error; the three-frame run gave no result within its 300 s limit (Known issues) | `make model` |
 | merge sublayer protocol | no error, every planted bug caught | 224,188 states, seven planted bugs caught | `make model` |
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 25 killed, 1 equivalent (eqy), 1 waived, 3 lines gone | `make mutants` |
+| planted test faults | 30, at most two waived | 42 rows. m07 and m31 to m42 run on the merged design: 11 killed, m41 and m42 not run (their test fails unmodified). The other rows keep their earlier status: 25 killed, 1 equivalent (eqy), 1 waived, 2 lines gone | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
@@ -163,18 +167,26 @@ Not finished:
   exceptions of the SDC and the report reader have not run on a netlist.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
-- The mutant table has no rows drawn on the files added since it was drawn
-  (gate list engine, scheduler port, ATS stage, meters, stream gates, FRER
-  recovery, RAM tiles). Rows m04, m07 and m17 lost their lines when their
-  files changed.
+- The gate list engine has no mutant rows yet. They will be drawn once its
+  split into planner, executor and sequencer has settled. Rows m41 and m42
+  (scheduler port) have not been run. Rows m04 and m17 lost their lines. Rows
+  m01 to m30 other than m07 were not run again on the merged design.
 - The guard band rows for preemptable frames in the Interface document were
   changed to follow the cut rule of the merge sublayer (a frame under 128
   bytes cannot be cut, a cut frame's first fragment is 68 bytes, an unknown
   length needs room for 127 bytes). The scheduler and `make
   unit-sched_port` still follow the old rows (72 bytes from 124 bytes, 131
   for an unknown length).
+- `make formal` on the merged design was stopped before its last three SVA
+  runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
+  Every proof task in it passed and every planted bug was caught.
 
 Failing tests:
+- `make model`: the task cell_three_frames gave no result within its 300 s
+  limit in both runs on the merged design, at load averages of 20 to 30 on
+  the eight-thread machine, so the target fails. The model files have not
+  changed since the run recorded in the Protocol models document. The other
+  two models and the seven planted bugs passed.
 - `make top-pre_guard_band` (design review case 15): the scheduler selects
   a 124-byte preemptable frame in a 96 ns window, by the old guard band
   rows, where the Interface document now asks for 105.6 ns. Every later
@@ -299,7 +311,15 @@ Weaknesses:
   processes. One extra watchdog process moved the split from 62 old and 158
   new to 59 and 161, so a later change to the testbench can leave one side
   at zero without any change in the design.
-- Several top-level tests take 30 to 120 s of wall time on a loaded machine,
-  and the top-level binary, which now holds two bridges for the pair tests,
-  takes about 10 minutes to build, so CI runs longer than the ten minutes it
-  aims at.
+- CI aims at ten minutes and has not been timed as a whole since `.ci/run`
+  was changed to build the top-level binary (two bridges) while lint, elab,
+  the unit tests and the mutants run. Its time is now about that build plus
+  the top-level tests, which take 30 to 120 s each. In a partial run of the
+  new first part on a clean checkout, on a machine shared with other builds
+  (load average 12 to 30 on eight threads), lint took 94 s, elab 118 s and
+  the top-level verilation about 260 s, but `make test-unit` had finished
+  only 7 of 33 unit tests after 32 minutes, so there is no figure
+  for the whole. The C++ stays at -O1: at -O0 the `sched_ats` unit test
+  compiled in 35 instead of 46 CPU seconds but ran for 13.3 instead of 1.3.
+  Every unit and mutant build compiles Verilator's run-time library again
+  (12 CPU seconds each).
