@@ -65,26 +65,21 @@ elab:
 model:
 	bash model/run.sh
 
-# Synthesis of the full-size design in the OpenROAD flow, then timing at the
-# slow and fast corners. The flow runs outside CI and needs FLOW_HOME.
-SYNTH_DIR   := $(abspath $(BUILD)/synth)
+# Synthesis of the full-size design in the OpenROAD flow, partitioned by
+# unit, then timing of the whole netlist at the slow and fast corners
+# (doc/synthesis.rst). The flow runs outside CI and needs FLOW_HOME.
+# SYNTH_SIZE=small synthesizes the reduced build into build/synth-small.
+SYNTH_SIZE  ?= full
+SYNTH_DIR   := $(abspath $(BUILD)/$(if $(filter small,$(SYNTH_SIZE)),synth-small,synth))
 SYNTH_CORES ?= 2
-FLOW_MAKE    = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
-               WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(SYNTH_CORES)
-SYNTH_OUT    = asap7/bf_bridge/base
+SYNTH_JOBS  ?= 2
 OPENSTA     ?= sta
 
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	$(FLOW_MAKE) synth > $(SYNTH_DIR)/flow.log 2>&1 || { echo "FAIL synth: flow (see $(SYNTH_DIR)/flow.log)"; exit 1; }
-	@$(FLOW_MAKE) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYNTH_DIR)/wc_libs
-	@$(FLOW_MAKE) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p' > $(SYNTH_DIR)/bc_libs
-	NETLIST=$(SYNTH_DIR)/results/$(SYNTH_OUT)/1_2_yosys.v SDC=$(abspath syn/constraints.sdc) \
-	  WC_LIBS="$$(cat $(SYNTH_DIR)/wc_libs)" BC_LIBS="$$(cat $(SYNTH_DIR)/bc_libs)" \
-	  REPORT=$(SYNTH_DIR)/timing.rpt $(OPENSTA) -no_splash -exit syn/timing.tcl \
-	  > $(SYNTH_DIR)/timing.log 2>&1 || { echo "FAIL synth: timing (see $(SYNTH_DIR)/timing.log)"; exit 1; }
-	$(PYTHON) syn/report.py $(SYNTH_DIR)/reports/$(SYNTH_OUT)/synth_stat.txt $(SYNTH_DIR)/timing.rpt
+	@SYNTH_DIR=$(SYNTH_DIR) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_CORES=$(SYNTH_CORES) \
+	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
+	  OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
 
 formal:
 	bash formal/run.sh

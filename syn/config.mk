@@ -27,6 +27,10 @@ export SYNTH_KEEP_MODULES = $(foreach unit,$(BRIDGE_UNITS),bf_$(unit)$$bf_bridge
 # bits, which the check of memory size would otherwise refuse.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
+# ABC's delay target. The flow would take the first -period of the SDC, which
+# is a Tcl variable there, so ABC ran without a target.
+export ABC_CLOCK_PERIOD_IN_PS = 3200
+
 # Slow corner for synthesis, both corners for timing
 export CORNER       = WC
 export CORNERS      = WC BC

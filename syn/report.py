@@ -1,16 +1,18 @@
 #!/usr/bin/env python3
-"""Prints cells per unit, macros per kind and slack per clock from the
-synthesis statistics and the timing report of make synth."""
+"""Cells per unit, macros per kind and slack per clock from make synth."""
 
+import argparse
 import re
 import sys
 
 MACRO = re.compile(r"^fake(regfile|ram)\w*$")
-SECTION = re.compile(r"^=== (.+) ===$")
-COUNT = re.compile(r"^\s+(\d+)\s+(\S+)$")
-AREA = re.compile(r"^\s+Chip area for (?:top )?module '?\\?(.+?)'?:\s+([\d.]+)$")
+SECTION = re.compile(r"^=== \\?(.+?) ===$")
+COUNT = re.compile(r"^\s+(\d+)\s+(-|[\d.]+)(\s+)(\S+)$")
+AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\?(.+?)':\s+([\d.]+)$")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (\S+) (-?[\d.]+|none)$")
-PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\S+) (\S+) (\S+)$")
+PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
+CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
+              "processes", "cells", "submodules"}
 
 
 def fail(reason):
@@ -26,85 +28,85 @@ def read(path):
         fail(f"cannot read {path} ({error.strerror})")
 
 
-def unit_name(module):
-    # Slang names a kept unit after its instance, bf_buf$bf_bridge.u_buf
-    return module.split("$")[0]
-
-
-def parse_stat(lines):
-    """Local cell counts per module and the macro counts of each."""
-    modules = {}
-    areas = {}
-    module = None
-    in_local = False
-    for line in lines:
+def parse_stat(path, module):
+    """Local cell count, cell types and area of one module's section."""
+    cells = None
+    types = {}
+    area = None
+    section = None
+    for line in read(path):
         match = SECTION.match(line)
         if match:
-            module = match.group(1).lstrip("\\")
-            in_local = module != "design hierarchy"
-            if in_local:
-                modules[module] = {"cells": None, "types": {}}
+            section = match.group(1)
+            continue
+        if section != module:
             continue
         match = AREA.match(line)
         if match:
-            areas[match.group(1)] = float(match.group(2))
-            continue
-        if not in_local:
+            area = float(match.group(2))
             continue
         match = COUNT.match(line)
         if not match:
             continue
-        count, name = int(match.group(1)), match.group(2)
+        count, name, indent = int(match.group(1)), match.group(4), len(match.group(3))
         if name == "cells":
-            modules[module]["cells"] = count
-        elif not name.endswith(("wires", "bits", "ports", "submodules")):
-            modules[module]["types"][name] = count
-    return modules, areas
+            cells = count
+        elif indent > 1 and name not in CATEGORIES:
+            types[name] = count
+    if cells is None or area is None:
+        fail(f"no cell count or area for {module} in {path}")
+    return cells, types, area
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: report.py SYNTH_STAT TIMING_REPORT")
-    stat_path, timing_path = sys.argv[1:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--parts", required=True, help="partition list of the split step")
+    parser.add_argument("--timing", required=True, help="timing report of syn/timing.tcl")
+    parser.add_argument("stats", nargs="+", help="synth_stat.txt of each partition and the top")
+    args = parser.parse_args()
+
+    # Partitions, in the order of the stat files, then the top glue
+    parts = []
+    for line in read(args.parts):
+        fields = line.split()
+        if len(fields) != 2:
+            fail(f"unparsed line in {args.parts}: {line}")
+        parts.append(tuple(fields))
+    parts.append(("bf_bridge", "top"))
+    if len(parts) != len(args.stats):
+        fail(f"{len(parts)} partitions but {len(args.stats)} statistics files")
+    names = {name for name, _ in parts}
 
     # Cells and macros
-    modules, areas = parse_stat(read(stat_path))
-    if "bf_bridge" not in modules:
-        fail(f"no bf_bridge section in {stat_path}")
-    units = [name for name in modules if name.startswith("bf_") and "$bf_bridge." in name]
-    if not units:
-        fail(f"no unit sections in {stat_path}")
-    for name in ["bf_bridge"] + units:
-        if modules[name]["cells"] is None:
-            fail(f"no cell count for {name} in {stat_path}")
-
     macro_kinds = {}
-    print(f"{'unit':<12} {'cells':>10} {'macros':>8} {'area um2':>12}")
-    total_cells = 0
-    total_macros = 0
-    for name in sorted(units) + ["bf_bridge"]:
-        types = modules[name]["types"]
-        macros = sum(count for kind, count in types.items() if MACRO.match(kind))
+    total_cells = total_macros = 0
+    total_area = 0.0
+    print(f"{'partition':<22} {'instance':<15} {'cells':>9} {'macros':>7} {'area um2':>10}")
+    for (name, path), stat in zip(parts, args.stats):
+        cells, types, area = parse_stat(stat, name)
+        macros = 0
+        boxes = 0
         for kind, count in types.items():
             if MACRO.match(kind):
+                macros += count
                 macro_kinds[kind] = macro_kinds.get(kind, 0) + count
-        cells = modules[name]["cells"] - macros
+            elif kind in names:
+                boxes += count
+        cells -= macros + boxes
         total_cells += cells
         total_macros += macros
-        label = "top glue" if name == "bf_bridge" else unit_name(name)
-        area = areas.get(name)
-        area_text = f"{area:12.0f}" if area is not None else f"{'-':>12}"
-        print(f"{label:<12} {cells:>10} {macros:>8} {area_text}")
-    print(f"{'total':<12} {total_cells:>10} {total_macros:>8}")
+        total_area += area
+        print(f"{name:<22} {path:<15} {cells:>9} {macros:>7} {area:>10.0f}")
+    print(f"{'total':<22} {'':<15} {total_cells:>9} {total_macros:>7} {total_area:>10.0f}")
     print()
     for kind in sorted(macro_kinds):
         print(f"macros {kind}: {macro_kinds[kind]}")
     print()
 
     # Slack per clock and the worst paths
-    lines = read(timing_path)
+    lines = read(args.timing)
     if not lines or lines[-1] != "end":
-        fail(f"{timing_path} is incomplete")
+        fail(f"{args.timing} is incomplete")
     slacks = []
     paths = []
     for line in lines[:-1]:
@@ -116,30 +118,33 @@ def main():
         if match:
             paths.append(match.groups())
             continue
-        fail(f"unparsed line in {timing_path}: {line}")
+        fail(f"unparsed line in {args.timing}: {line}")
     if not slacks:
-        fail(f"no slack lines in {timing_path}")
+        fail(f"no slack lines in {args.timing}")
 
-    negative = 0
+    negative = []
     missing = 0
-    print(f"{'corner':<6} {'check':<6} {'clock':<16} {'worst slack ps':>14}")
+    print(f"{'corner':<6} {'check':<6} {'clock':<17} {'worst slack ps':>14}")
     for corner, check, clock, value in slacks:
         if value == "none":
             missing += 1
         elif float(value) < 0:
-            negative += 1
-        print(f"{corner:<6} {check:<6} {clock:<16} {value:>14}")
+            negative.append(f"{corner} {check} {clock} {value}")
+        print(f"{corner:<6} {check:<6} {clock:<17} {value:>14}")
     print()
     for corner, check in (("WC", "setup"), ("BC", "hold")):
-        print(f"twenty worst {check} paths at {corner}:")
-        for path in [path for path in paths if path[:2] == (corner, check)]:
-            print(f"  {float(path[2]):9.1f}  {path[5]:<14} {path[3]} -> {path[4]}")
+        selected = [path for path in paths if path[:2] == (corner, check)]
+        if not selected:
+            fail(f"no {check} paths at {corner} in {args.timing}")
+        print(f"twenty worst {check} paths at {corner} (slack ps, levels, clock, start -> end):")
+        for path in selected:
+            print(f"  {float(path[2]):8.1f} {int(path[3]):4d}  {path[6]:<16} {path[4]} -> {path[5]}")
         print()
 
     if missing:
         fail(f"{missing} clock and corner checks found no path")
     if negative:
-        fail(f"{negative} clock and corner checks with negative slack")
+        fail(f"{len(negative)} clock and corner checks with negative slack")
     print("PASS synth")
 
 

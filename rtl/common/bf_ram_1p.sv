@@ -60,14 +60,11 @@ module bf_ram_1p #(
       end
     end
 
+    // The read word holds between reads, so the output register follows it
+    // every cycle and needs neither a read flag nor a reset
     if (READ_LATENCY == 2) begin : g_output_register
-      logic read_pending;
-
       always_ff @(posedge clk) begin
-        read_pending <= en && !we;
-        if (read_pending) begin
-          rdata <= read_word;
-        end
+        rdata <= read_word;
       end
     end else begin : g_direct
       assign rdata = read_word;

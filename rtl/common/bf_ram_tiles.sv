@@ -125,14 +125,11 @@ module bf_ram_tiles #(
     end
   end
 
+  // The tiles and the held select keep the word between reads, so the
+  // output register follows the mux every cycle
   if (READ_LATENCY == 2) begin : g_output_register
-    logic read_pending;
-
     always_ff @(posedge clk) begin
-      read_pending <= re;
-      if (read_pending) begin
-        rdata <= selected_word;
-      end
+      rdata <= selected_word;
     end
   end else begin : g_direct
     assign rdata = selected_word;

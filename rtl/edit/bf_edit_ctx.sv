@@ -125,6 +125,10 @@ module bf_edit_ctx
   end
 
   // Chunk of the input word
+  // Each kept byte and each inserted byte gets its slot in the chunk from a
+  // count of the kept bytes ahead of it, and every slot then selects its one
+  // source. A running chunk length through the bytes would chain eighteen
+  // adders and muxes.
   logic [ChunkBytes-1:0][7:0] chunk;
   logic [ChunkW-1:0] chunk_len;
 
@@ -133,6 +137,15 @@ module bf_edit_ctx
     logic [3:0] insert_len;
     logic [5:0] insert_at;
     logic [WordIndexW-1:0] index;
+    logic editing;
+    logic [7:0] keep;
+    logic [7:0] insert_here;
+    logic [7:0][7:0] value;
+    logic [7:0][3:0] kept_before;
+    logic [7:0][ChunkW-1:0] slot;
+    logic [3:0] kept_total;
+    logic [3:0] insert_base;
+    logic inserted;
 
     insert_bytes = '0;
     insert_len   = '0;
@@ -154,45 +167,59 @@ module bf_edit_ctx
     end
     insert_at = plan_tag_in ? 6'd16 : 6'd12;
     index     = in_sop ? '0 : word_index;
+    // Edits stop after byte 63, where the index saturates
+    editing   = index != LastEditWord;
 
-    chunk     = '0;
-    chunk_len = '0;
+    // Bytes kept, bytes rewritten and the insertion point
     for (int b = 0; b < 8; b++) begin
       logic [5:0] position;
-      logic [7:0] value;
+      logic present;
       logic drop;
       position = {index, 3'(b)};
-      value = in_data[8*b+:8];
-      drop = 1'b0;
-      if (4'(b) < in_nbytes || !in_eop) begin
-        // Edits stop after byte 63, where the index saturates
-        if (index != LastEditWord) begin
-          if (position == insert_at) begin
-            for (int x = 0; x < 10; x++) begin
-              if (4'(x) < insert_len) begin
-                chunk[chunk_len] = insert_bytes[x];
-                chunk_len = chunk_len + 1'b1;
-              end
-            end
-          end
-          drop = (plan_tag_in && !plan_tag_out && position >= 6'd12 && position < 6'd16) ||
-              (plan_strip && position >= plan_strip_at && position < plan_strip_at + 6'd6);
-          // A kept tag carries the classified VID, which differs from the
-          // received one only for a priority-tagged frame
-          if (plan_tag_in && plan_tag_out && position == 6'd14) begin
-            value[7:5] = plan_pcp;
-            value[4]   = value[4] || plan_yellow;
-            value[3:0] = plan_vid[11:8];
-          end
-          if (plan_tag_in && plan_tag_out && position == 6'd15) begin
-            value = plan_vid[7:0];
-          end
-        end else begin
-          drop = 1'b0;
+      present = 4'(b) < in_nbytes || !in_eop;
+      value[b] = in_data[8*b+:8];
+      drop = (plan_tag_in && !plan_tag_out && position >= 6'd12 && position < 6'd16) ||
+          (plan_strip && position >= plan_strip_at && position < plan_strip_at + 6'd6);
+      insert_here[b] = present && editing && position == insert_at;
+      keep[b] = present && !(editing && drop);
+      // A kept tag carries the classified VID, which differs from the
+      // received one only for a priority-tagged frame
+      if (editing && plan_tag_in && plan_tag_out && position == 6'd14) begin
+        value[b][7:5] = plan_pcp;
+        value[b][4]   = value[b][4] || plan_yellow;
+        value[b][3:0] = plan_vid[11:8];
+      end
+      if (editing && plan_tag_in && plan_tag_out && position == 6'd15) begin
+        value[b] = plan_vid[7:0];
+      end
+    end
+
+    // Slots
+    kept_total  = '0;
+    insert_base = '0;
+    inserted    = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      kept_before[b] = kept_total;
+      kept_total = kept_total + 4'(keep[b]);
+      if (insert_here[b]) begin
+        insert_base = kept_before[b];
+      end
+      inserted = inserted || insert_here[b];
+      slot[b]  = ChunkW'(kept_before[b]) + (inserted ? ChunkW'(insert_len) : '0);
+    end
+    chunk_len = ChunkW'(kept_total) + (inserted ? ChunkW'(insert_len) : '0);
+
+    // Each slot takes its source
+    for (int j = 0; j < ChunkBytes; j++) begin
+      chunk[j] = '0;
+      for (int b = 0; b < 8; b++) begin
+        if (keep[b] && slot[b] == ChunkW'(j)) begin
+          chunk[j] = chunk[j] | value[b];
         end
-        if (!drop) begin
-          chunk[chunk_len] = value;
-          chunk_len = chunk_len + 1'b1;
+      end
+      for (int x = 0; x < 10; x++) begin
+        if (inserted && 4'(x) < insert_len && ChunkW'(insert_base) + ChunkW'(x) == ChunkW'(j)) begin
+          chunk[j] = chunk[j] | insert_bytes[x];
         end
       end
     end
@@ -226,6 +253,20 @@ module bf_edit_ctx
     kept      = (emit && count >= CountW'(8)) ? count - CountW'(8) : (emit ? '0 : count);
   end
   /* verilator lint_on UNSIGNED */
+
+  // Chunk placed behind the kept bytes, by one shift instead of a write per byte
+  logic [ChunkBytes-1:0] chunk_mask;
+  logic [BufBytes-1:0] placed_mask;
+  logic [BufBytes-1:0][7:0] placed;
+
+  always_comb begin
+    for (int x = 0; x < ChunkBytes; x++) begin
+      chunk_mask[x] = CountW'(x) < CountW'(chunk_count);
+    end
+  end
+
+  assign placed_mask = BufBytes'((BufBytes + ChunkBytes)'(chunk_mask) << kept);
+  assign placed = (8 * BufBytes)'((8 * (BufBytes + ChunkBytes))'(chunk_bytes) << {kept, 3'b000});
 
   assign take     = chunk_valid && !draining && (kept <= AcceptLimit);
   assign in_ready = !rst && (!chunk_valid || take);
@@ -344,9 +385,9 @@ module bf_edit_ctx
         end
       end
       if (take) begin
-        for (int x = 0; x < ChunkBytes; x++) begin
-          if (CountW'(x) < CountW'(chunk_count) && int'(kept) + x < BufBytes) begin
-            next_buffer[int'(kept)+x] = chunk_bytes[x];
+        for (int x = 0; x < BufBytes; x++) begin
+          if (placed_mask[x]) begin
+            next_buffer[x] = placed[x];
           end
         end
       end

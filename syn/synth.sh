@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# Partitioned synthesis of bf_bridge in the stock OpenROAD flow, then static
+# timing of the whole netlist at the slow and fast corners. Run by make synth;
+# doc/synthesis.rst describes the steps and why they depart from the stock
+# single-process synthesis.
+#
+# Environment: FLOW_HOME, SYNTH_DIR (work folder), SYNTH_JOBS (partitions
+# synthesized at once), SYNTH_MIN_FREE_GB (free memory needed to start one),
+# SYNTH_CORES, SYNTH_PARAMS (top-level parameters as
+# "NAME VALUE ...", empty for full size), OPENSTA, PYTHON.
+set -u -o pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/.." && pwd)
+: "${SYNTH_DIR:?}" "${FLOW_HOME:?}"
+SYNTH_JOBS=${SYNTH_JOBS:-2}
+SYNTH_CORES=${SYNTH_CORES:-2}
+SYNTH_PARAMS=${SYNTH_PARAMS:-}
+SYNTH_MIN_FREE_GB=${SYNTH_MIN_FREE_GB:-4}
+OPENSTA=${OPENSTA:-sta}
+PYTHON=${PYTHON:-python3}
+
+# Partitions: the eleven units, and inside bf_buf the cell RAM, whose tile
+# array and read mux are a third of all cells (doc/synthesis.rst)
+PARTITIONS=${SYNTH_PARTITIONS:-"u_buf.u_cells u_buf u_edit u_mac u_sched u_qm u_fdb u_psfp \
+  u_frer u_parse u_csr u_time"}
+
+flow_make() {
+  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" \
+    WORK_HOME="$SYNTH_DIR" NUM_CORES="$SYNTH_CORES" VERILOG_TOP_PARAMS="$SYNTH_PARAMS" "$@"
+}
+fail() {
+  echo "FAIL synth: $*"
+  exit 1
+}
+stamp() {
+  echo "$(date -u +%H:%M:%S) $*" | tee -a "$SYNTH_DIR/steps.log"
+}
+# On a shared machine a partition starts only once SYNTH_MIN_FREE_GB are free
+wait_memory() {
+  local waited=0
+  while [ "$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)" -lt "${SYNTH_MIN_FREE_GB:-4}" ]; do
+    if [ $waited -eq 0 ]; then
+      stamp "  waiting for ${SYNTH_MIN_FREE_GB:-4} GB of free memory"
+    fi
+    waited=1
+    sleep 10
+  done
+}
+
+base=asap7/bf_bridge
+results=$SYNTH_DIR/results/$base
+mkdir -p "$SYNTH_DIR"
+: > "$SYNTH_DIR/steps.log"
+
+# 1. Elaboration: the flow's own canonicalize step, on the whole design
+stamp "canonicalize"
+flow_make "$results/base/1_1_yosys_canonicalize.rtlil" > "$SYNTH_DIR/flow.log" 2>&1 ||
+  fail "canonicalize (see $SYNTH_DIR/flow.log)"
+
+# 2. One design per partition, the others black boxes in it
+stamp "split"
+CANONICAL=$results/base/1_1_yosys_canonicalize.rtlil PARTITIONS="$PARTITIONS" \
+  PART_ROOT=$results PART_LIST=$SYNTH_DIR/parts.txt \
+  yosys -q -l "$SYNTH_DIR/split.log" -c "$here/split.tcl" > /dev/null 2>&1 ||
+  fail "split (see $SYNTH_DIR/split.log)"
+
+# 3. The flow's synthesis script on each partition, SYNTH_JOBS at a time,
+# largest first (the list above is in that order, the top glue is last)
+stamp "synthesis of $(wc -l < "$SYNTH_DIR/parts.txt") partitions and the top, $SYNTH_JOBS at a time"
+names="$(cut -d' ' -f1 "$SYNTH_DIR/parts.txt") bf_bridge"
+export -f flow_make stamp wait_memory
+export root SYNTH_DIR SYNTH_MIN_FREE_GB SYNTH_CORES SYNTH_PARAMS FLOW_HOME results
+# shellcheck disable=SC2016
+printf '%s\n' $names | xargs -P "$SYNTH_JOBS" -I{} bash -c '
+  wait_memory
+  stamp "  start {}"
+  if flow_make do-yosys FLOW_VARIANT=part_{} DESIGN_NAME={} SYNTH_KEEP_MODULES= \
+      > "$SYNTH_DIR/flow_{}.log" 2>&1; then
+    stamp "  done {} ($(grep -h "^Elapsed time" "$SYNTH_DIR/logs/asap7/bf_bridge/part_{}/1_2_yosys.log" | tail -1))"
+  else
+    stamp "  FAILED {}"
+    exit 1
+  fi'
+status=$?
+[ $status -eq 0 ] || fail "synthesis of a partition (see $SYNTH_DIR/steps.log)"
+
+# 4. Stitch: every partition's netlist defines its module once
+stamp "stitch"
+netlist=$results/base/1_2_yosys.v
+: > "$netlist"
+for name in $names; do
+  cat "$results/part_$name/1_2_yosys.v" >> "$netlist"
+done
+cp "$root/syn/constraints.sdc" "$results/base/1_2_yosys.sdc"
+
+# 5. Static timing of the whole netlist at both corners
+stamp "timing"
+wc_libs=$(flow_make print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+bc_libs=$(flow_make print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+NETLIST=$netlist SDC=$root/syn/constraints.sdc WC_LIBS="$wc_libs" BC_LIBS="$bc_libs" \
+  REPORT=$SYNTH_DIR/timing.rpt "$OPENSTA" -no_splash -exit "$here/timing.tcl" \
+  > "$SYNTH_DIR/timing.log" 2>&1 || fail "timing (see $SYNTH_DIR/timing.log)"
+stamp "report"
+
+# 6. Report
+stats=""
+for name in $names; do
+  stats="$stats $SYNTH_DIR/reports/$base/part_$name/synth_stat.txt"
+done
+"$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --timing "$SYNTH_DIR/timing.rpt" $stats
