@@ -5,23 +5,58 @@ The full-size ``bf_bridge`` is synthesized for ASAP7 by the stock OpenROAD
 flow and timed at the slow and fast corners. ``make synth`` does both and
 prints the cell count per unit, the macros per kind, the worst setup and hold
 slack of every clock at each corner, and the twenty worst paths. The flow
-reads ``syn/config.mk`` and ``syn/constraints.sdc``, nothing else, and writes
-to ``build/synth/``. It needs ``FLOW_HOME`` to point at the flow and runs on
-two cores by default (``SYNTH_CORES``). It is not part of CI.
+reads ``syn/config.mk`` and ``syn/constraints.sdc`` and writes to
+``build/synth/``. It needs ``FLOW_HOME`` to point at the flow and is not part
+of CI. ``make synth SYNTH_SIZE=small`` synthesizes the reduced build of
+``make lint`` into ``build/synth-small/`` instead.
 
 Flow
 ----
 
-Yosys reads the RTL through its slang frontend with ``BF_RAM_MACROS``
-defined, so every RAM wrapper over 4,096 bits becomes an array of register
-file tiles (see RAMs below). Each of the eleven units keeps its own module
-(``SYNTH_KEEP_MODULES``) and everything below a unit is flattened into it, so
-the statistics give cells per unit directly. Synthesis uses the slow corner
-libraries. OpenSTA then reads the netlist with the slow (``WC``) and fast
-(``BC``) libraries and ``syn/timing.tcl`` writes the slacks and paths, which
-``syn/report.py`` prints. The target fails when a report is missing, when a
-line of the timing report cannot be parsed, when a clock has no timed path,
-or when any slack is negative.
+``syn/synth.sh`` runs the flow's own steps, but synthesizes the design in
+partitions, one Yosys process each:
+
+1. The flow's canonicalize step elaborates the whole design once, through
+   the slang frontend with ``BF_RAM_MACROS`` defined, so that every RAM
+   wrapper over 4,096 bits becomes an array of register file tiles (see RAMs
+   below).
+2. ``syn/split.tcl`` cuts the elaborated design into one design per
+   partition. A partition is one unit instance, except that the cell RAM of
+   ``bf_buf`` is a partition of its own. Slang names each elaborated module
+   after its instance (``bf_buf$bf_bridge.u_buf``), and the split renames a
+   partition's module to a plain name (``bf_buf``, ``bf_ram_1r1w_u_cells``)
+   so that the flow's make variables never carry a dollar sign. Inside each
+   design the other partitions are black boxes with their ports. The top
+   glue of ``bf_bridge`` is the last design.
+3. The flow's ``do-yosys`` step, that is the unchanged ``synth.tcl`` with
+   ``SYNTH_ARGS = -noabc``, synthesizes each design in its own flow variant
+   (``FLOW_VARIANT=part_<name>``, ``DESIGN_NAME=<name>``). ``SYNTH_JOBS``
+   designs run at once (two by default), largest first, and on a shared
+   machine a design only starts while ``SYNTH_MIN_FREE_GB`` (4) of memory are
+   free. A design whose elaborated input and configuration are unchanged since
+   its last synthesis is not synthesized again.
+4. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
+   Every module is defined exactly once, since a black box is not written.
+5. OpenSTA reads that netlist with the slow (``WC``) and fast (``BC``)
+   libraries, and ``syn/timing.tcl`` writes the slacks and paths.
+6. ``syn/report.py`` prints them. It fails when a report is missing or
+   incomplete, when a line cannot be parsed, when a clock has no timed path,
+   or when any slack is negative.
+
+The partitions depart from the stock flow, which synthesizes the whole
+design in one process, because that process does not finish in reasonable
+time on this design. One attempt spent about 45 minutes in the coarse steps,
+then 30 minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit``
+before it was stopped, at a peak of 7.3 GB on two cores. Each unit was
+already kept as a module of its own (``SYNTH_KEEP_MODULES``), so the
+partitions give the same hierarchy, and they spread the work over processes
+that run in parallel. The synthesis script and its options are the flow's.
+
+Two settings of ``syn/config.mk`` differ from the flow's defaults. The flow
+takes ABC's delay target from the first ``-period`` in the SDC, which is a
+Tcl variable there, so ``ABC_CLOCK_PERIOD_IN_PS`` gives the core period
+directly. ``SYNTH_MEMORY_MAX_BITS`` is 8,192, because the clock-crossing
+FIFOs of the MACs are flop arrays of up to 64 x 111 bits.
 
 Before placement the reset nets are single wires from the ports to every flop
 of their domain. Their delay is meaningless until the placer buffers them, so
@@ -97,13 +132,15 @@ synthesize to flops.
 
 Both wrappers have a ``READ_LATENCY`` parameter of 1 or 2. At 2 the output of
 the read mux is registered, in the behavioural model as in the tiled array,
-so that a caller sees the same timing in simulation and synthesis. Every
-caller uses the default of 1 today.
+so that a caller sees the same timing in simulation and synthesis. The read
+word holds between reads in both, so that register loads every cycle and
+needs no read flag and no reset.
 
 The register file simulation models are in ``dv/models``. A read of the line
-being written returns the old line there, as the wrappers promise. The
-platform's libraries do not state the macros' behaviour in that case, so a
-port to real macros must check it against the macro's datasheet.
+being written returns the old line there, as the wrappers promise, and the
+read data holds while the read enable is low. The platform's libraries do
+not state the macros' behaviour in either case, so a port to real macros
+must check it against the macro's datasheet.
 
 The cell RAM
 ~~~~~~~~~~~~
@@ -119,10 +156,37 @@ select and the sense amplifiers are inside the macro.
 Results
 -------
 
-The macro count above comes from the first flow step of ``make synth``, which
-elaborates the full-size design: 4,220 ``fakeregfile_128x64`` tiles, 2,304 of
-them in the cell RAM. Synthesis itself has not finished on the machines used
-so far (the README, section Known issues, gives how far it got), so there
-is no cell count and no slack figure yet, and the timing script, the
-clock-crossing exceptions and the report reader have not yet been run on a
-netlist of the design.
+No full-size run of ``make synth`` has finished yet, so there is no slack
+figure. The first partitioned run shared an overloaded machine (load 25 to
+38 on eight cores, memory pressure above 90 %), where every process got about
+a quarter of a core. It ran for 75 minutes and was then cut off with seven
+of thirteen designs still in ABC and two not started. The designs that
+finished gave these counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - standard cells
+     - macros
+     - wall time (CPU time)
+   * - cell RAM (``u_buf.u_cells``)
+     - 263,749
+     - 2,304 ``fakeregfile_128x64``
+     - 48 min (9 min)
+   * - ``bf_buf`` without the cell RAM
+     - 342,292
+     - 320 ``fakeregfile_128x64``
+     - about 80 min
+   * - ``bf_fdb``
+     - 36,978
+     - 100 ``fakeregfile_128x64``
+     - 6 min (1.5 min)
+   * - ``bf_frer``
+     - 11,764
+     - 20 ``fakeregfile_128x64``
+     - 1.5 min (0.4 min)
+
+The cell RAM's read mux and write fan-out alone are a quarter of a million
+cells, 2,304 macros and ABC's longest job, which is the mux cost stated
+above. The elaboration counts 4,220 ``fakeregfile_128x64`` tiles in all.

@@ -7,9 +7,10 @@ import sys
 
 MACRO = re.compile(r"^fake(regfile|ram)\w*$")
 SECTION = re.compile(r"^=== \\?(.+?) ===$")
-COUNT = re.compile(r"^\s+(\d+)\s+(-|[\d.]+)(\s+)(\S+)$")
+COUNT = re.compile(r"^\s+(\d+)\s+(-|[\d.]+(?:E[+-]\d+)?)(\s+)(\S+)$")
 AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\?(.+?)':\s+([\d.]+)$")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (\S+) (-?[\d.]+|none)$")
+CROSSINGS = re.compile(r"^crossings (\d+) (\d+)$")
 PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
 CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
               "processes", "cells", "submodules"}
@@ -109,7 +110,12 @@ def main():
         fail(f"{args.timing} is incomplete")
     slacks = []
     paths = []
+    crossings = None
     for line in lines[:-1]:
+        match = CROSSINGS.match(line)
+        if match:
+            crossings = tuple(int(group) for group in match.groups())
+            continue
         match = SLACK.match(line)
         if match:
             slacks.append(match.groups())
@@ -121,6 +127,11 @@ def main():
         fail(f"unparsed line in {args.timing}: {line}")
     if not slacks:
         fail(f"no slack lines in {args.timing}")
+    if crossings is None or 0 in crossings:
+        fail(f"the SDC found no synchronizer inputs or no FIFO storage ({args.timing})")
+    print(f"crossing exceptions: {crossings[0]} synchronizer input flops, "
+          f"{crossings[1]} FIFO storage flops")
+    print()
 
     negative = []
     missing = 0

@@ -58,12 +58,21 @@ stamp "canonicalize"
 flow_make "$results/base/1_1_yosys_canonicalize.rtlil" > "$SYNTH_DIR/flow.log" 2>&1 ||
   fail "canonicalize (see $SYNTH_DIR/flow.log)"
 
-# 2. One design per partition, the others black boxes in it
-stamp "split"
-CANONICAL=$results/base/1_1_yosys_canonicalize.rtlil PARTITIONS="$PARTITIONS" \
-  PART_ROOT=$results PART_LIST=$SYNTH_DIR/parts.txt \
-  yosys -q -l "$SYNTH_DIR/split.log" -c "$here/split.tcl" > /dev/null 2>&1 ||
-  fail "split (see $SYNTH_DIR/split.log)"
+# 2. One design per partition, the others black boxes in it. The split is
+# not run again while its input is older, and a partition is not
+# synthesized again while its design and the configuration are unchanged.
+canonical=$results/base/1_1_yosys_canonicalize.rtlil
+if [ "$SYNTH_DIR/parts.txt" -nt "$canonical" ] && [ "$(cat "$SYNTH_DIR/parts.list" 2>/dev/null)" = "$PARTITIONS" ]; then
+  stamp "split is up to date"
+else
+  stamp "split"
+  rm -f "$SYNTH_DIR/parts.txt"
+  CANONICAL=$canonical PARTITIONS="$PARTITIONS" PART_ROOT=$results PART_LIST=$SYNTH_DIR/parts.txt.new \
+    yosys -q -l "$SYNTH_DIR/split.log" -c "$here/split.tcl" > /dev/null 2>&1 ||
+    fail "split (see $SYNTH_DIR/split.log)"
+  mv "$SYNTH_DIR/parts.txt.new" "$SYNTH_DIR/parts.txt"
+  echo "$PARTITIONS" > "$SYNTH_DIR/parts.list"
+fi
 
 # 3. The flow's synthesis script on each partition, SYNTH_JOBS at a time,
 # largest first (the list above is in that order, the top glue is last)
@@ -73,10 +82,18 @@ export -f flow_make stamp wait_memory
 export root SYNTH_DIR SYNTH_MIN_FREE_GB SYNTH_CORES SYNTH_PARAMS FLOW_HOME results
 # shellcheck disable=SC2016
 printf '%s\n' $names | xargs -P "$SYNTH_JOBS" -I{} bash -c '
+  part=$results/part_{}
+  input=$(cat "$part/1_1_yosys_canonicalize.rtlil" "$root/syn/config.mk" | md5sum | cut -d" " -f1)
+  if [ -f "$part/1_2_yosys.v" ] && [ "$(cat "$part/input.md5" 2>/dev/null)" = "$input" ]; then
+    stamp "  up to date {}"
+    exit 0
+  fi
+  rm -f "$part/input.md5"
   wait_memory
   stamp "  start {}"
   if flow_make do-yosys FLOW_VARIANT=part_{} DESIGN_NAME={} SYNTH_KEEP_MODULES= \
       > "$SYNTH_DIR/flow_{}.log" 2>&1; then
+    echo "$input" > "$part/input.md5"
     stamp "  done {} ($(grep -h "^Elapsed time" "$SYNTH_DIR/logs/asap7/bf_bridge/part_{}/1_2_yosys.log" | tail -1))"
   else
     stamp "  FAILED {}"

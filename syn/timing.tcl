@@ -30,6 +30,9 @@ proc logic_levels {path} {
 
 set report [open $::env(REPORT) w]
 
+# Crossing cells the SDC found, which must not be none
+puts $report [format "crossings %d %d" [llength $sync_inputs] [llength $fifo_storage]]
+
 # Worst slack per capture clock and corner, over every path group (the
 # crossings with a data-path limit form a group of their own)
 foreach corner {WC BC} {

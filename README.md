@@ -115,8 +115,8 @@ proofs and Murphi models, `doc/mutants.rst` the planted faults, and
 ## Measured results
 
 Figures from the make targets named, at the full size, seed 7. Nothing has
-been placed, and the full-size synthesis has not finished (see Known issues),
-so there is no timing figure. The proof and protocol model rows come from
+been placed, and the full-size `make synth` has not finished (see Known
+issues), so there is no timing figure. The proof and protocol model rows come from
 runs of their own tasks before the units were merged; the whole `make
 formal` and `make model` have not been run on the merged design.
 
@@ -152,14 +152,18 @@ Failing tests still run in `make test` and are listed in
 `dv/known_failures.txt`.
 
 Not finished:
-- `make synth` has not finished at full size. The flow's Yosys took about 45
-  minutes to reach technology mapping, 30 minutes for ABC on `bf_buf` and
-  more than 40 minutes on `bf_edit` at a peak of 7.3 GB, and was stopped with
-  eight units still to map, on a machine shared with other jobs. A run at the
-  reduced sizes of `make lint` was stopped in technology mapping after an
-  hour. Cell counts, slack per clock and failing paths are not known, no path
-  has been fixed for timing, and the timing script, the clock-crossing
-  exceptions of the SDC and the report reader have not run on a netlist.
+- `make synth` has not finished at full size, so no path has been timed and
+  no slack is known. The target now synthesizes each unit, and the cell RAM
+  of `bf_buf`, in its own Yosys process and times the stitched netlist
+  (`doc/synthesis.rst`). Its first run shared a machine at load 25 to 38 on
+  eight cores and was cut off after 75 minutes. The cell RAM (263,749
+  cells, 2,304 macros), `bf_buf` (342,292 cells, 320 macros), `bf_fdb`
+  (36,978 cells, 100 macros) and `bf_frer` (11,764 cells, 20 macros) had
+  finished, `bf_mac`, `bf_sched`, `bf_qm`, `bf_parse`, `bf_psfp`, `bf_csr`
+  and the restructured `bf_edit` were in ABC, and `bf_time` and the top glue
+  had not started. The timing script, the clock-crossing exceptions of the
+  SDC and the report reader have not run on the full netlist, and no path
+  has been fixed for timing.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
 - The mutant table has no rows drawn on the files added since it was drawn
