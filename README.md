@@ -96,11 +96,9 @@ make synth     # ASAP7 synthesis at full size, timing at the slow and fast corne
 ```
 
 CI runs `.ci/run`, which installs tshark (apt) and scapy (pip) and runs
-`make lint`, `make elab`, `make test` and `make mutants`. It starts the
-top-level build first and runs lint, elab, the unit tests and the mutants
-while it builds, so `make test` runs as its two halves, `make test-unit` and
-`make test-top`, and the mutants take their unmodified results from
-`make test-unit`. `make formal`,
+`make lint` and `make elab` beside `make test`, then `make mutants`. `make
+test` builds the top-level binary while the unit tests run, and the mutants
+take their unmodified results from its logs. `make formal`,
 `make model` and `make synth` run outside CI: the proofs take over 15
 minutes and `make synth` needs the OpenROAD flow in `FLOW_HOME` and runs for
 over an hour. Verilator 5, Yosys with `read_slang`, slang and, for
