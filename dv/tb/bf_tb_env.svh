@@ -284,8 +284,13 @@ function automatic void host_frame_sent(axis_packet_t packet);
   job.frame.start_ps = packet.start_ps;
   job.frame.end_ps = packet.end_ps;
   if (!model_enable) return;
-  if (job.direct) model.forward_direct(job.frame, job.ports, int'(job.traffic_class), copies);
-  else void'(model.forward(job.frame, HostPort, copies));
+  host_log.push_back(job.frame);
+  if (job.direct) begin
+    model.forward_direct(job.frame, job.ports, int'(job.traffic_class), copies);
+    host_reason.push_back(DROP_NONE);
+  end else begin
+    host_reason.push_back(model.forward(job.frame, HostPort, copies));
+  end
   foreach (copies[i]) begin
     apply_reset_windows(copies[i]);
     scoreboard.add(copies[i]);

@@ -61,7 +61,10 @@ task automatic wait_init_done();
   bit [31:0] status;
   for (int polls = 0; polls < InitTimeoutCycles / 16; polls++) begin
     reg_read(RegInitStatus, status);
-    if (!status[0]) return;
+    if (!status[0]) begin
+      init_done_ps = $realtime;
+      return;
+    end
     repeat (16) @(posedge clk_core);
   end
   tb_error("INIT_STATUS still busy after the initialization time-out");

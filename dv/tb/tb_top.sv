@@ -482,11 +482,20 @@ module tb_top;
   // reset window become optional (see the reset tests)
   bf_frame sent_log[NumPorts][$];
 
+  // The model's decision on each frame and the end of the initialization
+  // sweep, for the counter check at the end of a test
+  drop_e sent_reason[NumPorts][$];
+  bit sent_cut_through[NumPorts][$];
+  bf_frame host_log[$];
+  drop_e host_reason[$];
+  real init_done_ps = -1.0;
+
   function automatic void ingress_frame(bf_frame frame, int ingress);
     bf_ref_copy copies[$];
     sent_log[ingress].push_back(frame);
+    sent_cut_through[ingress].push_back(model.ports[ingress].ct_enable);
     if (!model_enable) return;
-    void'(model.forward(frame, ingress, copies));
+    sent_reason[ingress].push_back(model.forward(frame, ingress, copies));
     foreach (copies[i]) begin
       apply_reset_windows(copies[i]);
       scoreboard.add(copies[i]);
@@ -629,6 +638,7 @@ module tb_top;
   // Reset windows, host records, register access and the tests
   `include "bf_tb_regs.svh"
   `include "bf_tb_env.svh"
+  `include "bf_tb_counters.svh"
   // Test selection by +test=<name>
   bit test_go;
   bit test_found;

@@ -425,6 +425,7 @@ task automatic test_pipe_vlan();
           DROP_VLAN],
           model.drops[0][DROP_NO_DEST]
           ));
+  check_end_counters();
 endtask
 
 // Streams of every key kind, the per-port enables, the precedence and both stashes
@@ -573,6 +574,7 @@ task automatic test_pipe_stream_id();
           ip_table.count(),
           ip_table.stash.size()
           ));
+  check_end_counters();
 endtask
 
 // 1,024 null keys at full table size, each stream to its own static port
@@ -636,6 +638,7 @@ task automatic test_pipe_stream_1024();
           in_way[2],
           mac_table.kicks
           ));
+  check_end_counters();
 endtask
 
 // Sequence generation with R-TAG insertion
@@ -718,6 +721,7 @@ task automatic test_pipe_seqgen();
           model.sequence_next[40],
           model.sequence_next[41]
           ));
+  check_end_counters();
 endtask
 
 // A table write racing the lookups of its own entry: every frame of the
@@ -814,6 +818,7 @@ task automatic test_pipe_table_race();
 
   race_run("static stream entry", 0, stream_mac, 0, 2, 5, 1, 60);
   race_run("static MAC entry", 1, station_mac, 1000, 3, 6, 0, 0);
+  check_end_counters();
 endtask
 
 // Maximum SDU on store-and-forward frames, with and without blocking
@@ -899,6 +904,7 @@ task automatic test_pipe_sdu_sf();
               model.stream_filtered, 71
           )
           ));
+  check_end_counters();
 endtask
 
 

@@ -223,6 +223,9 @@ task automatic test_dr_ct_no_copy();
   check_count("CNT_DROP_TX_RESET of port 1", int'(value), scoreboard.missing_allowed[1] - lost_before);
   if (delivered_from(0, 1, first_result) == 0)
     tb_error("port 1 sent nothing through its transmit resets");
+  counter_not_predicted(13, 1, "the test compares it with the copies refused by the class maximum of 0");
+  counter_not_predicted(14, 1, "the test compares it with the copies its transmit resets cost");
+  check_end_counters();
 endtask
 
 // One port floods broadcasts, unknown multicasts and two multicast sets
@@ -266,6 +269,7 @@ task automatic test_dr_multicast_ct();
           ) - matched_before,
           expected_copies
           ));
+  check_end_counters();
 endtask
 
 // Class 0 of port 1 is held back by class 7 traffic from two ports while
@@ -343,6 +347,8 @@ task automatic test_dr_trim();
   check_count("QM_CLASS_USED of class 0 at port 1 while held", int'(class_used), TrimClassMax);
   check_count("64-byte frames admitted under the class maximum", delivered, TrimClassMax);
   check_count("CNT_DROP_ADMISSION of port 1", int'(refused), burst - TrimClassMax);
+  counter_not_predicted(13, 1, "the test compares it with the frames past the class maximum");
+  check_end_counters();
 endtask
 
 // 69-byte and 64-byte frames on every port at line rate, cut-through,
@@ -374,6 +380,7 @@ task automatic test_dr_line_rate_69_ct();
                 ) - count_before, NumPorts * per_port + host_frames);
   end
   expect_cells_back("dr_line_rate_69_ct");
+  check_end_counters();
 endtask
 
 // Oversize frames of a stream with a 72-byte maximum SDU, cut through and
@@ -482,6 +489,13 @@ task automatic test_dr_sdu_late_ct();
              ));
   end
   check_count("legal frames delivered intact", delivered_legal, legal);
+  counter_extra_handles = '{StreamA, StreamB};
+  foreach (counter_extra_handles[i]) begin
+    counter_not_predicted(32, counter_extra_handles[i], "the streams of this test are written to the bridge only, not to the model");
+    counter_not_predicted(33, counter_extra_handles[i], "the streams of this test are written to the bridge only, not to the model");
+    counter_not_predicted(36, counter_extra_handles[i], "the test compares it with the oversize frames it sent");
+  end
+  check_end_counters();
 endtask
 
 // A reset of each domain in mid-traffic with a transfer in the first cycle
@@ -628,6 +642,8 @@ task automatic test_dr_reset_first_cycle();
     end
   end
   wait_sent_and_received();
+  counter_not_predicted(14, 4, "the test compares it with the copies its transmit reset cost");
+  check_end_counters();
 endtask
 
 

@@ -23,7 +23,6 @@ localparam bit [19:0] TimeTxLatency = RegTime + 20'h104;
 
 localparam int TimestampLimitNs = 32;  // tenths of a nanosecond
 localparam int TwoStepDepth = 16;
-localparam int CounterCodes = 26;
 localparam bit [47:0] HostStation = 48'h02B1_0900_0001;
 
 // The Interface document does not give the cycle in which a time command
@@ -59,9 +58,7 @@ always @(posedge clk_core) begin
   pps_before = pps_out;
 end
 
-// Host frames of these tests, tallied for the host counters
-int host_frames_sent = 0;
-longint host_bytes_sent = 0;
+// Host frames with a timestamp request, by tag
 bf_frame tagged_frame[int];
 int tagged_port[int];
 
@@ -129,16 +126,15 @@ endfunction
 
 // Host frame with the model told once it has been sent
 function automatic void time_host_send(bf_frame frame, bit direct, bit [7:0] ports,
-                                       bit request = 0, bit [15:0] tag = 0);
+                                       bit request = 0, bit [15:0] tag = 0,
+                                       bit [2:0] traffic_class = 0);
   host_job_t job;
   job.frame = frame;
   job.direct = direct;
   job.ports = ports;
-  job.traffic_class = 0;
+  job.traffic_class = traffic_class;
   host_jobs.push_back(job);
-  host_send(frame, direct, ports, 0, request, tag);
-  host_frames_sent++;
-  host_bytes_sent += frame.data.size() - 4;
+  host_send(frame, direct, ports, traffic_class, request, tag);
   if (request) begin
     tagged_frame[int'(tag)] = frame;
     for (int p = 0; p < NumPorts; p++) if (ports[p]) tagged_port[int'(tag)] = p;
@@ -285,108 +281,6 @@ task automatic report_timestamps(int rx_expected, int tx_expected, bit need_lane
   phc.set_shift(0);
 endtask
 
-// Expected per-port counters, from the frames sent, the model's decisions
-// and the copies the scoreboard matched
-function automatic longint expected_port_counter(int code, int index);
-  longint count = 0;
-  if (index == HostPort) begin
-    case (code)
-      0: return host_frames_sent;
-      1: return host_bytes_sent;
-      11: return model.drops[HostPort][DROP_VLAN];
-      12: return model.drops[HostPort][DROP_NO_DEST];
-      default: return 0;
-    endcase
-  end
-  case (code)
-    0, 1, 2, 3, 4, 5, 15: begin
-      foreach (sent_log[index][i]) begin
-        bf_frame frame = sent_log[index][i];
-        drop_e reason = model.check_received(frame, index);
-        case (code)
-          0: count += reason == DROP_NONE || reason == DROP_VLAN || reason == DROP_NO_DEST;
-          1: if (reason == DROP_NONE || reason == DROP_VLAN || reason == DROP_NO_DEST)
-            count += frame.data.size();
-          2: count += reason == DROP_FCS;
-          3: count += reason == DROP_XGMII_ERROR;
-          4: count += reason == DROP_OVERSIZE;
-          5: count += reason == DROP_RUNT;
-          default:
-          count += reason == DROP_FCS || reason == DROP_XGMII_ERROR ||
-              reason == DROP_OVERSIZE || reason == DROP_RUNT;
-        endcase
-      end
-    end
-    7, 8, 10: begin
-      foreach (scoreboard.results[i]) begin
-        bf_match found = scoreboard.results[i];
-        if (found.seen.port != index) continue;
-        case (code)
-          7: count++;
-          8: count += found.copy.frame.data.size();
-          default: count += found.stomped;
-        endcase
-      end
-    end
-    11: count = model.drops[index][DROP_VLAN];
-    12: count = model.drops[index][DROP_NO_DEST];
-    default: count = 0;
-  endcase
-  return count;
-endfunction
-
-function automatic string counter_name(int code);
-  string names[CounterCodes] = '{
-      "CNT_RX_FRAMES",
-      "CNT_RX_BYTES",
-      "CNT_RX_FCS_ERROR",
-      "CNT_RX_XGMII_ERROR",
-      "CNT_RX_OVERSIZE",
-      "CNT_RX_RUNT",
-      "CNT_RX_TRUNCATED",
-      "CNT_TX_FRAMES",
-      "CNT_TX_BYTES",
-      "CNT_TX_UNDERRUN",
-      "CNT_TX_STOMPED",
-      "CNT_DROP_VLAN",
-      "CNT_DROP_NO_DEST",
-      "CNT_DROP_ADMISSION",
-      "CNT_DROP_TX_RESET",
-      "CNT_DROP_BAD_FRAME",
-      "CNT_LEARN_DROP",
-      "CNT_DROP_INIT",
-      "CNT_DROP_NO_CELL",
-      "CNT_TX_FRAGMENTS",
-      "CNT_RX_FRAGMENTS",
-      "CNT_RX_ASSEMBLY_ERR",
-      "CNT_HOST_DROP",
-      "CNT_RX_SMD_ERROR",
-      "CNT_RX_ASSEMBLY_OK",
-      "CNT_TX_HOLD"
-  };
-  return names[code];
-endfunction
-
-task automatic check_port_counters(int codes[$]);
-  longint unsigned value;
-  longint expected;
-  for (int index = 0; index < NumDest; index++) begin
-    foreach (codes[k]) begin
-      read_counter(codes[k], index, value);
-      expected = expected_port_counter(codes[k], index);
-      if (value != longint'(expected)) begin
-        tb_error($sformatf(
-                 "%s of index %0d is %0d, the model counts %0d",
-                 counter_name(codes[k]),
-                 index,
-                 value,
-                 expected
-                 ));
-      end
-    end
-  end
-endtask
-
 // Counters of the time window, after traffic
 task automatic check_time_counters(int drops_expected, int level_expected);
   bit [31:0] value;
@@ -406,7 +300,9 @@ endtask
 
 // Frames for the timestamp tests: one from each port to the host, and
 // behind it one to the next port so that that port's transmit side is busy
-// when the host frame for it arrives
+// when the host frame for it arrives. A transmit start on lane 4 needs a
+// busy port, so the host frames go out in a rotating port order, otherwise
+// the last ports of the order would always find their port idle.
 task automatic time_traffic_round(int round, int tag_base);
   for (int p = 0; p < NumPorts; p++) begin
     int marker = 16 * round + p;
@@ -416,10 +312,11 @@ task automatic time_traffic_round(int round, int tag_base);
     frame.idle_before = 4 * ((round + p) % 2);
     send(p, frame);
     send(p, build_frame(station((p + 1) % NumPorts, 200), station(p, marker),
-                        $urandom_range(300, 800), -1, 0, 16'h8100, marker));
+                        $urandom_range(900, 1500), -1, 0, 16'h8100, marker));
   end
   repeat (220) @(posedge clk_core);
-  for (int p = 0; p < NumPorts; p++) begin
+  for (int k = 0; k < NumPorts; k++) begin
+    int p = (k + 3 * round) % NumPorts;
     int tag = tag_base + p;
     time_host_send(build_frame(station(p, 300), HostStation, $urandom_range(64, 160), -1, 0,
                                16'h8100, tag), 1, 8'(1) << p, 1, 16'(tag));
@@ -432,7 +329,6 @@ task automatic test_time_uc6();
   bit [63:0] plan_value[6];
   bf_ref_time_pkg::time_command_e plan_kind[6];
   int rounds = 0;
-  int frame_codes[$] = '{0, 1, 2, 7, 8, 11, 12, 13, 15, 18};
   watchdog_cycles = 600_000;
   time_setup();
   write_latencies();
@@ -465,8 +361,8 @@ task automatic test_time_uc6();
   repeat (1500) @(posedge clk_core);
 
   report_timestamps(NumPorts * rounds, NumPorts * rounds, 1);
-  check_port_counters(frame_codes);
   check_time_counters(0, 0);
+  check_end_counters();
 endtask
 
 // PPS edges against the model across a rate trim and steps both ways
@@ -480,7 +376,6 @@ task automatic test_time_pps();
   int mismatches = 0;
   bit [63:0] width = 1000;
   bit [63:0] period = 5000;
-  int frame_codes[$] = '{0, 1, 7, 8};
   watchdog_cycles = 200_000;
   time_setup();
   reg_write(TimeIrqStatus, 32'h7);
@@ -556,8 +451,8 @@ task automatic test_time_pps();
   reg_write(TimeIrqStatus, 32'h2);
   reg_read(TimeIrqStatus, status);
   if (status[1]) tb_error("IRQ_STATUS bit 1 not cleared by writing 1");
-  check_port_counters(frame_codes);
   check_time_counters(0, 0);
+  check_end_counters();
 endtask
 
 // Waits for the given number of pulses, then into the middle of the gap
@@ -567,15 +462,38 @@ task automatic wait_pps_gap(int pulses);
   repeat (400) @(posedge clk_core);
 endtask
 
-// Every per-port counter once after known traffic, and the per-stream
-// counters of the handles in use and of the first and last handle
+// Counters of the register map outside the counter windows that no traffic
+// of these tests moves: stream gate drops, latent errors and the class
+// charges, which are zero once traffic has drained. The stream gate and
+// FRER addresses are those of the stream tests.
+localparam bit [19:0] RegQmClassUsedBase = 20'h8_0060;
+
+task automatic check_register_counters();
+  bit [31:0] value;
+  for (int gate = 0; gate < 32; gate++) begin
+    reg_read(RegSgateDrops + 20'('h40 * gate), value);
+    if (value != 0) tb_error($sformatf("SGATE_DROPS of gate %0d is %0d", gate, value));
+  end
+  reg_read(RegFrerLatentErrors, value);
+  if (value != 0) tb_error($sformatf("FRER_LATENT_ERRORS is %0d", value));
+  for (int d = 0; d < NumDest; d++) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_read(RegQmClassUsedBase + 20'('h100 * d + 4 * c), value);
+      if (value != 0) begin
+        tb_error($sformatf("QM_CLASS_USED of destination %0d class %0d is %0d", d, c, value));
+      end
+    end
+  end
+endtask
+
+// Every counter of the register map once after known traffic: all per-port
+// codes of every index, all per-stream codes of every handle, and the
+// scheduler, learning, time, stream gate and queue counters
 task automatic test_counters_readout();
   bf_frame templates[$];
   bf_sid_table mac_table = new(0);
   byte unsigned key[$];
-  int codes[$];
   bit [47:0] stream_mac = 48'h0263_0000_0005;
-  int handles[3] = '{0, 5, 1023};
   watchdog_cycles = 600_000;
   time_setup();
 
@@ -625,27 +543,24 @@ task automatic test_counters_readout();
   wait_sent_and_received();
   repeat (1500) @(posedge clk_core);
 
-  // Fast register accesses for the read-out
-  u_axil.max_delay = 0;
-  u_axil.ready_stall_percent = 0;
-  for (int code = 0; code < CounterCodes; code++) codes.push_back(code);
-  check_port_counters(codes);
-  foreach (handles[h]) begin
-    int handle = handles[h];
-    for (int code = 32; code < 48; code++) begin
-      int expected = 0;
-      if (code == 32) expected = model_count(model.stream_match, handle);
-      if (code == 33) expected = model_count(model.stream_pass, handle);
-      if (code == 36) expected = model_count(model.stream_sdu, handle);
-      if (code == 37) expected = model_count(model.stream_filtered, handle);
-      check_stream_counter($sformatf("per-stream code %0d", code), code, handle, expected);
-    end
+  // A cut-through frame found bad after its copy started leaves stomped
+  model.ports[2].ct_enable = 1;
+  model.ports[3].ct_enable = 1;
+  program_bridge();
+  begin
+    bf_frame frame = build_frame(station(3, 200), station(2, 30), 1000);
+    frame.corrupt_fcs(8'h20);
+    send(2, frame);
   end
+  wait_sent_and_received();
+  repeat (1500) @(posedge clk_core);
+  if (scoreboard.stomped[3] == 0) tb_error("the bad cut-through frame did not leave port 3 stomped");
+
   check_count("stream 5 matches in the model", model_count(model.stream_match, 5), 3);
-  check_learned();
   check_time_counters(0, 0);
-  u_axil.max_delay = 3;
-  u_axil.ready_stall_percent = 30;
+  check_register_counters();
+  for (int handle = 0; handle < 1024; handle++) counter_extra_handles.push_back(handle);
+  check_end_counters();
 endtask
 
 // Host port: records held back by m_axis_tready, a full two-step queue and
@@ -656,7 +571,7 @@ task automatic test_host_backpressure();
   real latest_kept_ps = 0.0;
   real earliest_dropped_ps = 1.0e18;
   int tx_total = 3 * NumPorts;
-  int frame_codes[$] = '{0, 1, 7, 8, 11, 12, 13, 18, 22};
+  int frame_records_before;
   watchdog_cycles = 400_000;
   time_setup();
   write_latencies();
@@ -723,13 +638,70 @@ task automatic test_host_backpressure();
              earliest_dropped_ps / 1000.0
              ));
   end
+  for (int i = 1; i < tx_timestamps.size(); i++) begin
+    bf_match earlier = match_of_tag(tx_timestamps[i-1].tag, tx_timestamps[i-1].port);
+    bf_match later = match_of_tag(tx_timestamps[i].tag, tx_timestamps[i].port);
+    if (earlier == null || later == null) continue;
+    if (later.seen.end_ps + 50_000.0 < earlier.seen.end_ps) begin
+      tb_error($sformatf("timestamp record of tag %0d left before that of tag %0d, whose frame ended %.1f ns earlier",
+                         tx_timestamps[i-1].tag, tx_timestamps[i].tag,
+                         (earlier.seen.end_ps - later.seen.end_ps) / 1000.0));
+    end
+  end
   report_timestamps(3 * NumPorts, TwoStepDepth, 0);
 
   reg_write(TimeIrqStatus, 32'h1);
   reg_read(TimeIrqStatus, value);
   if (value[0]) tb_error("IRQ_STATUS bit 0 not cleared by writing 1");
-  check_port_counters(frame_codes);
+  frame_records_before = rx_timestamps.size();
+
+  // Stretch three: host frames to every port in every class, direct and
+  // looked up (priority tagged, to the static station of the port), while
+  // frame records from every port wait for m_axis_tready
+  axis_sink_stall_percent = 100;
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int i = 0; i < 4; i++) begin
+      send(p, build_frame(HostStation, station(p, 50 + i), $urandom_range(64, 600)));
+    end
+  end
+  for (int c = 0; c < NumClasses; c++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      time_host_send(build_frame(station(p, 300), HostStation, $urandom_range(64, 200), -1, 0,
+                                 16'h8100, 1000 + 16 * c + p), 1, 8'(1) << p, 0, 0, 3'(c));
+      time_host_send(build_frame(station(p, 200), HostStation, $urandom_range(64, 200), 0, 3'(c),
+                                 16'h8100, 1000 + 16 * c + p + 8), 0, 8'h00);
+    end
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (12000) @(posedge clk_core);
+  if (rx_timestamps.size() != frame_records_before) begin
+    tb_error("a frame record left while m_axis_tready was low");
+  end
+  axis_sink_stall_percent = 30;
+  wait_sent_and_received();
+  repeat (1500) @(posedge clk_core);
+  check_count("frame records after stretch three", rx_timestamps.size(),
+              frame_records_before + 4 * NumPorts);
+  for (int p = 0; p < NumPorts; p++) begin
+    int direct_seen = 0;
+    int lookup_seen = 0;
+    foreach (scoreboard.results[i]) begin
+      bf_match found = scoreboard.results[i];
+      int marker;
+      if (found.copy.ingress != HostPort || found.seen.port != p) continue;
+      marker = frame_marker(found.copy.original);
+      if (marker < 1000 || marker >= 1000 + 16 * NumClasses) continue;
+      if (marker % 16 >= 8) lookup_seen++;
+      else direct_seen++;
+    end
+    check_count($sformatf("direct host frames of every class on port %0d", p), direct_seen,
+                NumClasses);
+    check_count($sformatf("looked-up host frames of every priority on port %0d", p), lookup_seen,
+                NumClasses);
+  end
   check_time_counters(tx_total - TwoStepDepth, 0);
+  twostep_drops_expected = tx_total - TwoStepDepth;
+  check_end_counters();
 endtask
 
 `BF_TEST(time_uc6)

@@ -69,6 +69,7 @@ task automatic test_smoke();
   check_count("learned unicast on port 0", scoreboard.matched[0], 1);
   repeat (LearnSettleCycles) @(posedge clk_core);
   check_learned();
+  check_end_counters();
 endtask
 
 // Every length from 64 to 1,518 bytes, each to an idle egress, cut-through
@@ -120,6 +121,7 @@ task automatic test_cut_through_latency();
           worst_ps / 1000.0,
           worst_length
           ));
+  check_end_counters();
 endtask
 
 // All eight ports at line rate, port p to port p+1, so no egress is
@@ -146,6 +148,7 @@ task automatic test_line_rate();
                 ) - count_before, NumPorts * per_port[s]);
     check_line_rate(sets[s], first_result);
   end
+  check_end_counters();
 endtask
 
 // The stimulus must have been back to back on every ingress (each start at
@@ -266,6 +269,8 @@ task automatic test_congestion();
           ));
   if (lost == 0) tb_error("no admission drop at four-to-one oversubscription");
   check_count("admission drop counter of port 4", int'(admission_drops), lost);
+  counter_not_predicted(13, 4, "the test compares it with the copies the scoreboard found missing");
+  check_end_counters();
 endtask
 
 // Receive reset of one port in mid-traffic, released with a start character
@@ -288,6 +293,7 @@ task automatic test_reset_rx();
   check_after_reset_delivery(2);
   check_truncated(2);
   check_truncated(5);
+  check_end_counters();
 endtask
 
 // The frame on the wire when a receive reset starts is ended as truncated.
@@ -333,6 +339,9 @@ task automatic test_reset_tx();
   scoreboard.finish();
   check_tx_reset_drops(3);
   check_tx_reset_drops(6);
+  counter_not_predicted(14, 3, "the test compares it with the copies its transmit reset cost");
+  counter_not_predicted(14, 6, "the test compares it with the copies its transmit reset cost");
+  check_end_counters();
 endtask
 
 // Every copy a transmit reset cost is counted once: the copies the port
@@ -405,6 +414,7 @@ task automatic test_reset_core();
     end
   end
   wait_sent_and_received();
+  check_end_counters();
 endtask
 
 // After a receive reset the port must receive again: copies of the frames
@@ -474,6 +484,7 @@ task automatic test_bad_frames();
     send(0, frame);
   end
   wait_sent_and_received();
+  check_end_counters();
 endtask
 
 // Host frames: direct to a port set, and looked up like a port's frames
@@ -490,6 +501,7 @@ task automatic test_host_inject();
     host_send_modeled(frame, 1, 8'(1 << (i % NumPorts)), 3'(i % 8));
   end
   wait_sent_and_received();
+  check_end_counters();
 endtask
 
 // Frames to the host port under tready backpressure
@@ -505,6 +517,7 @@ task automatic test_host_records();
     send(i % NumPorts, frame_from(templates[i], 48'hFFFF_FFFF_FFFF, station(i % NumPorts, i)));
   end
   wait_sent_and_received();
+  check_end_counters();
 endtask
 
 // Waits until no port has sent a frame for the given time, for tests where

@@ -1,0 +1,411 @@
+// Counters at the end of a test, against the model
+
+localparam int PortCounterCodes = 26;
+localparam int StreamCounterFirst = 32;
+localparam int StreamCounterLast = 47;
+localparam bit [19:0] RegStreamCountersAt = 20'hD_0000;
+localparam bit [19:0] RegSchedPortBase = 20'h9_0000;
+localparam bit [19:0] RegSchedChangeErrors = 20'h9_003C;
+localparam bit [19:0] RegSchedOverrun = 20'h9_0080;
+localparam bit [19:0] RegFdbAged = 20'h4_000C;
+localparam bit [19:0] RegTimeClampedRx = 20'h2_0048;
+localparam bit [19:0] RegTimeClampedTx = 20'h2_004C;
+localparam bit [19:0] RegTimeTwoStepDrops = 20'h2_0054;
+
+// A frame this close to a reset may be counted, cut or lost, and the events
+// of a MAC reach the counters up to 234 cycles after the frame
+localparam real CounterResetMarginPs = 2_000_000.0;
+localparam real CounterSettlePs = 3_000_000.0;
+
+// Counters a test leaves out of its end check, each with the reason
+typedef struct {
+  int code;
+  int index;
+  string reason;
+} counter_waiver_t;
+
+counter_waiver_t counter_waivers[$];
+int counter_extra_handles[$];
+int twostep_drops_expected = 0;
+
+// Expected value of a counter, exact when low equals high
+typedef struct {
+  longint low;
+  longint high;
+} counter_range_t;
+
+function automatic string port_counter_name(int code);
+  string names[PortCounterCodes] = '{
+      "CNT_RX_FRAMES",
+      "CNT_RX_BYTES",
+      "CNT_RX_FCS_ERROR",
+      "CNT_RX_XGMII_ERROR",
+      "CNT_RX_OVERSIZE",
+      "CNT_RX_RUNT",
+      "CNT_RX_TRUNCATED",
+      "CNT_TX_FRAMES",
+      "CNT_TX_BYTES",
+      "CNT_TX_UNDERRUN",
+      "CNT_TX_STOMPED",
+      "CNT_DROP_VLAN",
+      "CNT_DROP_NO_DEST",
+      "CNT_DROP_ADMISSION",
+      "CNT_DROP_TX_RESET",
+      "CNT_DROP_BAD_FRAME",
+      "CNT_LEARN_DROP",
+      "CNT_DROP_INIT",
+      "CNT_DROP_NO_CELL",
+      "CNT_TX_FRAGMENTS",
+      "CNT_RX_FRAGMENTS",
+      "CNT_RX_ASSEMBLY_ERR",
+      "CNT_HOST_DROP",
+      "CNT_RX_SMD_ERROR",
+      "CNT_RX_ASSEMBLY_OK",
+      "CNT_TX_HOLD"
+  };
+  if (code >= 0 && code < PortCounterCodes) return names[code];
+  return $sformatf("per-port code %0d", code);
+endfunction
+
+function automatic string stream_counter_name(int code);
+  string names[16] = '{
+      "CNT_STREAM_MATCH",
+      "CNT_STREAM_PASS",
+      "CNT_STREAM_GATE",
+      "CNT_STREAM_METER",
+      "CNT_STREAM_SDU",
+      "CNT_STREAM_FILTER",
+      "CNT_FRER_PASSED",
+      "CNT_FRER_DISCARDED",
+      "CNT_FRER_OUT_OF_ORDER",
+      "CNT_FRER_ROGUE",
+      "CNT_FRER_LOST",
+      "CNT_FRER_RESETS",
+      "CNT_ATS_DISCARD",
+      "CNT_STREAM_YELLOW",
+      "CNT_FRER_TAGLESS",
+      "CNT_FRER_LATENT_RESET"
+  };
+  return names[code-StreamCounterFirst];
+endfunction
+
+// Index -1 leaves the code out for every index
+function automatic void counter_not_predicted(int code, int index, string reason);
+  counter_waivers.push_back('{code, index, reason});
+endfunction
+
+function automatic string counter_waiver(int code, int index);
+  foreach (counter_waivers[i]) begin
+    if (counter_waivers[i].code == code &&
+        (counter_waivers[i].index < 0 || counter_waivers[i].index == index))
+      return counter_waivers[i].reason;
+  end
+  return "";
+endfunction
+
+// Reset windows: counts from before the last core reset are gone, and
+// frames near a reset of their own port or of the core are uncertain
+function automatic real last_core_reset_ps();
+  return core_reset_start_ps;
+endfunction
+
+function automatic real core_window_end_ps();
+  real end_ps = core_reset_end_ps;
+  if (init_done_ps > end_ps) end_ps = init_done_ps;
+  return end_ps + CounterResetMarginPs;
+endfunction
+
+function automatic bit before_core_reset(real end_ps);
+  return end_ps < last_core_reset_ps() - CounterResetMarginPs;
+endfunction
+
+function automatic bit near_core_reset(real start_ps, real end_ps);
+  return overlaps(start_ps, end_ps, last_core_reset_ps() - CounterResetMarginPs,
+                  core_window_end_ps());
+endfunction
+
+function automatic bit near_rx_reset(int port, real start_ps, real end_ps);
+  if (rx_reset_end_ps[port] <= 0.0) return 0;
+  return overlaps(start_ps, end_ps, rx_reset_start_ps[port] - RxResetBeforePs,
+                  rx_reset_end_ps[port] + RxResetAfterPs);
+endfunction
+
+function automatic bit near_tx_reset(int port, real start_ps, real end_ps);
+  if (port >= NumPorts || tx_reset_end_ps[port] <= 0.0) return 0;
+  return overlaps(start_ps, end_ps, tx_reset_start_ps[port] - CounterResetMarginPs,
+                  tx_reset_end_ps[port] + TxResetAfterPs);
+endfunction
+
+function automatic void add_count(ref counter_range_t range, input longint amount, bit certain);
+  if (certain) range.low += amount;
+  range.high += amount;
+endfunction
+
+// Receive error code of a frame, with the precedence of the per-port
+// counter table, or -1 for a good frame
+function automatic int receive_error_code(bf_frame frame, int port);
+  int length = frame.data.size();
+  if (frame.xgmii_error || (frame.error_at >= 0 && frame.error_at < length)) return 3;
+  if (length > model.ports[port].max_frame_len) return 4;
+  if (length < MinFrameLen) return 5;
+  if (!frame.fcs_good()) return 2;
+  return -1;
+endfunction
+
+// Receive side of port p, frame by frame with the model's reason
+function automatic counter_range_t expected_rx_counter(int code, int port);
+  counter_range_t range = '{0, 0};
+  foreach (sent_log[port][i]) begin
+    bf_frame frame = sent_log[port][i];
+    drop_e reason = i < sent_reason[port].size() ? sent_reason[port][i] : DROP_NONE;
+    bit cut_through = i < sent_cut_through[port].size() && sent_cut_through[port][i];
+    int error_code = receive_error_code(frame, port);
+    bit certain;
+    if (before_core_reset(frame.end_ps)) continue;
+    certain = !near_core_reset(frame.start_ps, frame.end_ps) &&
+        !near_rx_reset(port, frame.start_ps, frame.end_ps);
+    case (code)
+      0: add_count(range, error_code < 0, certain);
+      1: add_count(range, error_code < 0 ? frame.data.size() : 0, certain);
+      2, 3, 4, 5: add_count(range, error_code == code, certain);
+      6, 17: add_count(range, !certain, 0);
+      11: add_count(range, reason == DROP_VLAN, certain);
+      12: add_count(range, reason == DROP_NO_DEST, certain);
+      // A bad frame of a cut-through port is counted at the buffer stage
+      // only when it has ended before its header record got there
+      15: add_count(range, error_code >= 0, certain && !cut_through);
+      default: ;
+    endcase
+  end
+  return range;
+endfunction
+
+// Transmit side of port p, from the copies the scoreboard matched and the
+// frames cut by a reset
+function automatic counter_range_t expected_tx_counter(int code, int port);
+  counter_range_t range = '{0, 0};
+  int cut_terminated = 0;
+  foreach (scoreboard.results[i]) begin
+    bf_match found = scoreboard.results[i];
+    bit certain;
+    if (found.seen.port != port) continue;
+    if (before_core_reset(found.seen.end_ps)) continue;
+    certain = !near_core_reset(found.seen.start_ps, found.seen.end_ps);
+    case (code)
+      7: add_count(range, 1, certain);
+      8: add_count(range, found.seen.data.size(), certain);
+      10: add_count(range, found.stomped, certain);
+      default: ;
+    endcase
+  end
+  foreach (capture_expect[port][i]) cut_terminated += capture_expect[port][i] == "cut";
+  cut_terminated -= reset_cut[port];
+  if (cut_terminated > 0) begin
+    case (code)
+      7, 9, 10: range.high += cut_terminated;
+      8: range.high += longint'(cut_terminated) * 2048;
+      default: ;
+    endcase
+  end
+  return range;
+endfunction
+
+// Host index: every host frame is received good, bytes without FCS
+function automatic counter_range_t expected_host_counter(int code);
+  counter_range_t range = '{0, 0};
+  foreach (host_log[i]) begin
+    bf_frame frame = host_log[i];
+    bit certain;
+    if (before_core_reset(frame.end_ps)) continue;
+    certain = !near_core_reset(frame.start_ps, frame.end_ps);
+    case (code)
+      0: add_count(range, 1, certain);
+      1: add_count(range, frame.data.size() - 4, certain);
+      11: add_count(range, host_reason[i] == DROP_VLAN, certain);
+      12: add_count(range, host_reason[i] == DROP_NO_DEST, certain);
+      17: add_count(range, !certain, 0);
+      default: ;
+    endcase
+  end
+  return range;
+endfunction
+
+function automatic counter_range_t expected_port_range(int code, int index);
+  if (index == HostPort) return expected_host_counter(code);
+  if (code inside {7, 8, 9, 10}) return expected_tx_counter(code, index);
+  return expected_rx_counter(code, index);
+endfunction
+
+function automatic int recovery_count(int handle, int code);
+  bf_ref_recovery instance_model;
+  if (!model.recovery.exists(handle)) return 0;
+  instance_model = model.recovery[handle];
+  case (code)
+    38: return instance_model.passed;
+    39: return instance_model.discarded;
+    40: return instance_model.out_of_order;
+    41: return instance_model.rogue;
+    42: return instance_model.lost;
+    43: return instance_model.resets;
+    46: return instance_model.tagless;
+    47: return instance_model.latent_resets;
+    default: return 0;
+  endcase
+endfunction
+
+function automatic int map_count(const ref int counts[int], input int handle);
+  return counts.exists(handle) ? counts[handle] : 0;
+endfunction
+
+function automatic int expected_stream_counter(int code, int handle);
+  case (code)
+    32: return map_count(model.stream_match, handle);
+    33: return map_count(model.stream_pass, handle);
+    34: return map_count(model.stream_gate, handle);
+    35: return map_count(model.stream_meter, handle);
+    36: return map_count(model.stream_sdu, handle);
+    37: return map_count(model.stream_filtered, handle);
+    44: return map_count(model.ats_discard, handle);
+    45: return map_count(model.stream_yellow, handle);
+    default: return recovery_count(handle, code);
+  endcase
+endfunction
+
+// Handles the test used, as the model saw them, and handle 0
+function automatic void handles_in_use(ref int handles[$]);
+  int seen[int];
+  seen[0] = 1;
+  foreach (model.stream_match[h]) seen[h] = 1;
+  foreach (model.filters[h]) seen[h] = 1;
+  foreach (model.recovery[h]) seen[h] = 1;
+  foreach (model.sequence_next[h]) seen[h] = 1;
+  foreach (counter_extra_handles[i]) seen[counter_extra_handles[i]] = 1;
+  handles.delete();
+  foreach (seen[h]) handles.push_back(h);
+endfunction
+
+task automatic compare_counter(string name, longint unsigned value, counter_range_t range,
+                               ref int compared);
+  compared++;
+  if (range.low == range.high && value != longint'(range.low)) begin
+    tb_error($sformatf("%s is %0d, the model counts %0d", name, value, range.low));
+  end else if (value < longint'(range.low) || value > longint'(range.high)) begin
+    tb_error($sformatf(
+             "%s is %0d, the model counts %0d to %0d next to a reset", name, value, range.low,
+             range.high));
+  end
+endtask
+
+// Reads every per-port counter, the per-stream counters of the handles in
+// use and the scheduler, learning and time counters once traffic has
+// drained, and compares them with the model. Waived counters are listed in
+// the log with their reason.
+task automatic check_end_counters();
+  int handles[$];
+  int compared = 0;
+  int waived = 0;
+  int saved_delay = u_axil.max_delay;
+  int saved_stall = u_axil.ready_stall_percent;
+  bit stream_counts_valid = 1;
+  longint unsigned value;
+  bit [31:0] word;
+
+  drain();
+  resolve_deferred(1);
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  handles_in_use(handles);
+  watchdog_cycles += 80_000 + 1_000 * handles.size();
+  u_axil.max_delay = 0;
+  u_axil.ready_stall_percent = 0;
+
+  // Per-port codes
+  for (int index = 0; index < NumDest; index++) begin
+    for (int code = 0; code < PortCounterCodes; code++) begin
+      string name = $sformatf("%s of index %0d", port_counter_name(code), index);
+      string reason = counter_waiver(code, index);
+      if (reason != "") begin
+        waived++;
+        continue;
+      end
+      read_counter(code, index, value);
+      compare_counter(name, value, expected_port_range(code, index), compared);
+    end
+  end
+
+  // Per-stream codes. The model's stream counts are not cleared by a core
+  // reset, so they hold only without one after the power-on reset.
+  foreach (sent_log[p]) begin
+    if (sent_log[p].size() != 0 && sent_log[p][0].start_ps < last_core_reset_ps()) begin
+      stream_counts_valid = 0;
+    end
+  end
+  if (!stream_counts_valid) begin
+    tb_note("per-stream counters not checked: a core reset came after the first frame");
+  end else begin
+    foreach (handles[i]) begin
+      for (int code = StreamCounterFirst; code <= StreamCounterLast; code++) begin
+        string name = $sformatf("%s of handle %0d", stream_counter_name(code), handles[i]);
+        counter_range_t range;
+        bit [19:0] address = RegStreamCountersAt + 20'('h80 * handles[i] + 8 * (code - 32));
+        bit [31:0] high;
+        if (counter_waiver(code, handles[i]) != "") begin
+          waived++;
+          continue;
+        end
+        reg_read(address, word);
+        reg_read(address + 20'd4, high);
+        range.low  = expected_stream_counter(code, handles[i]);
+        range.high = range.low;
+        compare_counter(name, {high, word}, range, compared);
+      end
+    end
+  end
+
+  // Scheduler, learning and time counters. Code -2 waives a scheduler
+  // counter, -3 the learning counters and -4 the two-step drops.
+  for (int p = 0; p < NumPorts; p++) begin
+    counter_range_t zero = '{0, 0};
+    if (counter_waiver(-2, p) != "") begin
+      waived += 9;
+      continue;
+    end
+    reg_read(RegSchedChangeErrors + 20'('h100 * p), word);
+    compare_counter($sformatf("SCHED_CHANGE_ERRORS of port %0d", p), word, zero, compared);
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_read(RegSchedOverrun + 20'('h100 * p + 4 * c), word);
+      compare_counter($sformatf("SCHED_OVERRUN of port %0d class %0d", p, c), word, zero, compared);
+    end
+  end
+  if (counter_waiver(-3, -1) == "") begin
+    counter_range_t learned = '{model.learn_inserts, model.learn_inserts};
+    counter_range_t moved = '{model.learn_moves, model.learn_moves};
+    counter_range_t zero = '{0, 0};
+    reg_read(RegFdbLearned, word);
+    compare_counter("FDB_LEARNED", word, learned, compared);
+    reg_read(RegFdbMoved, word);
+    compare_counter("FDB_MOVED", word, moved, compared);
+    reg_read(RegFdbAged, word);
+    compare_counter("FDB_AGED", word, zero, compared);
+  end else begin
+    waived += 3;
+  end
+  begin
+    counter_range_t zero = '{0, 0};
+    counter_range_t drops = '{twostep_drops_expected, twostep_drops_expected};
+    reg_read(RegTimeClampedRx, word);
+    compare_counter("RX_CLAMPED", word, zero, compared);
+    reg_read(RegTimeClampedTx, word);
+    compare_counter("TX_CLAMPED", word, zero, compared);
+    reg_read(RegTimeTwoStepDrops, word);
+    compare_counter("TXTS_DROPS", word, drops, compared);
+  end
+
+  u_axil.max_delay = saved_delay;
+  u_axil.ready_stall_percent = saved_stall;
+  tb_note($sformatf("end counters: %0d compared with the model, %0d left out, %0d handles",
+                    compared, waived, handles.size()));
+  foreach (counter_waivers[i]) begin
+    tb_note($sformatf("counter %0d of index %0d not checked: %s", counter_waivers[i].code,
+                      counter_waivers[i].index, counter_waivers[i].reason));
+  end
+endtask
