@@ -1201,12 +1201,13 @@ than one capture in ten is left out.
      - Receive and transmit latency registers different on every port. In
        14 rounds every port sends a frame to the host (starting on lane 0
        or 4 in turn) and behind it one to the next port, and the host sends
-       a timestamped direct frame to every port. Between pairs of rounds:
+       a timestamped direct frame to every port, in a port order that
+       rotates from round to round so that every port is sometimes still
+       busy when its host frame arrives. Between pairs of rounds:
        rate trims of +400, -300 and +150 ppm, steps of +1,000,003 ns and
        -777,777 ns, and a time set with a fraction. Every receive and
        transmit timestamp within 3.2 ns of the model's ideal, one record per
-       frame, and per-port frame, byte and drop counters, ``RX_CLAMPED``,
-       ``TX_CLAMPED``, ``TXTS_DROPS`` and ``TXTS_LEVEL`` against the model.
+       frame, ``TXTS_LEVEL``, and the end-of-test counter check.
      - every port's receive and transmit timestamps on lane 0 and on lane 4
    * - ``time_pps``
      - ``PPS_WIDTH`` 1 µs, ``PPS_PERIOD`` 5 µs. A trim of +5,000 ppm, a step
@@ -1215,17 +1216,21 @@ than one capture in ten is left out.
        ``pps_out`` in the core cycle that the model gives (the first cycle
        whose PHC is at or past the target, or past the target plus the
        width). Interrupt cause bit 1 set by the edges and cleared by a write.
+       The end-of-test counter check.
      - at least eight pulses
    * - ``counters_readout``
      - Every port sends good unicasts, a broadcast, and one frame each with
        a bad FCS, an error character, 60 bytes, 1,530 bytes, an invalid VID
        and no destination. A null stream on port 0 with a maximum SDU of 200
        bytes gets two passing frames and one too long. The host sends direct
-       and looked-up frames. Then every per-port counter (codes 0 to 25, at
-       indices 0 to 8) is read once and compared with the model, as are the
-       16 per-stream codes of handles 0, 5 and 1,023, ``FDB_LEARNED``,
-       ``FDB_MOVED`` and the time window's counters.
-     - every drop reason of the receive path once per port
+       and looked-up frames. Ports 2 and 3 then switch to cut-through and a
+       1,000-byte frame with a bad FCS must leave port 3 stomped. Then the
+       end-of-test check reads every per-port counter (codes 0 to 25 at
+       indices 0 to 8) and all 16 per-stream codes of all 1,024 handles,
+       and the test adds ``SGATE_DROPS`` of the 32 stream gates,
+       ``FRER_LATENT_ERRORS`` and ``QM_CLASS_USED`` of every destination
+       and class.
+     - every drop reason of the receive path once per port, a stomped copy
    * - ``host_backpressure``
      - ``m_axis_tready`` held low while 16 frame records wait and the host
        sends 24 timestamped frames, three to each port. With the host stream
@@ -1233,16 +1238,92 @@ than one capture in ten is left out.
        and interrupt cause bit 0 is set. After release every frame record
        arrives, exactly 16 transmit timestamps arrive and they belong to the
        frames that ended first, each within 3.2 ns of the model. A second
-       stretch of 25 µs holds eight more records. Counters as above.
-     - a full two-step queue, host frames to all eight ports
+       stretch of 25 µs holds eight more records. The kept timestamp records
+       must leave in the order their frames ended. A third stretch of
+       38 µs holds 32 frame records while the host sends a direct frame of
+       every class and a priority-tagged looked-up frame of every priority
+       to every port. ``TXTS_DROPS`` is expected at 8 in the end-of-test
+       counter check.
+     - a full two-step queue, host frames of every class to all eight ports,
+       direct and looked up
 
-The counter read-out takes the meaning of the per-port codes from the unit
-documents, because the Interface document lists only the per-stream and
-merge sublayer codes. In particular ``CNT_DROP_BAD_FRAME`` is expected to
-count every bad frame of a store-and-forward port once more, at the buffer
-stage, and the host's index to count neither host-bound frames nor records.
-Reading all 16,384 per-stream counters would take about 20 minutes of
-simulation, so only the three handles above are read.
+Counters at the end of a test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every test of the top, pipeline, design-review and time groups ends with
+``check_end_counters``, once its traffic has drained. It reads every
+per-port code of every index, the 16 per-stream codes of every handle the
+model knows (identified, filtered, recovered or numbered, and handle 0),
+``SCHED_CHANGE_ERRORS`` and ``SCHED_OVERRUN`` of every port,
+``FDB_LEARNED``, ``FDB_MOVED``, ``FDB_AGED``, ``RX_CLAMPED``,
+``TX_CLAMPED`` and ``TXTS_DROPS``, and compares each with the model.
+
+Receive codes are predicted frame by frame from what each link partner sent
+and the model's decision on it, with the code precedence of the per-port
+table (Interface document, Register map, Counters). Transmit frames, bytes
+and stomped frames come from the copies that the scoreboard matched to the
+model's expected copies. The host index counts every host frame the source
+sent. A frame within 2 µs of a core reset (up to the end of the
+initialization sweep) or inside the window of a receive reset of its port
+may be counted, cut or dropped for initialization, so it widens the
+expected value to a range instead of an exact count. Counts from before the
+last core reset are cleared, and per-stream counters are not compared after
+a core reset in mid-test, because the model's stream counts survive it.
+
+A counter that the model cannot predict in a test is listed in that test
+with ``counter_not_predicted`` and its reason, and the log names every
+such counter. The lists are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - left out
+     - reason
+   * - ``congestion``
+     - ``CNT_DROP_ADMISSION`` of port 4
+     - compared by the test with the copies the scoreboard found missing
+   * - ``reset_tx``
+     - ``CNT_DROP_TX_RESET`` of ports 3 and 6
+     - compared by the test with the copies each reset cost
+   * - ``dr_ct_no_copy``
+     - ``CNT_DROP_ADMISSION`` and ``CNT_DROP_TX_RESET`` of port 1
+     - compared by the test with the refused copies and the copies the
+       resets cost
+   * - ``dr_trim``
+     - ``CNT_DROP_ADMISSION`` of port 1
+     - compared by the test with the frames past the class maximum
+   * - ``dr_reset_first_cycle``
+     - ``CNT_DROP_TX_RESET`` of port 4
+     - compared by the test with the copies the reset cost
+   * - ``dr_sdu_late_ct``
+     - ``CNT_STREAM_MATCH``, ``CNT_STREAM_PASS`` and ``CNT_STREAM_SDU`` of
+       handles 5 and 6
+     - the streams are written to the bridge only, and the test compares
+       ``CNT_STREAM_SDU`` with the oversize frames it sent
+
+The model predicts zero for ``CNT_TX_UNDERRUN``, ``CNT_DROP_ADMISSION``,
+``CNT_DROP_TX_RESET``, ``CNT_LEARN_DROP``, ``CNT_DROP_NO_CELL``, the merge
+sublayer codes and ``CNT_HOST_DROP`` outside the lists above, and for a
+bad frame of a cut-through port it accepts ``CNT_DROP_BAD_FRAME`` with or
+without a count, because whether such a frame had ended before its header
+was complete depends on its length against the header point. The
+scheduler, preemption and stream tests do not call the check yet.
+
+What the counter tests do not cover:
+
+* ``CNT_RX_TRUNCATED``, ``CNT_DROP_INIT`` and ``CNT_TX_UNDERRUN`` are only
+  bounded, next to resets, and no test makes an underrun.
+* ``CNT_DROP_NO_CELL`` and a truncation for a missing cell are never
+  provoked, because no test fills the buffer of 32,768 cells.
+* ``CNT_LEARN_DROP`` for a full bucket is not provoked.
+* The per-stream meter, gate, ATS and FRER codes are nonzero only in the
+  stream tests, which compare them in their own checks, not in the
+  end-of-test check.
+* No test runs sustained one-bank counter traffic against a loss bound,
+  because the Interface document gives none.
+* The cycle in which a time command takes effect is not tested, because the
+  Interface document does not give it.
 
 Results of one run of each target with seed 7:
 

@@ -26,6 +26,10 @@ typedef struct {
 
 counter_waiver_t counter_waivers[$];
 int counter_extra_handles[$];
+
+// Codes for counter_not_predicted of the counters outside the counter window
+localparam int CodeSchedCounters = -2;
+localparam int CodeLearnCounters = -3;
 int twostep_drops_expected = 0;
 
 // Expected value of a counter, exact when low equals high
@@ -128,12 +132,6 @@ function automatic bit near_rx_reset(int port, real start_ps, real end_ps);
   if (rx_reset_end_ps[port] <= 0.0) return 0;
   return overlaps(start_ps, end_ps, rx_reset_start_ps[port] - RxResetBeforePs,
                   rx_reset_end_ps[port] + RxResetAfterPs);
-endfunction
-
-function automatic bit near_tx_reset(int port, real start_ps, real end_ps);
-  if (port >= NumPorts || tx_reset_end_ps[port] <= 0.0) return 0;
-  return overlaps(start_ps, end_ps, tx_reset_start_ps[port] - CounterResetMarginPs,
-                  tx_reset_end_ps[port] + TxResetAfterPs);
 endfunction
 
 function automatic void add_count(ref counter_range_t range, input longint amount, bit certain);
@@ -361,11 +359,10 @@ task automatic check_end_counters();
     end
   end
 
-  // Scheduler, learning and time counters. Code -2 waives a scheduler
-  // counter, -3 the learning counters and -4 the two-step drops.
+  // Scheduler, learning and time counters
   for (int p = 0; p < NumPorts; p++) begin
     counter_range_t zero = '{0, 0};
-    if (counter_waiver(-2, p) != "") begin
+    if (counter_waiver(CodeSchedCounters, p) != "") begin
       waived += 9;
       continue;
     end
@@ -376,7 +373,7 @@ task automatic check_end_counters();
       compare_counter($sformatf("SCHED_OVERRUN of port %0d class %0d", p, c), word, zero, compared);
     end
   end
-  if (counter_waiver(-3, -1) == "") begin
+  if (counter_waiver(CodeLearnCounters, 0) == "") begin
     counter_range_t learned = '{model.learn_inserts, model.learn_inserts};
     counter_range_t moved = '{model.learn_moves, model.learn_moves};
     counter_range_t zero = '{0, 0};
