@@ -1325,7 +1325,10 @@ What the counter tests do not cover:
 * The cycle in which a time command takes effect is not tested, because the
   Interface document does not give it.
 
-Results of one run of each target with seed 7:
+Results of one run of each target with seed 7. These runs predate the
+end-of-test counter check, the rotating host order of ``time_uc6``, the
+read-out of every handle in ``counters_readout`` and the third stretch of
+``host_backpressure``, which have not been run yet:
 
 .. list-table::
    :header-rows: 1

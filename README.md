@@ -178,10 +178,14 @@ Failing tests:
   against 8, 6 against 2). Not diagnosed.
 - `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
-  next to a step or set, so a cover point of the test is not reached. It
-  passed before the last merges of this release and is not diagnosed.
+  next to a step or set, so a cover point of the test is not reached. The
+  host frames of ports 6 and 7 were always sent last in a round and found
+  their port idle. The test now rotates the port order and sends longer
+  frames ahead, which has not been run yet.
 - `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 reads 1 after
-  back-to-back frames of every drop reason, although every address is learnt.
+  back-to-back frames of every drop reason, although every address is learnt
+  and the per-port table of the Interface document counts only a full bucket
+  or a full learn queue.
 - `make unit-sched_port`: on the merged design the test's plan is seldom
   reached (3 preemptable selections and no unknown-length charge, against
   141 and 14 on the scheduler alone). Not diagnosed.
@@ -251,8 +255,17 @@ Weaknesses:
   AXI4-Lite write response is not in the Interface document. The time tests
   take two cycles before the first `BVALID` cycle, which agrees with the
   design, so the timestamp figure after a time set rests on that reading.
-  `make top-counters_readout` reads the per-stream counters of three handles
-  only.
+- Tests: every test of the top, pipeline, design-review and time groups
+  ends with a check of every per-port counter, the per-stream counters of
+  the handles the model knows, and the scheduler, learning and time
+  counters against the model. This check has not been run yet, so the tests
+  that it makes fail are not known and not listed above. Next to a reset it
+  accepts a range, and it takes the transmit counts from the copies the
+  scoreboard matched. The scheduler, preemption and stream tests do not
+  call it.
+- Tests: no test provokes `CNT_DROP_NO_CELL`, a truncation for a missing
+  cell, a full MAC bucket or an underrun, and no test runs one-bank counter
+  traffic against a loss bound, because the Interface document gives none.
 - Tests: a frame cut by a reset of its own port is accepted as a prefix of a
   frame that was on an ingress link, so after a core reset its egress port
   is not checked against the model.
