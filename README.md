@@ -202,17 +202,14 @@ Failing tests:
   is never read.
 - `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
   transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
-  next to a step or set, so a cover point of the test is not reached. A
-  frame that reaches an idle port starts on lane 0, as the Interface
-  document states. The egress captures show every host frame of ports 6
-  and 7 starting 19 to 919 bytes after the frame before it, so from an idle
-  port. The test's traffic has to keep those ports busy when the host frame
-  arrives. The design is unchanged.
-- `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 read 1 after
-  back-to-back frames of every drop reason, although every address was
-  learnt. The learn path now has two slots per receive context and a shared
-  queue of 16 (`make unit-fdb_learn` passes), but the top-level test has not
-  been run again on that design, so it stays listed.
+  next to a step or set, so a cover point of the test is not reached. The
+  host frames of ports 6 and 7 were always sent last in a round and found
+  their port idle. The test now rotates the port order and sends longer
+  frames ahead, which has not been run yet.
+- `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 reads 1 after
+  back-to-back frames of every drop reason, although every address is learnt
+  and the per-port table of the Interface document counts only a full bucket
+  or a full learn queue.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -302,8 +299,18 @@ Weaknesses:
   that margin is not seen. Meter behaviour at the 32-bit tick wrap and the
   elapsed-time limit is out of reach of a top-level simulation. The latent
   error count is checked against a range.
-- Tests: `make top-counters_readout` reads the per-stream counters of three
-  handles only.
+- Tests: every test of the top, pipeline, design-review and time groups
+  ends with a check of every per-port counter, the per-stream counters of
+  the handles the model knows, and the scheduler, learning and time
+  counters against the model. This check has not been run yet, so the tests
+  that it makes fail are not known and not listed above. Next to a reset it
+  accepts a range, and it takes the transmit counts from the copies the
+  scoreboard matched. The scheduler, preemption and stream tests do not
+  call it.
+- Tests: no test provokes `CNT_DROP_NO_CELL`, a truncation for a missing
+  cell, a full MAC bucket or an underrun, and no top-level test runs one-bank counter
+  traffic against the loss bound of the Interface document (`make
+  unit-csr_counters` does).
 - Tests: a frame cut by a reset of its own port is accepted as a prefix of a
   frame that was on an ingress link, so after a core reset its egress port
   is not checked against the model.
