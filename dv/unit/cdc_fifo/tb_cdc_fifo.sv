@@ -115,6 +115,8 @@ module tb_cdc_fifo;
   int             dst_pulses;
   realtime        pulse_times  [$];
   logic    [31:0] count_history[$];
+  // Pulses start once the destination has settled after its reset
+  bit             pulses_on;
 
   bf_sync_pulse u_pulse (
       .src_clk  (wr_clk),
@@ -147,7 +149,7 @@ module tb_cdc_fifo;
     forever begin
       @(negedge wr_clk);
       side_wr_rst = 1'b0;
-      src_pulse = ($realtime - last_pulse > 2.0 * rd_period + wr_period) &&
+      src_pulse = pulses_on && ($realtime - last_pulse > 2.0 * rd_period + wr_period) &&
           ($urandom_range(3, 0) == 0);
       if (src_pulse) begin
         last_pulse = $realtime;
@@ -166,9 +168,16 @@ module tb_cdc_fifo;
   initial begin
     side_rd_rst = 1'b1;
     dst_pulses  = 0;
+    pulses_on   = 1'b0;
     repeat (4) @(posedge rd_clk);
     @(negedge rd_clk);
     side_rd_rst = 1'b0;
+    fork
+      begin
+        repeat (10) @(posedge rd_clk);
+        pulses_on = 1'b1;
+      end
+    join_none
     forever begin
       @(posedge rd_clk);
       if (dst_pulse) begin
