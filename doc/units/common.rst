@@ -145,11 +145,15 @@ clock periods apart (four source cycles from the 312.5 MHz core to a
      - out
      - one-cycle pulse in the destination domain
 
-Pulses are not carried across a reset. After ``dst_rst`` the destination
-ignores the toggle for two cycles while the synchronizer loads its true
-level, so a pulse in that window is lost. A ``src_rst`` that finds the toggle
-at 1 clears it, which the destination sees as one extra pulse. A user that
-counts pulses must treat a source reset as a link event.
+Pulses are not carried across a reset, and a reset of one side alone never
+makes a pulse. A ``src_rst`` alone leaves the toggle as it is. Only a reset
+of both sides clears it, and ``dst_rst`` reaches the source side through a
+``bf_sync`` for that. After ``dst_rst`` the destination follows the toggle
+without comparing for eight cycles, long enough for its synchronizer to load
+the true level and for a clear from a joint reset to arrive, so a pulse in
+that window is lost. The toggle has its first defined value only after a
+reset of both sides, which is why the Interface document asks for all resets
+together at power-up.
 
 ``bf_gray_sync #(WIDTH = 32)`` samples a Gray-coded counter (``gray_in``)
 from another domain. It passes it through two flops of ``bf_sync``, converts
@@ -484,7 +488,8 @@ Expected values come from models in the testbench or from Python's zlib.
        first cycle after the reset. Then 1,200 resets of random sides at
        random spacing, many landing in a running handshake. On the same
        clocks a ``bf_sync_pulse`` carries pulses at random spacing from the
-       minimum up (each must arrive once, within five destination cycles)
+       minimum up, from ten destination cycles after its reset (each must arrive
+       once, within five destination cycles)
        and a ``bf_gray_sync`` samples a Gray counter (each sample must lie
        between the count six read cycles earlier and the current count). It
        runs with ``BF_SYNC_RANDOM_DELAY``
