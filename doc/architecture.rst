@@ -119,8 +119,9 @@ Head cells
 Each receive context in ``bf_buf`` holds one pre-allocated cell. At the
 ``sop`` of a frame that cell becomes the frame's head, and
 ``bf_ctxhead_if`` shows it in that same cycle (``head[c]``,
-``head_valid[c]``). When no cell could be allocated, ``head_valid`` is low,
-the frame is dropped whole and counted (``CNT_DROP_NO_CELL``), and
+``head_valid[c]``). When no cell could be allocated, or the context's record
+queue in ``bf_parse`` is full, ``head_valid`` is low, the frame is dropped
+whole and counted (``CNT_DROP_NO_CELL``), and
 ``bf_parse`` sends no record for it. Every frame that got a head cell gets
 exactly one record and one beat, also a frame that ends bad, so that the
 buffer stage can free it.

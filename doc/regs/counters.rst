@@ -125,7 +125,9 @@ copies to the host).
      - frames dropped during the initialization sweep
    * - 18
      - ``CNT_DROP_NO_CELL``
-     - frames dropped whole because no buffer cell was free at their start
+     - frames dropped whole because no buffer cell was free at their start,
+       or because the record queue of their receive context was full (a
+       flood of runts)
    * - 22
      - ``CNT_HOST_DROP``
      - reserved, reads 0
@@ -133,84 +135,6 @@ copies to the host).
 A bad received frame counts once in codes 2 to 6, under the first of
 truncated, XGMII error, oversize, runt and FCS error that applies. The merge
 sublayer codes are in Frame preemption.
-
-The per-port codes are listed below. Receive codes count at the ingress
-index, transmit and admission codes at the egress index. Host frames count
-at index 8, where the transmit codes stay zero because records to the host
-are not counted. A frame counts at most one of codes 2 to 6, the first that
-applies in the order truncated, XGMII error, oversize, runt, FCS error.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 30 62
-
-   * - code
-     - name
-     - counts
-   * - 0
-     - ``CNT_RX_FRAMES``
-     - good frames received, also those dropped later (every host frame)
-   * - 1
-     - ``CNT_RX_BYTES``
-     - bytes of those frames with FCS (host frames without FCS)
-   * - 2
-     - ``CNT_RX_FCS_ERROR``
-     - frames with a wrong FCS
-   * - 3
-     - ``CNT_RX_XGMII_ERROR``
-     - frames with an error character, or a bad preamble or SFD
-   * - 4
-     - ``CNT_RX_OVERSIZE``
-     - frames longer than ``PORT_MAX_FRAME``
-   * - 5
-     - ``CNT_RX_RUNT``
-     - frames shorter than 64 bytes
-   * - 6
-     - ``CNT_RX_TRUNCATED``
-     - frames ended by a receive reset, or by a cell that could not be
-       allocated after the frame had started
-   * - 7
-     - ``CNT_TX_FRAMES``
-     - frames whose terminate character has been sent, stomped ones included
-   * - 8
-     - ``CNT_TX_BYTES``
-     - bytes of those frames with FCS
-   * - 9
-     - ``CNT_TX_UNDERRUN``
-     - cut-through copies ended by an underrun (not in ``CNT_TX_FRAMES``)
-   * - 10
-     - ``CNT_TX_STOMPED``
-     - frames sent with a stomped FCS
-   * - 11
-     - ``CNT_DROP_VLAN``
-     - frames dropped by the VLAN check (Forwarding)
-   * - 12
-     - ``CNT_DROP_NO_DEST``
-     - frames dropped for an empty destination set
-   * - 13
-     - ``CNT_DROP_ADMISSION``
-     - copies refused by admission or by a full queue entry pool
-   * - 14
-     - ``CNT_DROP_TX_RESET``
-     - copies lost to a transmit reset (Clocks and resets)
-   * - 15
-     - ``CNT_DROP_BAD_FRAME``
-     - frames that had ended bad when their header reached the buffer stage:
-       every bad store-and-forward frame and a cut-through candidate that
-       ended before its header was complete, in addition to codes 2 to 6
-   * - 16
-     - ``CNT_LEARN_DROP``
-     - learn requests dropped because the bucket of the address was full or
-       the learn queue of the receive context was full
-   * - 17
-     - ``CNT_DROP_INIT``
-     - frames dropped while the initialization sweep ran after a core reset
-   * - 18
-     - ``CNT_DROP_NO_CELL``
-     - frames dropped whole because no cell was free at their start
-   * - 22
-     - ``CNT_HOST_DROP``
-     - reserved, reads zero
 
 The per-stream codes are listed below. Recovery counts per recovery
 instance, which is the handle.

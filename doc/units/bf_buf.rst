@@ -67,8 +67,9 @@ free for splices in every other cycle.
 At ``sop`` the first pre-allocated cell becomes the frame's head, and
 ``ctxhead`` shows it combinationally in the ``sop`` cycle
 (``head[c]`` is always the first pre-allocated cell, ``head_valid[c]`` says
-whether a frame starting now gets it). With no cell, the frame is dropped whole
-and ``CNT_DROP_NO_CELL`` counts it for the port (8 for the host). A frame that
+whether a frame starting now gets it). With no cell, or with no room in the
+parser's record queue of the context, the frame is dropped whole and
+``CNT_DROP_NO_CELL`` counts it for the port (8 for the host). A frame that
 needs a cell later and finds none is truncated: the current cell becomes its
 last, the status gets ``truncated`` and ``good`` low, and the rest of the frame
 is discarded up to its ``eop``. The same happens past ``MaxFrameLenLimit``

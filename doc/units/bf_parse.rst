@@ -80,10 +80,12 @@ frame, host frames included, has at least 64 bytes, for these reasons:
 
 So at most two records wait on a context in steady state, and four leave room
 for the arbitration jitter. The bound rests on the frame spacing. A flood of
-runts (frames of a few bytes) on several ports can exceed the pipeline rate,
-and a lost record would leak its head cell. The checker asserts that no
-record is ever pushed into a full queue, and the high-water mark registers
-show the deepest level seen.
+runts (frames of a few bytes) on several ports can exceed the pipeline rate.
+The queue's ``room`` then goes low, and the buffer writer refuses the next
+frame of that context at its start, whole, and counts it in
+``CNT_DROP_NO_CELL``, so no record is lost and no head cell leaks. The checker
+asserts that no record is ever pushed into a full queue, and the high-water
+mark registers show the deepest level seen.
 
 Arbiter
 -------
@@ -199,5 +201,6 @@ Limitations
 * The extractor decodes its 96-byte buffer in one cycle, and the header muxes
   have not been through synthesis yet, so this path is the first suspect for
   timing.
-* A runt flood can overflow a record queue, as described under Record queues.
+* In a runt flood, frames refused for a full record queue are counted in
+  ``CNT_DROP_NO_CELL`` together with frames that found no free cell.
 * ``pstate`` and ``rx.active`` are not used.
