@@ -562,11 +562,14 @@ package bf_ref_pkg;
         stream_match[handle]++;
         if (entry != null && filters.exists(handle) && filters[handle].valid) begin
           bf_ref_filter filter = filters[handle];
+          // A frame that ended good is learnt even when policing drops it
           if (filter.blocked) begin
             stream_filtered[handle]++;
+            if (entry.learn) learn(int'(entry.fid), frame.smac(), ingress, frame.end_ps);
             return reason;
           end
           if (police(frame, ingress, handle, filter, priority_code, ipv, yellow, late_sdu) != 0) begin
+            if (entry.learn) learn(int'(entry.fid), frame.smac(), ingress, frame.end_ps);
             return reason;
           end
         end

@@ -171,7 +171,8 @@ function automatic counter_range_t expected_rx_counter(int code, int port);
       12: add_count(range, reason == DROP_NO_DEST, certain);
       // A bad frame of a cut-through port is counted at the buffer stage
       // only when it has ended before its header record got there
-      15: add_count(range, error_code >= 0, certain && !cut_through);
+      // A good frame cut by a reset ends truncated and may count here too
+      15: add_count(range, error_code >= 0 || !certain, certain && !cut_through);
       default: ;
     endcase
   end

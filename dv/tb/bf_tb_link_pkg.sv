@@ -26,6 +26,16 @@ package bf_tb_link_pkg;
     bit slot_used[longint];
     longint last_slot = 0;
 
+    // The fabric draws from its own generator, because the simulator's
+    // random stream also seeds the design's initial values and would move
+    // with every change of the design
+    longint unsigned draw_state = 64'h2545_F491_4F6C_DD1D;
+
+    function automatic int unsigned draw(int unsigned limit);
+      draw_state = draw_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+      return 32'(draw_state >> 33) % (limit + 1);
+    endfunction
+
     function automatic void attach(int from_port, int to_port);
       bf_tb_link link = new;
       link.from_port = from_port;
@@ -52,10 +62,10 @@ package bf_tb_link_pkg;
         return;
       end
       first = longint'($ceil(seen.end_ps / slot_ps)) + 1;
-      place(link, seen, first + longint'($urandom_range(reorder_depth)));
+      place(link, seen, first + longint'(draw(reorder_depth)));
       link.carried++;
-      if (duplicate_percent > 0 && $urandom_range(99) < duplicate_percent) begin
-        place(link, seen, first + longint'($urandom_range(reorder_depth)));
+      if (duplicate_percent > 0 && draw(99) < duplicate_percent) begin
+        place(link, seen, first + longint'(draw(reorder_depth)));
         link.duplicated++;
       end
     endfunction
