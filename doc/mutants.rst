@@ -126,8 +126,8 @@ The first table below is from ``make mutants-record`` on the first 30 rows. Ever
 named in them passed on the unmodified tree, so all of them ran. After the first run ``buf_path`` got a stronger check
 (see m22), and m20 and m22 were run again with ``bash dv/mutants/run.sh m20 m22``. The
 equivalence of m03 was proved with ``dv/mutants/equiv.sh``. A last run of all rows
-(``bash dv/mutants/run.sh``) gave the verdicts below and passed, except that the row of m07
-is from the later run described after the table.
+(``bash dv/mutants/run.sh``) gave the verdicts below and passed, except that the rows of m07
+and m20 are from the later runs described after the table.
 
 ===  ======  =======  ==========  ==================  ==========  =================================
 id   unit    kind     operator    test                result      caught by
@@ -151,7 +151,7 @@ m16  psfp    data     const_flip  unit-psfp_sdu       killed      FAIL line
 m17  frer    control  const_flip  unit-frer_seqgen    line gone   not run
 m18  sched   data     drop_not    unit-sched_select   killed      FAIL line
 m19  buf     control  const_flip  unit-buf_path       killed      assertion a_read_written
-m20  buf     control  drop_not    unit-buf_path       waived      not caught
+m20  buf     control  drop_not    unit-buf_path       killed      assertion a_read_written
 m21  buf     data     and_or      unit-buf_path       killed      FAIL line
 m22  buf     data     const_flip  unit-buf_path       killed      FAIL line (new cut-through check)
 m23  qm      control  plus_minus  unit-qm_refcount    killed      assertion a_count_not_negative
@@ -165,8 +165,8 @@ m30  common  data     bit_index   unit-crc            killed      FAIL line
 ===  ======  =======  ==========  ==================  ==========  =================================
 
 In that run (``make mutants``) 27 rows ran: 25 were killed, one is equivalent and one is
-waived. Rows m04, m07 and m17 had lost their lines. Of the first 30 rows only m07 has been
-run since, after it was anchored again (below).
+waived. Rows m04, m07 and m17 had lost their lines. Of the first 30 rows only m07 and m20 have
+been run since, m07 after it was anchored again and m20 after its case was added (below).
 
 The rows of the second draw and m07 were run once with
 ``bash dv/mutants/run.sh --record m07 m31 ... m42``, with ``MUTANT_JOBS=3`` and
@@ -192,7 +192,7 @@ m41  sched   control  if_invert   unit-sched_port     not run     test fails unm
 m42  sched   data     plus_minus  unit-sched_port     not run     test fails unmodified
 ===  ======  =======  ==========  ==================  ==========  =================================
 
-The waived row and the rows that were not killed by their test are explained here.
+The rows that were waived or not killed by their test are explained here.
 
 m03 (``bf_mac_port``) connects the ``wr_level`` output of the receive FIFO to the second
 element of ``rx_wr_level`` instead of the first. Nothing in the port reads
@@ -221,14 +221,17 @@ rows m31 and m32 from the second draw.
 m20 (``bf_buf_writer``) keeps the writer from discarding the rest of a frame it refused at
 sop. For a frame of two or more words this makes no difference, because the writer also
 ignores words outside a frame. The difference shows only for a one-word frame (a runt of at
-most 8 bytes after the FCS is removed, which the MAC does deliver). From reading the RTL, the
-mutant then ignores the next frame on that context. The case we wrote for it refuses a
-one-word host frame by holding ``rec_room`` low, then sends a normal frame and expects its
-descriptor. It cannot go into ``buf_path`` yet, because on the unmodified design it trips the
-bound checker's ``a_staging_at_sop``. That assertion does not take ``record_room`` into
-account and fires on every refusal for want of a parser record, which the writer is meant to
-make. The case was therefore never run against the mutant. The row is waived until the
-checker is fixed and the case is added.
+most 8 bytes after the FCS is removed, which the MAC does deliver). The mutant then ignores
+the sop of the next frame on that context. The row was first waived, because the only
+refusal ``buf_path`` can force is a missing parser record, and the bound checker's
+``a_staging_at_sop`` took every such refusal for a fault. The assertion now takes
+``record_room`` into account, and ``buf_path`` ends with a case for this row. It holds
+``rec_room`` of the host context low for a one-word frame of 6 bytes, then sends a frame of
+200 bytes on the same context. The testbench expects the runt to be refused and counted once
+in ``CNT_DROP_NO_CELL`` of the host, and the second frame to be written and described. The
+unmodified design passes. Against the mutant, the scoreboard reports the second frame cut to
+65 bytes, and the simulation is then stopped by ``a_read_written`` of the cell checker. The
+row was run again with ``bash dv/mutants/run.sh m20`` and was killed.
 
 m22 (``bf_buf_writer``) freezes the count of cells written so far by a frame in progress.
 Cut-through readers then stop after the first cell and resume only when the frame is

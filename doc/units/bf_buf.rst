@@ -388,6 +388,11 @@ with ``PASS buf_path`` and covers:
        after it.
    * - all ports
      - Eight ports and the host at line rate with 65 to 69 byte frames.
+   * - refused runt
+     - ``rec_room`` of the host context is held low for a one-word frame of
+       6 bytes. The frame gets no head cell and is counted in
+       ``CNT_DROP_NO_CELL`` of the host, and a 200-byte frame sent next on
+       the same context gets its descriptor.
    * - end
      - Every frame got one descriptor, every open frame one release, every
        head was freed once, ``FREE_CELLS`` is ``CELLS``, the drop counters

@@ -32,7 +32,8 @@ module tb_buf_path;
   // Interfaces
   bf_rx_if rx[NumCtx] ();
   bf_ctxhead_if ctxhead ();
-  assign ctxhead.rec_room = '1;
+  logic [NumCtx-1:0] record_room;
+  assign ctxhead.rec_room = record_room;
   bf_beat_if beat_in ();
   bf_desc_if desc_out ();
   bf_beat_if mgmt_done ();
@@ -163,6 +164,7 @@ module tb_buf_path;
     int len;
     byte unsigned data[];
     bit fcs_bad;
+    bit no_room;
     bit ct_cand;
     bit record_at_eof;
     logic [NumDest-1:0] dest;
@@ -233,6 +235,7 @@ module tb_buf_path;
     f.data = new[len];
     foreach (f.data[i]) f.data[i] = 8'($urandom);
     f.fcs_bad = 1'b0;
+    f.no_room = 1'b0;
     f.dest = '0;
     f.drop = DROP_NONE;
     f.sdu_check = 1'b0;
@@ -324,6 +327,8 @@ module tb_buf_path;
         f.head_valid = ctxhead.head_valid[f.ctx];
         frames.push_back(f);
         open_frames.push_back(f);
+        if (f.no_room && f.head_valid)
+          report_error($sformatf("frame %0d got a head cell without record room", f.id));
         if (f.head_valid) begin
           if (by_head.exists(f.head))
             report_error($sformatf(
@@ -341,7 +346,8 @@ module tb_buf_path;
           held_cells += (f.len + 63) / 64;
         end else begin
           no_cell_expected[f.port]++;
-          if (!pressure) report_error($sformatf("frame %0d got no head cell without pressure", f.id));
+          if (!pressure && !f.no_room)
+            report_error($sformatf("frame %0d got no head cell without pressure", f.id));
         end
       end
       if (f.head_valid && f.ct_cand && w == HeaderWords - 1) begin
@@ -955,6 +961,34 @@ module tb_buf_path;
     $display("express first: worst %0d cycles from dequeue to first word", express_first_worst);
   endtask
 
+  // One-word host frame refused at sop while the parser has no record room.
+  // The refusal is counted as no cell, and the next frame on the context must
+  // still be written, which a one-word frame can upset because its sop is also
+  // its eop.
+  task automatic case_refused_runt();
+    frame_c runt;
+    frame_c next;
+    runt = make_frame(8, 1'b1, 6);
+    runt.dest = 9'b000000001;
+    runt.no_room = 1'b1;
+    record_room[HostCtx] <= 1'b0;
+    send_frame(runt);
+    record_room[HostCtx] <= 1'b1;
+    idle_wait(6);
+
+    next = make_frame(8, 1'b1, 200);
+    next.dest = 9'b000000001;
+    send_frame(next);
+    drain();
+
+    if (runt.head_valid) report_error("one-word frame written without record room");
+    if (!next.head_valid || !next.desc_seen)
+      report_error($sformatf("frame %0d after a refused one-word frame got no descriptor", next.id));
+    if (cnt_no_cell[HostDest] != no_cell_expected[HostDest])
+      report_error($sformatf("host no-cell count %0d after a refused one-word frame, expected %0d",
+                             cnt_no_cell[HostDest], no_cell_expected[HostDest]));
+  endtask
+
   // Maximum SDU on a frame that has ended and on one that has not
   task automatic case_sdu();
     frame_c f;
@@ -997,6 +1031,7 @@ module tb_buf_path;
     out_valid = '0;
     out_preemptable = '0;
     tx_active = '1;
+    record_room = '1;
     beat_in.valid = 1'b0;
     beat_in.beat = '0;
     free_in.valid = 1'b0;
@@ -1120,6 +1155,9 @@ module tb_buf_path;
     join
     wait fork;
     drain();
+
+    // Record room taken away from the host context for one frame
+    case_refused_runt();
 
     // Final accounting
     foreach (frames[i]) begin

@@ -144,7 +144,7 @@ on a machine shared with other builds.
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 42 rows. m07 and m31 to m42 run on the merged design: 11 killed, m41 and m42 not run (their test fails unmodified). The other rows keep their earlier status: 25 killed, 1 equivalent (eqy), 1 waived, 2 lines gone | `make mutants` |
+| planted test faults | 30, at most two waived | 42 rows. m07 and m31 to m42 run on the merged design: 11 killed, m41 and m42 not run (their test fails unmodified). m20 run again with its new case in unit-buf_path: killed. The other rows keep their earlier status: 25 killed, 1 equivalent (eqy), 2 lines gone | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
