@@ -171,9 +171,9 @@ been run since, m07 after it was anchored again and m20 after its case was added
 The rows of the second draw and m07 were run once with
 ``bash dv/mutants/run.sh --record m07 m31 ... m42``, with ``MUTANT_JOBS=3`` and
 ``MUTANT_TIMEOUT=3600``, the longer limit because the machine was loaded by other builds.
-Eleven rows were killed. m41 and m42 were not run, because ``unit-sched_port`` fails on the
-unmodified design (it is in ``dv/known_failures.txt``), so they are not counted until that
-test passes.
+Eleven rows were killed. m41 and m42 were not run then, because ``unit-sched_port`` failed
+on the unmodified design. Once it passed again they were run with
+``bash dv/mutants/run.sh m41 m42`` and both were killed.
 
 ===  ======  =======  ==========  ==================  ==========  =================================
 id   unit    kind     operator    test                result      caught by
@@ -188,8 +188,8 @@ m37  common  control  eq_ne       unit-ram_tiles      killed      FAIL line
 m38  common  control  if_invert   unit-ram_tiles      killed      FAIL line
 m39  sched   control  const_flip  unit-sched_ats      killed      FAIL line
 m40  sched   data     bit_index   unit-sched_ats      killed      FAIL line
-m41  sched   control  if_invert   unit-sched_port     not run     test fails unmodified
-m42  sched   data     plus_minus  unit-sched_port     not run     test fails unmodified
+m41  sched   control  if_invert   unit-sched_port     killed      FAIL line
+m42  sched   data     plus_minus  unit-sched_port     killed      FAIL line
 ===  ======  =======  ==========  ==================  ==========  =================================
 
 The rows that were waived or not killed by their test are explained here.

@@ -144,7 +144,7 @@ on a machine shared with other builds.
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 42 rows. m07 and m31 to m42 run on the merged design: 11 killed, m41 and m42 not run (their test fails unmodified). m20 run again with its new case in unit-buf_path: killed. The other rows keep their earlier status: 25 killed, 1 equivalent (eqy), 2 lines gone | `make mutants` |
+| planted test faults | 30, at most two waived | 42 rows: 39 killed, 1 equivalent (eqy), 2 lines gone, none waived. Rows m01 to m30 other than m07 and m20 keep the status of their run before the units were merged | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
@@ -170,15 +170,9 @@ Not finished:
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
 - The gate list engine has no mutant rows yet. They will be drawn once its
-  split into planner, executor and sequencer has settled. Rows m41 and m42
-  (scheduler port) have not been run. Rows m04 and m17 lost their lines. Rows
-  m01 to m30 other than m07 were not run again on the merged design.
-- The guard band rows for preemptable frames in the Interface document were
-  changed to follow the cut rule of the merge sublayer (a frame under 128
-  bytes cannot be cut, a cut frame's first fragment is 68 bytes, an unknown
-  length needs room for 127 bytes). The scheduler and `make
-  unit-sched_port` still follow the old rows (72 bytes from 124 bytes, 131
-  for an unknown length).
+  split into planner, executor and sequencer has settled. Rows m04 and m17
+  lost their lines. Rows m01 to m30 other than m07 and m20 were not run
+  again on the merged design.
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
