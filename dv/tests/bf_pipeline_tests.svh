@@ -638,6 +638,25 @@ task automatic test_pipe_stream_1024();
           in_way[2],
           mac_table.kicks
           ));
+  // The burst of 1,024 new source addresses overflows the learn queue, as
+  // the Interface document allows, so every address is either learnt or
+  // counted as a learn drop
+  begin
+    longint unsigned drops = 0;
+    longint unsigned value;
+    bit [31:0] learned;
+    drain();
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counter(16, p, value);
+      drops += value;
+    end
+    reg_read(RegFdbLearned, learned);
+    if (longint'(learned) + drops != longint'(model.learn_inserts))
+      tb_error($sformatf("%0d addresses learnt and %0d learn drops, the model saw %0d new addresses",
+                         learned, drops, model.learn_inserts));
+  end
+  counter_not_predicted(16, -1, "the learn queue overflows in the burst; learnt plus dropped is checked above");
+  counter_not_predicted(CodeLearnCounters, 0, "the learn queue overflows in the burst; learnt plus dropped is checked above");
   check_end_counters();
 endtask
 
