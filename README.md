@@ -135,7 +135,7 @@ on a machine shared with other builds.
 | CBS, two shaped classes under strict-priority traffic | idle slope | 3.044 Gb/s (model 3.047) and 2.020 Gb/s (model 2.021) | `make top-sched_cbs` |
 | redundant stream through two reordering, duplicating links, one path cut | every sequence number exactly once, none in the window lost | 240 of 240 once, recovery counters equal the model's | `make top-uc4_frer` |
 | babbling talker with gate, meter and maximum SDU, store-and-forward and cut-through | drops equal the model's counters, latency of the other streams unchanged | every counter equal, latencies within the test plan's tolerance of the run without the babbler | `make top-uc5_babbler`, `make top-uc5_babbler_ct` |
-| receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.956 ns worst over 210 timestamps (14 next to a step or set not compared); the test fails a cover point (Known issues) | `make top-time_uc6` |
+| receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.927 ns worst over 206 timestamps (18 next to a step or set not compared), both lanes on every port | `make top-time_uc6` |
 | counter bank under load, one and two sources on one bank | no event lost at the rates of the Interface document | none lost at 15 events in 16 cycles with host reads, nor at one per cycle from two sources; loss at one per cycle with host reads (first after 170 cycles) and at 1.5 per cycle | `make unit-csr_counters` |
 | PPS edges through a rate trim and steps | edge in the cycle the model gives | every edge of 10 pulses in the model's cycle | `make top-time_pps` |
 | 1,024 streams by null identification at full table size | 1,024 streams | all 1,024 placed and identified, none in the stash | `make top-pipe_stream_1024` |
@@ -183,27 +183,18 @@ Failing tests:
   the eight-thread machine, so the target fails. The model files have not
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
-- `make top-pre_guard_band` (design review case 15): the scheduler selects
-  a 124-byte preemptable frame in a 96 ns window, by the old guard band
-  rows, where the Interface document now asks for 105.6 ns. Every later
-  start moves with it, so the test reports seven wrong windows. Hold (45
-  edges), the gates, the overrun counter, `CNT_TX_HOLD` and the frames
-  agree with the model, and the one frame cut by hold has a first fragment
-  of 68 bytes.
+- `make top-pre_guard_band` (design review case 15): the start decisions
+  now follow the guard band rows of the Interface document, but no frame is
+  cut by hold in the run, so a cover point of the test is not reached.
 - `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
-- `make top-time_uc6`: every compared timestamp is within 1.956 ns, but no
-  transmit timestamp of ports 6 and 7 started on lane 4 outside the windows
-  next to a step or set, so a cover point of the test is not reached. The
-  host frames of ports 6 and 7 were always sent last in a round and found
-  their port idle. The test now rotates the port order and sends longer
-  frames ahead, which has not been run yet.
-- `make top-counters_readout`: `CNT_LEARN_DROP` of port 1 reads 1 after
-  back-to-back frames of every drop reason, although every address is learnt
-  and the per-port table of the Interface document counts only a full bucket
-  or a full learn queue.
+- `make top-counters_readout`: `FDB_LEARNED` read 43 where the model counted
+  42 in the last full run. The model did not learn frames that a stream
+  filter drops, where the Interface document learns every frame that ended
+  good. The model now does, and the test stays listed until a run confirms
+  it.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -239,6 +230,17 @@ Weaknesses:
 - The two-step timestamp queue is one queue of 16 records shared by the
   eight ports, where the architecture plans one per port, so timestamps of
   one busy port can fill it for all.
+- `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
+  cross into the XGMII clocks bit by bit through plain synchronizers. A
+  write while frames flow can give one cycle of a value that was never
+  written (1,522 to 2,000 may show as 1,488), so software must change them
+  only while the port's receive or preemption enable is off. The Interface
+  document does not say so yet and no load handshake exists.
+- Timing risks seen by reading, not measured (no full-size timing exists):
+  the cell RAM is read in one cycle through a 256-row tile mux into all 17
+  readers, and the frame status RAMs feed the buffer stage's SDU compare and
+  the allocator's cell count in the same cycle as their read. The edit
+  chunk stage was shortened by a prefix count of kept bytes.
 - Gate list writes stage word 0 of an entry once for all ports, so software
   must not interleave the entry writes of two ports.
 - The guard band backlog drains at 4 bytes per core cycle whatever the PHC
@@ -296,10 +298,11 @@ Weaknesses:
 - Tests: every test of the top, pipeline, design-review and time groups
   ends with a check of every per-port counter, the per-stream counters of
   the handles the model knows, and the scheduler, learning and time
-  counters against the model. This check has not been run yet, so the tests
-  that it makes fail are not known and not listed above. Next to a reset it
-  accepts a range, and it takes the transmit counts from the copies the
-  scoreboard matched. The scheduler, preemption and stream tests do not
+  counters against the model. Next to a reset it accepts a range, and it
+  takes the transmit counts from the copies the scoreboard matched. Each
+  counter a test cannot predict is left out by name with its reason (in
+  `make top-pipe_stream_1024` the learn counters, which are checked there as
+  learnt plus dropped). The scheduler, preemption and stream tests do not
   call it.
 - Tests: no test provokes `CNT_DROP_NO_CELL`, a truncation for a missing
   cell, a full MAC bucket or an underrun, and no top-level test runs one-bank counter
