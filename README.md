@@ -190,11 +190,13 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
-- `make top-counters_readout`: `FDB_LEARNED` read 43 where the model counted
-  42 in the last full run. The model did not learn frames that a stream
-  filter drops, where the Interface document learns every frame that ended
-  good. The model now does, and the test stays listed until a run confirms
-  it.
+- `make top-uc4_frer`: every sequence number leaves the listener port once
+  and the recovery counters equal the model, but no copy numbered before the
+  sequence wrap reaches the recovering ports after one numbered after it,
+  so a cover point of the test is not reached. The links reorder by up to
+  four numbers in the run. It passed before the units of this release were
+  merged, and the link fabric now draws its delays from its own generator
+  instead of the simulator's random stream. Not diagnosed.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
