@@ -161,7 +161,11 @@ figure. The first partitioned run shared an overloaded machine (load 25 to
 38 on eight cores, memory pressure above 90 %), where every process got about
 a quarter of a core. It ran for 75 minutes and was then cut off with seven
 of thirteen designs still in ABC and two not started. The designs that
-finished gave these counts.
+finished gave these counts. A second run on the merged design, on a quieter
+machine with tests running beside it, gave the same counts for the cell RAM
+(10 minutes) and ``bf_buf`` (18 minutes), finished ``bf_edit``, and was
+stopped with ``bf_mac``, ``bf_sched`` and ``bf_qm`` in ABC and six designs
+and the top not started.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +190,10 @@ finished gave these counts.
      - 11,764
      - 20 ``fakeregfile_128x64``
      - 1.5 min (0.4 min)
+   * - ``bf_edit`` with the prefix-count chunk stage
+     - 193,826
+     - none
+     - 23 min (17 min), second run
 
 The cell RAM's read mux and write fan-out alone are a quarter of a million
 cells, 2,304 macros and ABC's longest job, which is the mux cost stated

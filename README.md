@@ -155,18 +155,18 @@ Failing tests still run in `make test` and are listed in
 `dv/known_failures.txt`.
 
 Not finished:
-- `make synth` has not finished at full size, so no path has been timed and
-  no slack is known. The target now synthesizes each unit, and the cell RAM
-  of `bf_buf`, in its own Yosys process and times the stitched netlist
-  (`doc/synthesis.rst`). Its first run shared a machine at load 25 to 38 on
-  eight cores and was cut off after 75 minutes. The cell RAM (263,749
-  cells, 2,304 macros), `bf_buf` (342,292 cells, 320 macros), `bf_fdb`
-  (36,978 cells, 100 macros) and `bf_frer` (11,764 cells, 20 macros) had
-  finished, `bf_mac`, `bf_sched`, `bf_qm`, `bf_parse`, `bf_psfp`, `bf_csr`
-  and the restructured `bf_edit` were in ABC, and `bf_time` and the top glue
-  had not started. The timing script, the clock-crossing exceptions of the
-  SDC and the report reader have not run on the full netlist, and no path
-  has been fixed for timing.
+- `make synth` has not finished at full size in two attempts, so no path has
+  been timed, no slack is known and no path has been fixed for timing. The
+  target synthesizes each unit, and the cell RAM of `bf_buf`, in its own
+  Yosys process and times the stitched netlist (Synthesis and timing
+  document). The best figures are those of the designs that finished: the
+  cell RAM 263,749 cells and 2,304 macros, `bf_buf` without it 342,292 cells
+  and 320 macros, `bf_edit` 193,826 cells, `bf_fdb` 36,978 cells and 100
+  macros and `bf_frer` 11,764 cells and 20 macros (these two from the first
+  attempt, before the learn path changed). `bf_mac`, `bf_sched`,
+  `bf_qm`, `bf_parse`, `bf_psfp`, `bf_csr`, `bf_time` and the top glue have
+  no figure. The timing script, the clock-crossing exceptions of the SDC and
+  the report reader have not run on the full netlist.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
 - The gate list engine has no mutant rows yet. They will be drawn once its
