@@ -138,7 +138,7 @@ m03  mac     control  bit_index   unit-mac_rx         equivalent  eqy proof
 m04  mac     data     const_flip  unit-mac_rx         line gone   not run
 m05  mac     data     const_flip  unit-mac_tx         killed      cycle watchdog
 m06  edit    control  drop_not    unit-edit           killed      FAIL line
-m07  edit    data     plus_minus  unit-edit           killed      assertion a_buffer_bound
+m07  edit    data     plus_minus  unit-edit           killed      FAIL line
 m08  time    control  if_invert   unit-time_phc       killed      FAIL line
 m09  time    data     bit_index   unit-time_phc       killed      FAIL line
 m10  parse   control  eq_ne       unit-parse_sid      killed      FAIL line
@@ -185,7 +185,7 @@ m34  psfp    data     const_flip  unit-psfp_gate      killed      FAIL line
 m35  psfp    control  and_or      unit-psfp_meter     killed      FAIL line
 m36  psfp    data     plus_minus  unit-psfp_meter     killed      FAIL line
 m37  common  control  eq_ne       unit-ram_tiles      killed      FAIL line
-m38  common  control  if_invert   unit-ram_tiles      killed      FAIL line
+m38  common  control  if_invert   unit-ram_tiles      line gone   not run
 m39  sched   control  const_flip  unit-sched_ats      killed      FAIL line
 m40  sched   data     bit_index   unit-sched_ats      killed      FAIL line
 m41  sched   control  if_invert   unit-sched_port     killed      FAIL line
@@ -206,11 +206,19 @@ text ``event_only: 1'b0,`` on that line, and the file now holds it six times. No
 which of the six was drawn, so the row stays line gone. Under the table rules such a row
 leaves the table.
 
-m07 (``bf_edit_ctx``) was killed in the first run. The edit has since been changed for the
-DEI marking and for both contexts of a port, and the line moved from 184 to 195. Lines 178
-to 242 of the drawn version are unchanged as lines 189 to 253 of the present file, so line
-195 holds the same statement in the same place, and the row was anchored there again. It
-was killed by the bound checker's ``a_buffer_bound``.
+m07 (``bf_edit_ctx``) was killed in the first run. The chunk stage has since been rebuilt,
+and its running chunk length replaced by a count of the kept bytes ahead of each byte. The
+row was anchored again on the same fault in the new code, the kept-byte count decremented
+instead of incremented (line 203), and ``bash dv/mutants/run.sh --record m07 m29`` killed it
+with a FAIL line of ``unit-edit``.
+
+m29 (``bf_sync_pulse``) turns the change detect into an OR with the settle condition. The
+settle count of the destination now runs to eight cycles, so the line changed, and the row
+was anchored on the same expression at line 73. The same run killed it with a FAIL line of
+``unit-cdc_fifo``.
+
+m38 (``bf_ram_tiles``) inverted the read-pending test of the registered read. The output
+register now loads in every cycle and the flag is gone, so the row is line gone.
 
 m17 (``bf_frer``) tied the counter output high while nothing was counted. It was killed in
 the first run, but the tie-off went when sequence recovery was built, since ``cnt`` is now a

@@ -144,7 +144,7 @@ on a machine shared with other builds.
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 42 rows: 39 killed, 1 equivalent (eqy), 2 lines gone, none waived. Rows m01 to m30 other than m07 and m20 keep the status of their run before the units were merged | `make mutants` |
+| planted test faults | 30, at most two waived | 42 rows, all run on the present design: 38 killed, 1 equivalent (eqy), 3 lines gone, none waived | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
@@ -170,9 +170,9 @@ Not finished:
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
 - The gate list engine has no mutant rows yet. They will be drawn once its
-  split into planner, executor and sequencer has settled. Rows m04 and m17
-  lost their lines. Rows m01 to m30 other than m07 and m20 were not run
-  again on the merged design.
+  split into planner, executor and sequencer has settled. Rows m04, m17 and
+  m38 lost their lines. The whole table ran in `make mutants` on the
+  present design (38 killed, 1 equivalent, 3 lines gone).
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
@@ -319,15 +319,11 @@ Weaknesses:
   processes. One extra watchdog process moved the split from 62 old and 158
   new to 59 and 161, so a later change to the testbench can leave one side
   at zero without any change in the design.
-- CI aims at ten minutes and has not been timed as a whole since `.ci/run`
-  was changed to build the top-level binary (two bridges) while lint, elab,
-  the unit tests and the mutants run. Its time is now about that build plus
-  the top-level tests, which take 30 to 120 s each. In a partial run of the
-  new first part on a clean checkout, on a machine shared with other builds
-  (load average 12 to 30 on eight threads), lint took 94 s, elab 118 s and
-  the top-level verilation about 260 s, but `make test-unit` had finished
-  only 7 of 33 unit tests after 32 minutes, so there is no figure
-  for the whole. The C++ stays at -O1: at -O0 the `sched_ats` unit test
-  compiled in 35 instead of 46 CPU seconds but ran for 13.3 instead of 1.3.
-  Every unit and mutant build compiles Verilator's run-time library again
-  (12 CPU seconds each).
+- CI aims at ten minutes. A local `.ci/run` on a clean clone took 16 min 45
+  s up to the end of `make test` (lint and elab beside it, the top-level
+  binary built while the unit tests ran) and `make mutants` 5 min 18 s more,
+  on an eight-thread machine with a synthesis run beside it. The top-level
+  binary with two bridges takes about 10 minutes of that. The C++ stays at
+  -O1: at -O0 the `sched_ats` unit test compiled in 35 instead of 46 CPU
+  seconds but ran for 13.3 instead of 1.3. Every unit and mutant build
+  compiles Verilator's run-time library again (12 CPU seconds each).
