@@ -955,6 +955,13 @@ record waits while ``m_axis_tready`` is low.
      - 63:0
      - transmit timestamp, PHC nanoseconds, with ``tlast``
 
+A transmit timestamp waits in the two-step queue of its egress port, which
+holds 4 records. A timestamp that finds that queue full is dropped and
+counted in the port's ``TXTS_DROPS[p]`` (time registers), and the queues of
+other ports go on accepting. Transmit timestamp records leave in the order
+of their transmit captures across all ports. When frame records and
+timestamp records both wait, the two kinds take turns, one record each.
+
 Timestamps
 ----------
 

@@ -182,8 +182,6 @@ enum bf_counter {
 #define BF_TIME_TX_CAPTURE_DELAY     0x044u
 #define BF_TIME_RX_CLAMPED           0x048u
 #define BF_TIME_TX_CLAMPED           0x04Cu
-#define BF_TIME_TXTS_LEVEL           0x050u
-#define BF_TIME_TXTS_DROPS           0x054u
 #define BF_TIME_PPS_CONTROL          0x060u
 #define BF_TIME_PPS_ENABLE           (1u << 0)
 #define BF_TIME_PPS_WIDTH            0x064u
@@ -197,6 +195,8 @@ enum bf_counter {
 #define BF_TIME_IRQ_CLAMPED          (1u << 2)
 #define BF_TIME_RX_LATENCY(p)        (0x100u + 8u * (uint32_t)(p))
 #define BF_TIME_TX_LATENCY(p)        (0x104u + 8u * (uint32_t)(p))
+#define BF_TIME_TXTS_LEVEL(p)        (0x140u + 8u * (uint32_t)(p))
+#define BF_TIME_TXTS_DROPS(p)        (0x144u + 8u * (uint32_t)(p))
 
 /* Queues and admission window, destination d 0 to 8, class c 0 to 7.
    Class thresholds may be 0. */

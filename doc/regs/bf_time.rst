@@ -91,16 +91,6 @@
      - R
      - 0
      - transmit captures mapped by the fallback (wraps)
-   * - 0x050
-     - ``TXTS_LEVEL``
-     - R
-     - 0
-     - bits 4:0, records waiting in the two-step queue
-   * - 0x054
-     - ``TXTS_DROPS``
-     - R
-     - 0
-     - transmit timestamps dropped because the two-step queue was full (wraps)
    * - 0x060
      - ``PPS_CONTROL``
      - RW
@@ -146,3 +136,13 @@
      - RW
      - 0
      - transmit latency of port p, signed nanoseconds, added to its transmit timestamps
+   * - 0x140 + 8p
+     - ``TXTS_LEVEL[p]``
+     - R
+     - 0
+     - bits 2:0, records of port p waiting in its two-step queue (0 to 4)
+   * - 0x144 + 8p
+     - ``TXTS_DROPS[p]``
+     - R
+     - 0
+     - transmit timestamps of port p dropped because its two-step queue was full (wraps)

@@ -231,12 +231,20 @@ The quarter part and the latency are applied as usual.
 Two-step queue
 --------------
 
-Transmit results go into one queue of 16 records shared by all ports, in the
-order of their captures, and leave on ``txts`` under ``valid`` and ``ready``.
-``txcap`` has no ready, so a result that finds the queue full is dropped,
-counted in ``TXTS_DROPS`` and flagged as interrupt cause bit 0. Results come
-at most one per frame end, so the queue fills only when the host stream stops
-taking records for a while.
+Each port has its own two-step queue of 4 records, so a port that sends
+many event frames cannot take the room that another port's next Sync needs.
+A transmit result goes into the queue of its port. ``txcap`` has no ready,
+so a result that finds its port's queue full is dropped, counted in that
+port's ``TXTS_DROPS[p]`` and flagged as interrupt cause bit 0. The queues of
+the other ports are not affected.
+
+Records leave on ``txts`` under ``valid`` and ``ready`` in the order of their
+captures across all ports. We keep that order in a queue of 32 port numbers,
+written with each record that is accepted, and read the head port's queue
+when the host stream takes a record. ``TXTS_LEVEL[p]`` shows the records
+waiting for port p. Results come at most one per frame end, so a queue fills
+only when the host stream stops taking records for a while or the host asks
+for more than four timestamps on one port before reading them.
 
 PPS
 ---
