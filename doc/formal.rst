@@ -110,9 +110,9 @@ The harness stands in for the receive contexts, the frame status RAM and
   with a status word whose length fits its cell count.
 * Any closed frame may be offered for a free, once, and the offer is held
   until taken.
-* The status RAM answers a read one cycle after ``status_grant``. In a
-  cycle without the grant the other reader of the port leaves unrelated
-  data on ``status_rdata``.
+* The status RAM answers a read two cycles after ``status_grant``, through
+  its read register and its output register. In a cycle without the grant
+  the other reader of the port leaves unrelated data in the read register.
 
 The contexts hold cells 0 to 33 from reset, and fresh cells start at 34.
 Only the first few held cells are used (``IN_PLAY_HELD``), the rest stay with
@@ -140,8 +140,8 @@ a splice queue of 2.
      - The status read and the splice each handle a freed frame exactly
        once, and the splice carries its tail and cell count.
    * - spliced in time
-     - A freed frame is spliced within splice queue depth + 4 cycles that
-       have the status read granted and no chain write (6 here).
+     - A freed frame is spliced within splice queue depth + 5 cycles that
+       have the status read granted and no chain write (7 here).
    * - no stall
      - A request that waits two cycles while a free cell exists is granted
        in the second.
@@ -308,6 +308,14 @@ design, so the times below say little about the proofs themselves.
      - cover
      - PASS
      - 14 s
+
+After the frame status read of the allocator gained an output register, the
+four ``bf_buf_alloc`` tasks were run again by themselves with ``sby``, on the
+same kind of loaded machine. All passed: ``prove`` in 1,290 s, ``bmc`` in
+39 s, ``small`` in 30 s and ``cover`` in 77 s with all six cover statements
+reached. The two planted bugs of the allocator were caught in their
+``small`` runs, and the SVA run of ``buf_path`` passed. The rest of
+``make formal`` was not run again.
 
 The results and times below are from an earlier run of ``make formal`` (the whole
 script took 14 minutes) on an eight-thread machine that was running

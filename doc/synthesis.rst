@@ -153,6 +153,27 @@ platform. A production port of the design would map the cell RAM, and the
 other large tables, to the foundry's two-port SRAM macros, where the row
 select and the sense amplifiers are inside the macro.
 
+Timing risks
+------------
+
+No slack figure exists yet, so these paths are known only from reading the
+RTL. The frame status copy read by the buffer stage and by the frees of
+``bf_buf`` has an output register, so the maximum SDU compare, the drop
+decision and the cell count of a free start at a flop. These paths remain to
+be checked once a timing report exists:
+
+- The cell RAM read goes from the tile outputs through the 256-row mux of
+  527 bits into the seventeen readers' buffers in one cycle.
+- The cell RAM read address is chosen from the 17 readers by the wheel and
+  drives the address pins of all 2,304 tiles in the same cycle, and the
+  write data fans out to 256 tile rows. Both are unregistered nets across
+  the whole array.
+- The frame status copy of the readers has no output register. Its 128-row
+  mux feeds the reader's length and result registers through a small mux.
+- The buffer stage lookup (context mux of the frame records, three head
+  compares and the claim into the writer) and the readers' 17-way progress
+  mux.
+
 Results
 -------
 

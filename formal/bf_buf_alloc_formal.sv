@@ -30,8 +30,9 @@ module bf_buf_alloc_formal
   localparam int CountW = CellW + 1;
   localparam int WaitW = 6;
   // Cycles with the status read granted and no chain write, from the free to
-  // the splice: the free front, the status read and every queued splice.
-  localparam int SpliceBound = SPLICE_DEPTH + 4;
+  // the splice: the free front, the two status read cycles and every queued
+  // splice.
+  localparam int SpliceBound = SPLICE_DEPTH + 5;
 
   localparam logic [1:0] ActStart = 2'd1;
   localparam logic [1:0] ActExtend = 2'd2;
@@ -189,16 +190,19 @@ module bf_buf_alloc_formal
   assign free_head = cell_of_slot(free_slot_reg);
   assign status_grant = any_status_grant;
 
-  // Frame status RAM with a registered read. The other reader of the shared
-  // port leaves unrelated data behind.
+  // Frame status RAM with a read and an output register. The other reader of
+  // the shared port leaves unrelated data behind.
+  status_t status_word;
+
   always_ff @(posedge clk) begin
     if (status_re && status_grant) begin
-      status_rdata <= any_status_other;
-      status_rdata.tail <= cell_of_slot(frame_tail[slot_of_cell(status_raddr)]);
-      status_rdata.len <= frame_len[slot_of_cell(status_raddr)];
+      status_word <= any_status_other;
+      status_word.tail <= cell_of_slot(frame_tail[slot_of_cell(status_raddr)]);
+      status_word.len <= frame_len[slot_of_cell(status_raddr)];
     end else if (!status_grant) begin
-      status_rdata <= any_status_other;
+      status_word <= any_status_other;
     end
+    status_rdata <= status_word;
   end
 
   always_ff @(posedge clk) begin
@@ -410,8 +414,8 @@ module bf_buf_alloc_formal
       assert (32'(u_dut.u_splice.level) <= SPLICE_DEPTH);
       assert (32'(u_dut.u_splice.wr_addr) ==
           (32'(u_dut.u_splice.rd_addr) + 32'(u_dut.u_splice.level)) % SPLICE_DEPTH);
-      assert (32'(u_dut.u_splice.level) + 32'(u_dut.hold_valid) + 32'(u_dut.read_in_flight) <=
-          SPLICE_DEPTH);
+      assert (32'(u_dut.u_splice.level) + 32'(u_dut.hold_valid) + 32'(u_dut.read_issued) +
+          32'(u_dut.read_in_flight) <= SPLICE_DEPTH);
       if (open_valid) begin
         assert (own[open_head] == OWN_OPEN && head_of[open_head] == open_head);
         assert (own[open_last] == OWN_OPEN && head_of[open_last] == open_head);
@@ -422,6 +426,10 @@ module bf_buf_alloc_formal
       if (free_valid_reg) begin
         assert (own[free_slot_reg] == OWN_FRAME && head_of[free_slot_reg] == free_slot_reg);
         assert (offered[free_slot_reg]);
+      end
+      if (u_dut.read_issued) begin
+        assert (status_word.tail == cell_of_slot(frame_tail[slot_of_cell(u_dut.issued_head)]));
+        assert (status_word.len == frame_len[slot_of_cell(u_dut.issued_head)]);
       end
       if (u_dut.read_in_flight) begin
         assert (status_rdata.tail == cell_of_slot(frame_tail[read_slot]));
@@ -454,6 +462,7 @@ module bf_buf_alloc_formal
         end
       end
       places = 4'(u_dut.hold_valid && u_dut.hold_head == cell_of_slot(SlotW'(slot))) +
+          4'(u_dut.read_issued && u_dut.issued_head == cell_of_slot(SlotW'(slot))) +
           4'(u_dut.read_in_flight && u_dut.read_head == cell_of_slot(SlotW'(slot)));
       for (int index = 0; index < SPLICE_DEPTH; index++) begin
         logic [SpliceAddrW-1:0] entry;
@@ -552,6 +561,9 @@ module bf_buf_alloc_formal
           if (u_dut.hold_valid && u_dut.hold_head == cell_of_slot(SlotW'(slot))) begin
             assert (!read_done[slot]);
           end
+          if (u_dut.read_issued && u_dut.issued_head == cell_of_slot(SlotW'(slot))) begin
+            assert (!read_done[slot]);
+          end
           if (u_dut.read_in_flight && u_dut.read_head == cell_of_slot(SlotW'(slot))) begin
             assert (!read_done[slot]);
           end
@@ -574,6 +586,9 @@ module bf_buf_alloc_formal
     if (!rst) begin
       if (u_dut.hold_valid) begin
         assert (in_play(u_dut.hold_head));
+      end
+      if (u_dut.read_issued) begin
+        assert (in_play(u_dut.issued_head));
       end
       if (u_dut.read_in_flight) begin
         assert (in_play(u_dut.read_head));

@@ -147,15 +147,16 @@ Frees and splices
 
 A free on ``free_in`` is held until the status RAM copy shared with the buffer
 stage has a free read cycle (the stage has priority and uses at most every
-second cycle). The status gives the tail and the length, and so the cell
+second cycle). That copy has an output register, so the status arrives two
+cycles after the read. It gives the tail and the length, and so the cell
 count. The frame then waits in the splice queue (eight entries) until the link
 write port is idle, and is spliced onto the end of the list that is not popped
 in that cycle, or the shorter one. The splice writes the old tail's link to the
 frame's head. A splice onto an empty list only sets head and tail.
 
 The queue cannot overflow. ``free_in.ready`` is high only while the queue has
-an entry for the held free and for every status read in flight, so a status
-result always finds room (asserted as ``a_splice_room``). The queue drains
+an entry for the held free and for every status read in flight (up to two),
+so a status result always finds room (asserted as ``a_splice_room``). The queue drains
 one splice per idle link write cycle. Only a non-head cell write uses that
 port, and the spare slot never writes, so at least one splice leaves per
 revolution, plus one for every head cell written in it. Every frame writes one
@@ -169,14 +170,16 @@ Cell accounting
 
 ``CELLS_IN_USE`` rises by one for every cell a context takes into a frame (at
 ``sop`` and at each new cell) and falls by the cell count when a free's status
-is read. Pre-allocated cells count as free. The high-water mark follows it.
+arrives. Pre-allocated cells count as free. The high-water mark follows it.
 
 Buffer stage
 ------------
 
 The stage takes a beat every other cycle at most, and a frame beat leaves as a
 descriptor exactly three cycles later. Management beats take the same three
-cycles to ``mgmt_done`` and never produce a descriptor.
+cycles to ``mgmt_done`` and never produce a descriptor. The status RAM copy of
+the stage registers its output, so the status of an ended frame is in a flop
+when the rules are applied to it in cycle 2.
 
 .. list-table::
    :header-rows: 1
@@ -191,17 +194,48 @@ cycles to ``mgmt_done`` and never produce a descriptor.
        same cycle counts as ended, and its status comes from the writer,
        because the RAM is written at this edge.
    * - 1
+     - The status read is in flight. The writer's status of a frame that
+       ended in cycle 0 waits in a register beside it.
+   * - 2
      - For an ended frame: a bad frame gets ``DROP_BAD_FRAME`` and is counted
        (``CNT_DROP_BAD_FRAME`` for its ingress port), and a good frame longer
        than ``max_sdu`` with ``sdu_check`` gets ``DROP_SDU`` and raises
        ``sdu_viol`` with its handle. Frames already dropped upstream keep
-       their reason.
-   * - 2
-     - Build the descriptor. Ended frames get ``writer_ref`` 0 and length and
-       cells from status. Open frames get ``writer_ref`` 1 and the beat's
-       length, if it has one. ``dest`` is cleared for any drop. ``ct[p]`` is
-       set for an open cut-through candidate going to port ``p`` when that
-       port has ``ct_enable``.
+       their reason. Then the descriptor is built. Ended frames get
+       ``writer_ref`` 0 and length and cells from status. Open frames get
+       ``writer_ref`` 1 and the beat's length, if it has one. ``dest`` is
+       cleared for any drop. ``ct[p]`` is set for an open cut-through
+       candidate going to port ``p`` when that port has ``ct_enable``.
+
+The read latency does not open a window in which the stage sees stale
+status, because the decision whether a frame has ended is still made in
+cycle 0 and only the data arrives later. Take a frame whose last cell is
+written in cycle w, so its status is written into both RAM copies at the end
+of w:
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat's cycle 0
+     - lookup
+     - status used in cycle 2
+   * - w - 1
+     - record hit, the frame is open and claimed
+     - none, the descriptor carries ``writer_ref`` 1 and the writer sends
+       the release
+   * - w
+     - hit on the retiring record, the frame counts as ended
+     - the writer's status, from the bypass register
+   * - w + 1
+     - miss, the RAM is read in w + 1
+     - the RAM word, written at the end of w and read after it
+
+No write to the same address can fall between the read and the use. A head
+is written again only after the frame has been freed and its cell allocated
+to a new frame, and a frame that is looked up or whose free is being read
+still holds its cells. The allocator's reads are the same case: the frame is
+freed, so its status no longer changes. No bypass is needed beyond the one
+for cycle 0.
 
 An open frame's maximum SDU is enforced by its writer from the next cycle on.
 If the recorded length passes ``max_sdu``, the frame is ended there as bad
@@ -298,12 +332,14 @@ Timing summary
      - status RAMs and ``done_*`` written at the end of w, release on ``eof``
        in w + 4 when owed
    * - beat in cycle b
-     - descriptor (or ``mgmt_done``) valid in b + 3, ``sdu_viol`` of an ended
-       frame in b + 2
+     - descriptor (or ``mgmt_done``), ``sdu_viol`` of an ended frame and the
+       end notice valid in b + 3
    * - cut-through copy, cell n shown written in cycle r
      - read in the port's next slot after r, first word two cycles after it
    * - status read by a reader granted in g
      - data used in g + 1
+   * - frame status read by the stage or a free in g
+     - data used in g + 2
 
 Resets
 ------
@@ -379,7 +415,9 @@ with ``PASS buf_path`` and covers:
      - Ports 0 to 2 and the host at line rate, 60 to 1,514 bytes, FCS errors,
        upstream drops, multicast, ``CT_START_CELLS`` at 3. Every copy byte
        for byte, stomp exactly for bad frames, cut-through copies that start
-       before the frame ends.
+       before the frame ends. The run must contain stage lookups in the
+       cycle in which their frame ends and status reads in the cycle after
+       the status write of the same head.
    * - exhaustion
      - Egress held while long frames arrive. Frames are dropped for no cell and
        truncated, and the high-water mark shows a full buffer.
@@ -425,6 +463,6 @@ Open points
   64 bytes of cell n in 16. Three cells cover that worst case at the cost of
   about 100 ns of latency. The start value that meets both the underrun-free
   and the 400 ns requirement has not been measured.
-* Nothing here has been synthesized or timed yet. The longest paths are
-  expected in the stage lookup (context mux, three head compares, claim) and
-  in the readers' 17-way progress mux.
+* Nothing here has been synthesized or timed yet. The stage's status read is
+  pipelined for the core clock. The paths expected to be longest now are
+  listed in the Synthesis document, section Timing risks.

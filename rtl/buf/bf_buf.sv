@@ -323,9 +323,11 @@ module bf_buf
   assign status_waddr = retire_head[retire_ctx];
   assign status_wdata = retire_status[retire_ctx];
 
+  // Output register, so that the SDU compare and the free path start at a flop
   bf_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH($bits(status_t))
+      .WIDTH($bits(status_t)),
+      .READ_LATENCY(2)
   ) u_status_front (
       .clk(clk),
       .we(status_we),

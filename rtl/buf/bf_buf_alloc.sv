@@ -2,8 +2,9 @@
 // after that from two free lists threaded through the link RAM, which are
 // popped in turn so that one cell per cycle is possible although a pop needs
 // a link read before that list can pop again. Frees read their tail from frame
-// status, wait in the splice queue, and are spliced onto the shorter list
-// whenever the writers leave the link write port idle.
+// status, which answers two cycles after the read, wait in the splice queue,
+// and are spliced onto the shorter list whenever the writers leave the link
+// write port idle.
 module bf_buf_alloc
   import bf_pkg::*;
   import bf_buf_pkg::*;
@@ -86,6 +87,8 @@ module bf_buf_alloc
   // Free front and splice queue
   logic hold_valid;
   cell_t hold_head;
+  logic read_issued;
+  cell_t issued_head;
   logic read_in_flight;
   cell_t read_head;
   // The free front leaves room for every read in flight, so the queue never
@@ -172,12 +175,13 @@ module bf_buf_alloc
   assign status_re = hold_valid;
   assign status_raddr = hold_head;
   assign free_ready = !rst && splice_level + SpliceLevelW'(hold_valid) +
-      SpliceLevelW'(read_in_flight) < SpliceLevelW'(SPLICE_DEPTH) &&
+      SpliceLevelW'(read_issued) + SpliceLevelW'(read_in_flight) < SpliceLevelW'(SPLICE_DEPTH) &&
       (!hold_valid || status_grant);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       hold_valid <= 1'b0;
+      read_issued <= 1'b0;
       read_in_flight <= 1'b0;
     end else begin
       if (free_valid && free_ready) begin
@@ -185,7 +189,8 @@ module bf_buf_alloc
       end else if (status_grant) begin
         hold_valid <= 1'b0;
       end
-      read_in_flight <= hold_valid && status_grant;
+      read_issued <= hold_valid && status_grant;
+      read_in_flight <= read_issued;
     end
   end
 
@@ -194,7 +199,10 @@ module bf_buf_alloc
       hold_head <= free_head;
     end
     if (hold_valid && status_grant) begin
-      read_head <= hold_head;
+      issued_head <= hold_head;
+    end
+    if (read_issued) begin
+      read_head <= issued_head;
     end
   end
 

@@ -1,9 +1,9 @@
 // Buffer stage of the ingress pipeline. In its first cycle a frame beat looks
 // for its head among the open frame records of its context. A hit means the
 // frame has not ended, and the writer is told that it owes a release. A miss
-// means the frame status is final, and it is read. The second cycle applies
-// the bad-frame and maximum SDU rules to ended frames, and the third builds
-// the descriptor.
+// means the frame status is final, and it is read. The status RAM registers
+// its output, so the second cycle only waits, and the third applies the
+// bad-frame and maximum SDU rules to ended frames and builds the descriptor.
 module bf_buf_stage
   import bf_pkg::*;
   import bf_buf_pkg::*;
@@ -66,32 +66,34 @@ module bf_buf_stage
   beat_t one_beat;
   logic one_open;
   logic one_bypass;
-  // Length and result are all the stage needs from a status word
-  /* verilator lint_off UNUSEDSIGNAL */
   status_t one_bypass_status;
-  status_t one_status;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Second cycle registers
   logic two_valid;
   logic two_mgmt;
   beat_t two_beat;
   logic two_open;
-  len_t two_len;
-  logic two_len_valid;
-  logic [CellCountW-1:0] two_cells;
-  drop_e two_drop;
+  logic two_bypass;
+  logic [CellCountW-1:0] two_open_cells;
+  // Length and result are all the stage needs from a status word
+  /* verilator lint_off UNUSEDSIGNAL */
+  status_t two_bypass_status;
+  status_t two_status;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   len_t ended_len;
   logic ended_bad;
   logic ended_sdu;
-  drop_e one_drop;
+  drop_e two_drop;
   // Fields consumed by earlier stages are not carried into the descriptor
   /* verilator lint_off UNUSEDSIGNAL */
   frame_t two_frame;
   /* verilator lint_on UNUSEDSIGNAL */
   dest_t two_dest;
   logic [NumDest-1:0] two_ct;
+  logic two_len_valid;
+  len_t two_len;
+  logic [CellCountW-1:0] two_cells;
 
   // Lookup
   assign frame_beat = beat_valid && !beat.mgmt_valid;
@@ -139,66 +141,47 @@ module bf_buf_stage
     one_bypass_status <= retire_status[beat.frame.ctx];
   end
 
-  // Rules for ended frames
-  assign one_status = one_bypass ? one_bypass_status : status_rdata;
-  assign ended_len = one_status.len;
-  assign ended_bad = !one_open && !one_status.good && one_beat.frame.drop == DROP_NONE;
-  assign ended_sdu = !one_open && one_status.good && one_beat.frame.drop == DROP_NONE &&
-      one_beat.frame.sdu_check && ended_len > one_beat.frame.max_sdu;
-
-  always_comb begin
-    one_drop = one_beat.frame.drop;
-    if (ended_bad) begin
-      one_drop = DROP_BAD_FRAME;
-    end else if (ended_sdu) begin
-      one_drop = DROP_SDU;
-    end
-  end
-
+  // Status read in flight
   always_ff @(posedge clk) begin
     if (rst) begin
       two_valid <= 1'b0;
       two_mgmt  <= 1'b0;
-      sdu_valid <= 1'b0;
-      bad_frame <= 1'b0;
-      notice_valid <= 1'b0;
     end else begin
       two_valid <= one_valid;
       two_mgmt  <= one_mgmt;
-      sdu_valid <= one_valid && ended_sdu;
-      bad_frame <= one_valid && ended_bad;
-      notice_valid <= one_valid && !one_open && !one_beat.frame.at_eof;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    notice.ctx   <= one_beat.frame.ctx;
-    notice.head  <= one_beat.frame.head;
-    notice.good  <= one_status.good;
-    notice.len   <= ended_len;
-    notice.cells <= cells_of(ended_len);
   end
 
   always_ff @(posedge clk) begin
     two_beat <= one_beat;
     two_open <= one_open;
-    two_drop <= one_drop;
-    sdu_sid <= one_beat.frame.sid;
-    bad_frame_ctx <= one_beat.frame.ctx;
-    if (one_open) begin
-      two_len_valid <= one_beat.frame.len_valid;
-      two_len <= one_beat.frame.len;
-      two_cells <= one_beat.frame.len_valid ? cells_of(one_beat.frame.len) : '0;
-    end else begin
-      two_len_valid <= 1'b1;
-      two_len <= ended_len;
-      two_cells <= cells_of(ended_len);
+    two_bypass <= one_bypass;
+    two_bypass_status <= one_bypass_status;
+    two_open_cells <= one_beat.frame.len_valid ? cells_of(one_beat.frame.len) : '0;
+  end
+
+  // Rules for ended frames
+  assign two_frame = two_beat.frame;
+  assign two_status = two_bypass ? two_bypass_status : status_rdata;
+  assign ended_len = two_status.len;
+  assign ended_bad = !two_open && !two_status.good && two_frame.drop == DROP_NONE;
+  assign ended_sdu = !two_open && two_status.good && two_frame.drop == DROP_NONE &&
+      two_frame.sdu_check && ended_len > two_frame.max_sdu;
+
+  always_comb begin
+    two_drop = two_frame.drop;
+    if (ended_bad) begin
+      two_drop = DROP_BAD_FRAME;
+    end else if (ended_sdu) begin
+      two_drop = DROP_SDU;
     end
   end
 
   // Descriptor
-  assign two_frame = two_beat.frame;
-  assign two_dest  = two_drop == DROP_NONE ? two_frame.dest : '0;
+  assign two_len_valid = two_open ? two_frame.len_valid : 1'b1;
+  assign two_len = two_open ? two_frame.len : ended_len;
+  assign two_cells = two_open ? two_open_cells : cells_of(ended_len);
+  assign two_dest = two_drop == DROP_NONE ? two_frame.dest : '0;
   always_comb begin
     two_ct = '0;
     for (int port = 0; port < NumPorts; port++) begin
@@ -210,10 +193,26 @@ module bf_buf_stage
     if (rst) begin
       desc_valid <= 1'b0;
       mgmt_valid <= 1'b0;
+      sdu_valid <= 1'b0;
+      bad_frame <= 1'b0;
+      notice_valid <= 1'b0;
     end else begin
       desc_valid <= two_valid;
       mgmt_valid <= two_mgmt;
+      sdu_valid <= two_valid && ended_sdu;
+      bad_frame <= two_valid && ended_bad;
+      notice_valid <= two_valid && !two_open && !two_frame.at_eof;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    sdu_sid <= two_frame.sid;
+    bad_frame_ctx <= two_frame.ctx;
+    notice.ctx <= two_frame.ctx;
+    notice.head <= two_frame.head;
+    notice.good <= two_status.good;
+    notice.len <= ended_len;
+    notice.cells <= cells_of(ended_len);
   end
 
   always_ff @(posedge clk) begin

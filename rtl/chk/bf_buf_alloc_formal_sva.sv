@@ -35,7 +35,7 @@ module bf_buf_alloc_formal_sva
   localparam int ShadowLimit = 4096;
   localparam int CountW = CellW + 1;
   localparam int WaitW = 8;
-  localparam int SpliceBound = SPLICE_DEPTH + 4;
+  localparam int SpliceBound = SPLICE_DEPTH + 5;
 
   typedef enum logic [1:0] {
     OWN_ALLOC,

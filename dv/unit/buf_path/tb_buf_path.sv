@@ -429,6 +429,24 @@ module tb_buf_path;
   int stomped = 0;
   int discarded_bad = 0;
   int copies_done = 0;
+  int status_bypassed = 0;
+  int status_after_write = 0;
+
+  // Stage lookups next to the status write of the same frame. Their results
+  // are checked with every other descriptor.
+  logic status_we_before = 1'b0;
+  cell_t status_waddr_before;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.u_stage.frame_beat && dut.u_stage.ending) status_bypassed++;
+      if (dut.u_stage.status_re && status_we_before &&
+          status_waddr_before == dut.u_stage.status_raddr)
+        status_after_write++;
+    end
+    status_we_before <= !rst && dut.status_we;
+    status_waddr_before <= dut.status_waddr;
+  end
 
   function automatic int port_index(int ctx);
     return ctx == HostCtx ? HostDest : ctx / 2;
@@ -1193,11 +1211,15 @@ module tb_buf_path;
     if (cut_frames == 0) report_error("no frame truncated when the buffer ran out");
     if (sdu_ended == 0 || sdu_unended == 0) report_error("SDU check missed on ended or open frames");
     if (stomped == 0) report_error("no stomped copy");
+    if (status_bypassed == 0) report_error("no lookup in the cycle its frame ended");
+    if (status_after_write == 0) report_error("no status read in the cycle after its write");
 
     $display("frames %0d, descriptors %0d, releases %0d, frees %0d, copies %0d", frames.size(),
              desc_count, eof_count, frees_sent, copies_done);
     $display("cut-through early %0d, truncated %0d, stomped %0d, discarded %0d", ct_early,
              cut_frames, stomped, discarded_bad);
+    $display("status from the writer %0d, status read after its write %0d", status_bypassed,
+             status_after_write);
     if (failures == 0) pass();
     else fail($sformatf("%0d errors, first: %s", failures, first_failure));
   end

@@ -240,9 +240,11 @@ Weaknesses:
   document does not say so yet and no load handshake exists.
 - Timing risks seen by reading, not measured (no full-size timing exists):
   the cell RAM is read in one cycle through a 256-row tile mux into all 17
-  readers, and the frame status RAMs feed the buffer stage's SDU compare and
-  the allocator's cell count in the same cycle as their read. The edit
-  chunk stage was shortened by a prefix count of kept bytes.
+  readers, and the readers' frame status copy has no output register. The
+  copy read by the buffer stage and the frees now registers its output
+  before the SDU compare and the allocator's cell count. The edit chunk
+  stage was shortened by a prefix count of kept bytes. The Synthesis and
+  timing document lists the paths (section Timing risks).
 - Gate list writes stage word 0 of an entry once for all ports, so software
   must not interleave the entry writes of two ports.
 - The guard band backlog drains at 4 bytes per core cycle whatever the PHC
