@@ -217,6 +217,11 @@ settle count of the destination now runs to eight cycles, so the line changed, a
 was anchored on the same expression at line 73. The same run killed it with a FAIL line of
 ``unit-cdc_fifo``.
 
+m37 (``bf_ram_tiles``) inverts the word select of packed narrow words. When the read mux
+got its registered row groups, the select became a signal that is either the held word index
+or its registered copy, so the row was anchored again on the same compare at line 174.
+``bash dv/mutants/run.sh --record m37`` killed it with a FAIL line of ``unit-ram_tiles``.
+
 m38 (``bf_ram_tiles``) inverted the read-pending test of the registered read. The output
 register now loads in every cycle and the flag is gone, so the row is line gone.
 

@@ -136,6 +136,13 @@ so that a caller sees the same timing in simulation and synthesis. The read
 word holds between reads in both, so that register loads every cycle and
 needs no read flag and no reset.
 
+``bf_ram_1r1w`` also takes ``GROUP_ROWS``. With it set and ``READ_LATENCY`` 2,
+the tiled array registers a first mux level instead of the output: each group
+of ``GROUP_ROWS`` tile rows is muxed and registered in the cycle after the
+read, and the mux across the groups is left to the cycle after that. The
+ports see the same two-cycle latency, so the behavioural model ignores the
+parameter. Only the cell RAM uses it.
+
 The register file simulation models are in ``dv/models``. A read of the line
 being written returns the old line there, as the wrappers promise, and the
 read data holds while the read enable is low. The platform's libraries do
@@ -147,7 +154,9 @@ The cell RAM
 
 The 32,768 x 527 cell RAM is the largest array by far. As tiles it is 256
 rows of nine 128 x 64 tiles, 2,304 macros, and its read mux selects one of
-256 rows for each of 527 bits, about 134,000 two-input mux equivalents.
+256 rows for each of 527 bits, about 134,000 two-input mux equivalents. With
+``GROUP_ROWS`` = 16 that mux is cut after its first level, which adds 16
+registers of 576 bits.
 Every write data bit also fans out to 256 tiles. This is an artifact of the
 platform. A production port of the design would map the cell RAM, and the
 other large tables, to the foundry's two-port SRAM macros, where the row
@@ -157,13 +166,19 @@ Timing risks
 ------------
 
 No slack figure exists yet, so these paths are known only from reading the
-RTL. The frame status copy read by the buffer stage and by the frees of
-``bf_buf`` has an output register, so the maximum SDU compare, the drop
-decision and the cell count of a free start at a flop. These paths remain to
-be checked once a timing report exists:
+RTL. The cell RAM and the frame status RAMs of ``bf_buf`` have been
+restructured for the core clock:
 
-- The cell RAM read goes from the tile outputs through the 256-row mux of
-  527 bits into the seventeen readers' buffers in one cycle.
+- The cell RAM read registers the first level of its row mux. With
+  ``GROUP_ROWS`` = 16 the 256 tile rows form 16 groups, and macro access plus
+  a 16-to-1 mux of 576 bits end in flops. The next cycle holds the 16-to-1
+  mux of the groups and the load into the reader's buffer.
+- The frame status copy read by the buffer stage and by the frees has an
+  output register, so the maximum SDU compare, the drop decision and the
+  cell count of a free start at a flop.
+
+These paths remain to be checked once a timing report exists:
+
 - The cell RAM read address is chosen from the 17 readers by the wheel and
   drives the address pins of all 2,304 tiles in the same cycle, and the
   write data fans out to 256 tile rows. Both are unregistered nets across

@@ -245,11 +245,11 @@ Results
      - make target
    * - cut-through start to start, every length 64 to 1,518 bytes
      - 400 ns
-     - 359.6 ns worst, at 211 bytes
+     - 391.6 ns worst, at 210 bytes
      - ``make top-cut_through_latency``
    * - line rate, all eight ports, 64, 69, 1,518 bytes and mixed
      - no loss, no egress behind line rate
-     - no loss, at most 49.9 ns behind the ideal port
+     - no loss, at most 54.6 ns behind the ideal port
      - ``make top-line_rate``
 
 Known issues

@@ -47,6 +47,16 @@ write and of read bandwidth whatever the other ports do. The cell RAM is
 ``CELLS`` words of 527 bits, the 512 data bits and the pointer to the next cell
 of the frame.
 
+A cell read is spread over three cycles. The read is issued in the slot, the
+RAM is accessed and the first level of the row mux is registered in the next
+cycle, and in the third the rest of the mux delivers the word to the reader,
+which loads it into its buffer. In the tiled array of synthesis the first
+level selects one of 16 tile rows in each group (``GROUP_ROWS``, see the
+Synthesis document, section RAMs), so that at full size 256 rows become 16
+registered groups and a 16-to-1 mux. Because the wheel is fixed, every reader
+gets its cell two cycles after its slot, and no two reads compete for the
+pipeline.
+
 Receive contexts
 ----------------
 
@@ -286,16 +296,25 @@ one-cycle read.
 Reading
 ~~~~~~~
 
-A started reader asks for its port's read slot when its one-cell buffer is
-empty and the next cell is readable: ``n < progress_cells`` while the frame is
-open, ``n`` below the frame's cell count once it has ended. The first read
-uses the head, later reads use the next pointer of the cell before. The cell
-arrives one cycle after the slot and fills the buffer (eight words, or as many
-as the last cell holds). Words leave on ``eg`` one per cycle under ``ready``,
-``eg_meta_t`` comes from the entry, ``host_rec`` from ``out_host`` with the
-frame's length, and ``eop`` carries ``stomp`` when the frame ended bad. At
-one cell per revolution a reader moves 16 Gb/s, so a cut-through copy to an
-idle port catches up with the writer and then follows it one cell at a time.
+A started reader asks for its port's read slot when its one-cell buffer holds
+at most one word, no read is under way and the next cell is readable:
+``n < progress_cells`` while the frame is open, ``n`` below the frame's cell
+count once it has ended. The first read uses the head, later reads use the
+next pointer of the cell before. The cell arrives two cycles after the slot
+and fills the buffer (eight words, or as many as the last cell holds). If the
+last word of the cell before has not left by then, because ``bf_edit`` held
+``ready`` low, it moves to a one-word carry register and leaves first. Words
+leave on ``eg`` one per cycle under ``ready``, ``eg_meta_t`` comes from the
+entry, ``host_rec`` from ``out_host`` with the frame's length, and ``eop``
+carries ``stomp`` when the frame ended bad.
+
+At one cell per revolution a reader moves 16 Gb/s, so a cut-through copy to
+an idle port catches up with the writer and then follows it one cell at a
+time. Asking with one word left is what keeps that rate. A cell loaded at the
+end of cycle s + 2 drains its eight words in s + 3 to s + 10 when ``ready``
+stays high, and the port's next slot is s + 10, when the last word is still
+in the buffer. Waiting for an empty buffer would miss that slot and halve the
+rate to 8 Gb/s.
 
 The two readers of a port work independently, so a copy on the express
 context can start while a copy on the preemptable context is in the middle of
@@ -335,7 +354,8 @@ Timing summary
      - descriptor (or ``mgmt_done``), ``sdu_viol`` of an ended frame and the
        end notice valid in b + 3
    * - cut-through copy, cell n shown written in cycle r
-     - read in the port's next slot after r, first word two cycles after it
+     - read in the port's next slot after r, loaded two cycles after the
+       slot, first word three cycles after the slot
    * - status read by a reader granted in g
      - data used in g + 1
    * - frame status read by the stage or a free in g
@@ -408,16 +428,23 @@ with ``PASS buf_path`` and covers:
        (``DROP_SDU`` and one event) and on an open one (cut, stomped or
        discarded, one event). Twelve times, a copy dequeued on port 2's
        express context while a 1,500-byte copy is mid-read on its preemptable
-       context sends its first word within 16 cycles of its dequeue (12
+       context sends its first word within 16 cycles of its dequeue (13
        measured) while the other copy goes on. With the slot priority
-       reversed on a copy of the RTL, this check fails at 22 to 30 cycles.
+       reversed on a copy of the RTL, this check failed at 22 to 30 cycles,
+       in a run made while the cell read still took one cycle.
    * - random traffic
      - Ports 0 to 2 and the host at line rate, 60 to 1,514 bytes, FCS errors,
        upstream drops, multicast, ``CT_START_CELLS`` at 3. Every copy byte
        for byte, stomp exactly for bad frames, cut-through copies that start
        before the frame ends. The run must contain stage lookups in the
-       cycle in which their frame ends and status reads in the cycle after
-       the status write of the same head.
+       cycle in which their frame ends, status reads in the cycle after the
+       status write of the same head.
+   * - carried words
+     - Ports 0 and 1 send ten frames of 600 to 1,514 bytes each. Every
+       reader holds ``ready`` low for 12 cycles when the last word of every
+       second cell of its copy is next, so the next cell arrives while that
+       word waits. At least one word must be carried (154 in the last run),
+       and every copy is checked byte for byte.
    * - exhaustion
      - Egress held while long frames arrive. Frames are dropped for no cell and
        truncated, and the high-water mark shows a full buffer.
@@ -459,10 +486,11 @@ Open points
 * With ``CT_START_CELLS`` at 1 a cut-through copy can run dry. Cell n + 1 of
   the ingress frame is in the RAM at most about 40 cycles after its first byte
   arrived (two cycles for the next word, up to ten for the write slot, up to
-  ten for the read slot and two for the read), while the egress has sent the
+  ten for the read slot and three for the read), while the egress has sent the
   64 bytes of cell n in 16. Three cells cover that worst case at the cost of
   about 100 ns of latency. The start value that meets both the underrun-free
   and the 400 ns requirement has not been measured.
-* Nothing here has been synthesized or timed yet. The stage's status read is
-  pipelined for the core clock. The paths expected to be longest now are
-  listed in the Synthesis document, section Timing risks.
+* Nothing here has been synthesized or timed yet. The cell RAM read and the
+  stage's status read are pipelined for the core clock. The paths expected
+  to be longest now are listed in the Synthesis document, section Timing
+  risks.

@@ -33,6 +33,7 @@ module bf_buf
   localparam int AddrW = $clog2(CELLS);
   localparam int EofDelay = 4;
   localparam int CtxIndexW = $clog2(NumCtx);
+  localparam int CellGroupRows = 16;
 
   // Wheel
   logic [3:0] slot;
@@ -247,9 +248,14 @@ module bf_buf
   assign cell_wdata = write_word[write_ctx];
   assign chain_we = cell_we && !write_first[write_ctx];
 
+  // The read is registered after a first mux level of 16 tile rows, so that
+  // macro access and the full row mux never share a cycle. A cell reaches its
+  // reader two cycles after the slot.
   bf_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH(CellWordW)
+      .WIDTH(CellWordW),
+      .READ_LATENCY(2),
+      .GROUP_ROWS(CellGroupRows)
   ) u_cells (
       .clk(clk),
       .we(cell_we),

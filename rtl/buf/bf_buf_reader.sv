@@ -1,8 +1,10 @@
 // Egress reader of one egress context. It takes a queue entry from bf_qm,
 // follows its frame through the writer's records until the copy may start,
 // then reads one cell per wheel revolution into its one-cell buffer and hands
-// the words to bf_edit. A copy that may never start (bad frame, transmit side
-// inactive) is discarded, and every copy ends with one reference decrement.
+// the words to bf_edit. A cell arrives two cycles after its slot, so the next
+// read is asked for while the last word of the buffer may still wait. A copy
+// that may never start (bad frame, transmit side inactive) is discarded, and
+// every copy ends with one reference decrement.
 module bf_buf_reader
   import bf_pkg::*;
   import bf_buf_pkg::*;
@@ -86,6 +88,7 @@ module bf_buf_reader
   logic [CellCountW-1:0] cell_index;
   cell_t next_addr;
   logic read_wait;
+  logic read_arrive;
   logic read_last;
   logic [CellCountW-1:0] total_cells;
 
@@ -93,6 +96,8 @@ module bf_buf_reader
   logic [WordCountW-1:0] buffer_words;
   logic [WordIndexW-1:0] buffer_index;
   logic buffer_last;
+  logic carry_valid;
+  logic [63:0] carry_word;
   logic [3:0] last_nbytes;
   logic sent_sop;
 
@@ -123,7 +128,8 @@ module bf_buf_reader
   assign status_addr = copy.head;
 
   assign total_cells = cells_of(frame_len);
-  assign can_read = busy && started && !read_wait && buffer_words == '0 && !read_last &&
+  assign can_read = busy && started && !read_wait && !read_arrive && !read_last &&
+      !carry_valid && buffer_words <= WordCountW'(1) &&
       (complete ? cell_index < total_cells : cell_index < written);
   assign read_request = can_read;
   assign read_addr = cell_index == '0 ? copy.head : next_addr;
@@ -133,11 +139,11 @@ module bf_buf_reader
   assign load_words = read_last ? WordCountW'((remaining + len_t'(7)) >> 3) :
       WordCountW'(WordsPerCell);
 
-  // Words to bf_edit
-  assign eg_valid = buffer_words != '0;
-  assign eg_data = buffer[{buffer_index, 6'd0}+:64];
+  // Words to bf_edit, a carried word first
+  assign eg_valid = carry_valid || buffer_words != '0;
+  assign eg_data = carry_valid ? carry_word : buffer[{buffer_index, 6'd0}+:64];
   assign eg_sop = !sent_sop;
-  assign eg_eop = buffer_last && buffer_words == WordCountW'(1);
+  assign eg_eop = !carry_valid && buffer_last && buffer_words == WordCountW'(1);
   assign eg_nbytes = eg_eop ? last_nbytes : 4'd8;
   assign eg_stomp = eg_eop && !frame_good;
   assign word_out = eg_valid && eg_ready;
@@ -179,8 +185,10 @@ module bf_buf_reader
       finished <= 1'b0;
       dec_owed <= 1'b0;
       read_wait <= 1'b0;
+      read_arrive <= 1'b0;
       read_last <= 1'b0;
       buffer_words <= '0;
+      carry_valid <= 1'b0;
       sent_sop <= 1'b0;
       copy_end <= 1'b0;
       tx_discard <= 1'b0;
@@ -194,6 +202,7 @@ module bf_buf_reader
         status_wait <= 1'b0;
         started <= 1'b0;
         read_wait <= 1'b0;
+        read_arrive <= 1'b0;
         read_last <= 1'b0;
         sent_sop <= 1'b0;
         cell_index <= '0;
@@ -237,33 +246,43 @@ module bf_buf_reader
         end
 
         // Cell reads
+        read_wait   <= read_request && read_grant;
+        read_arrive <= read_wait;
         if (read_request && read_grant) begin
-          read_wait  <= 1'b1;
           read_last  <= read_is_last;
           cell_index <= cell_index + 1'b1;
           if (read_is_last) begin
             dec_owed <= 1'b1;
           end
         end
-        if (read_wait) begin
-          read_wait <= 1'b0;
+
+        // Words out
+        if (word_out) begin
+          sent_sop <= 1'b1;
+          copy_len <= copy_len + len_t'(eg_nbytes);
+          if (carry_valid) begin
+            carry_valid <= 1'b0;
+          end else begin
+            buffer_words <= buffer_words - 1'b1;
+            buffer_index <= buffer_index + 1'b1;
+          end
+          if (eg_eop) begin
+            finished <= 1'b1;
+            copy_end <= !copy.len_valid;
+          end
+        end
+
+        // Cell arrival. A last word that has not left yet moves to the carry
+        // register, because the next cell was asked for with one word left.
+        if (read_arrive) begin
           buffer <= read_word[CellBits-1:0];
           next_addr <= read_word[CellWordW-1:CellBits];
           buffer_words <= load_words;
           buffer_index <= '0;
           buffer_last <= read_last;
           last_nbytes <= 4'(remaining - {load_words - 1'b1, 3'd0});
-        end
-
-        // Words out
-        if (word_out) begin
-          sent_sop <= 1'b1;
-          buffer_words <= buffer_words - 1'b1;
-          buffer_index <= buffer_index + 1'b1;
-          copy_len <= copy_len + len_t'(eg_nbytes);
-          if (eg_eop) begin
-            finished <= 1'b1;
-            copy_end <= !copy.len_valid;
+          if (buffer_words != '0 && !word_out) begin
+            carry_valid <= 1'b1;
           end
         end
 
@@ -274,6 +293,12 @@ module bf_buf_reader
           busy <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_arrive && !word_out) begin
+      carry_word <= eg_data;
     end
   end
 

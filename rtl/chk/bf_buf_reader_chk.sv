@@ -1,6 +1,7 @@
 // Egress reader checks of bf_buf
 module bf_buf_reader_chk
   import bf_pkg::*;
+  import bf_buf_pkg::*;
 (
     input logic clk,
     input logic rst,
@@ -15,6 +16,9 @@ module bf_buf_reader_chk
     input logic dec_grant,
     input logic read_request,
     input logic read_grant,
+    input logic read_arrive,
+    input logic carry_valid,
+    input logic [WordCountW-1:0] buffer_words,
     input logic started,
     input logic complete,
     input logic [CellCountW-1:0] written,
@@ -66,6 +70,11 @@ module bf_buf_reader_chk
   a_start_rule :
   assert property (@(posedge clk) disable iff (rst) waiting && started |-> may_start)
   else $error("bf_buf_reader: cut-through copy started before its threshold");
+
+  a_arrival_room :
+  assert property (@(posedge clk) disable iff (rst)
+      read_arrive |-> !carry_valid && buffer_words <= WordCountW'(1))
+  else $error("bf_buf_reader: cell arrived with more than one word waiting");
 
   a_read_after_start :
   assert property (@(posedge clk) disable iff (rst) read_request && read_grant |-> started)

@@ -1,10 +1,13 @@
 // Simple dual-port RAM, one registered read port and one write port. With
 // BF_RAM_MACROS defined (synthesis only), an array over MacroMinBits is built
 // from register file tiles, otherwise from the behavioural model below.
+// GROUP_ROWS only places the READ_LATENCY 2 register inside the tiled read
+// mux (see bf_ram_tiles) and does not change the timing seen at the ports.
 module bf_ram_1r1w #(
     parameter int DEPTH        = 1024,
     parameter int WIDTH        = 32,
-    parameter int READ_LATENCY = 1
+    parameter int READ_LATENCY = 1,
+    parameter int GROUP_ROWS   = 0
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -29,11 +32,16 @@ module bf_ram_1r1w #(
     $error("bf_ram_1r1w: READ_LATENCY must be 1 or 2");
   end
 
+  if ((GROUP_ROWS != 0) && (READ_LATENCY != 2)) begin : g_bad_group
+    $error("bf_ram_1r1w: GROUP_ROWS needs READ_LATENCY 2");
+  end
+
   if (UseTiles) begin : g_tiles
     bf_ram_tiles #(
         .DEPTH       (DEPTH),
         .WIDTH       (WIDTH),
-        .READ_LATENCY(READ_LATENCY)
+        .READ_LATENCY(READ_LATENCY),
+        .GROUP_ROWS  (GROUP_ROWS)
     ) u_tiles (
         .clk  (clk),
         .we   (we),

@@ -1,12 +1,15 @@
 // Simple dual-port RAM built from ASAP7 register file tiles, for synthesis.
 // Narrow words are packed several to a tile line and written through the bit
 // mask, wide words span several tiles side by side, and deep arrays stack
-// rows of tiles. The read mux across rows sits behind the tile outputs, and
-// READ_LATENCY 2 registers it.
+// rows of tiles. The read mux across rows sits behind the tile outputs.
+// READ_LATENCY 2 registers its output, or, with GROUP_ROWS set, registers a
+// first mux level of GROUP_ROWS rows each and leaves the mux across the
+// groups to the next cycle.
 module bf_ram_tiles #(
     parameter int DEPTH        = 1024,
     parameter int WIDTH        = 32,
-    parameter int READ_LATENCY = 1
+    parameter int READ_LATENCY = 1,
+    parameter int GROUP_ROWS   = 0
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -40,6 +43,13 @@ module bf_ram_tiles #(
   localparam int WordWidth = (Fold > 1) ? FoldLog2 : 1;
   localparam int PaddedWidth = Columns * TileWidth;
 
+  // Registered row groups, a power of two rows each
+  localparam bit SplitMux = (READ_LATENCY == 2) && (GROUP_ROWS > 1) && (Rows > GROUP_ROWS);
+  localparam int GroupRows = SplitMux ? GROUP_ROWS : Rows;
+  localparam int GroupRowWidth = (GroupRows > 1) ? $clog2(GroupRows) : 1;
+  localparam int Groups = (Rows + GroupRows - 1) / GroupRows;
+  localparam int GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
+
   logic [     RowWidth-1:0] write_row;
   logic [TileAddrWidth-1:0] write_line;
   logic [    WordWidth-1:0] write_word;
@@ -48,10 +58,11 @@ module bf_ram_tiles #(
   logic [    WordWidth-1:0] read_word;
   logic [  PaddedWidth-1:0] line_data;
   logic [  PaddedWidth-1:0] line_mask;
-  logic [  PaddedWidth-1:0] row_rdata      [Rows];
+  logic [  PaddedWidth-1:0] row_rdata           [Rows];
   logic [     RowWidth-1:0] read_row_held;
   logic [    WordWidth-1:0] read_word_held;
   logic [  PaddedWidth-1:0] selected_line;
+  logic [    WordWidth-1:0] selected_word_index;
   logic [        WIDTH-1:0] selected_word;
 
   // Address split
@@ -114,12 +125,53 @@ module bf_ram_tiles #(
     end
   end
 
-  assign selected_line = row_rdata[read_row_held];
+  if (SplitMux) begin : g_split
+    logic [PaddedWidth-1:0] group_line[Groups];
+    logic [GroupWidth-1:0] group_held;
+    logic [WordWidth-1:0] group_word_held;
+
+    if ((1 << GroupRowWidth) != GroupRows) begin : g_bad_group
+      $error("bf_ram_tiles: GROUP_ROWS must be a power of two");
+    end
+
+    // First mux level, one register per group
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      localparam int FirstRow = group * GroupRows;
+      localparam int Members = (Rows - FirstRow < GroupRows) ? Rows - FirstRow : GroupRows;
+
+      logic [PaddedWidth-1:0] member_line;
+
+      always_comb begin
+        member_line = row_rdata[FirstRow];
+        for (int member = 1; member < Members; member++) begin
+          if (read_row_held[GroupRowWidth-1:0] == GroupRowWidth'(member)) begin
+            member_line = row_rdata[FirstRow+member];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        group_line[group] <= member_line;
+      end
+    end
+
+    // Selects follow the held row every cycle, like the group registers
+    always_ff @(posedge clk) begin
+      group_held <= GroupWidth'(read_row_held >> GroupRowWidth);
+      group_word_held <= read_word_held;
+    end
+
+    assign selected_line = group_line[group_held];
+    assign selected_word_index = group_word_held;
+  end else begin : g_whole
+    assign selected_line = row_rdata[read_row_held];
+    assign selected_word_index = read_word_held;
+  end
 
   always_comb begin
     selected_word = selected_line[WIDTH-1:0];
     for (int word = 1; word < Fold; word++) begin
-      if (read_word_held == WordWidth'(word)) begin
+      if (selected_word_index == WordWidth'(word)) begin
         selected_word = selected_line[word*WIDTH+:WIDTH];
       end
     end
@@ -127,7 +179,7 @@ module bf_ram_tiles #(
 
   // The tiles and the held select keep the word between reads, so the
   // output register follows the mux every cycle
-  if (READ_LATENCY == 2) begin : g_output_register
+  if ((READ_LATENCY == 2) && !SplitMux) begin : g_output_register
     always_ff @(posedge clk) begin
       rdata <= selected_word;
     end

@@ -431,11 +431,15 @@ module tb_buf_path;
   int copies_done = 0;
   int status_bypassed = 0;
   int status_after_write = 0;
+  int carried_words = 0;
+  int carried_before;
 
-  // Stage lookups next to the status write of the same frame. Their results
-  // are checked with every other descriptor.
+  // Stage lookups next to the status write of the same frame, and cells that
+  // arrive while the last word of the cell before still waits. Their results
+  // are checked with every other descriptor and word.
   logic status_we_before = 1'b0;
   cell_t status_waddr_before;
+  logic [NumEgCtx-1:0] carried;
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -443,9 +447,15 @@ module tb_buf_path;
       if (dut.u_stage.status_re && status_we_before &&
           status_waddr_before == dut.u_stage.status_raddr)
         status_after_write++;
+      carried_words += $countones(carried);
     end
     status_we_before <= !rst && dut.status_we;
     status_waddr_before <= dut.status_waddr;
+  end
+
+  for (genvar c = 0; c < NumEgCtx; c++) begin : g_carry
+    assign carried[c] = dut.g_reader[c].u_reader.read_arrive &&
+        dut.g_reader[c].u_reader.buffer_words != '0 && !dut.g_reader[c].u_reader.word_out;
   end
 
   function automatic int port_index(int ctx);
@@ -703,6 +713,9 @@ module tb_buf_path;
   longint deep_cycle[NumEgCtx];
   bit prev_idle[NumEgCtx];
   bit ready_hold = 1'b0;
+  bit ready_slow = 1'b0;
+  bit ready_draw;
+  int ready_wait[NumEgCtx];
 
   task automatic resolve(int ctx);
     copy_t c;
@@ -789,7 +802,11 @@ module tb_buf_path;
         end
         if (reader_idle[ctx] && !prev_idle[ctx]) resolve(ctx);
         prev_idle[ctx] = reader_idle[ctx];
-        eg_ready[ctx] <= !ready_hold && $urandom_range(0, 9) != 0;
+        ready_draw = $urandom_range(0, 9) != 0;
+        if (ready_wait[ctx] != 0) ready_wait[ctx]--;
+        else if (ready_slow && eg_valid[ctx] && eg_ready[ctx] && got[ctx].size() % 128 == 120)
+          ready_wait[ctx] = 12;
+        eg_ready[ctx] <= !ready_hold && (ready_slow ? ready_wait[ctx] == 0 : ready_draw);
       end
     end
   end
@@ -1101,6 +1118,21 @@ module tb_buf_path;
       end
     join
     drain();
+
+    // Egress ready held low for 12 cycles when the last word of every second
+    // cell of a copy is next. The next cell is read in the port's slot and
+    // arrives while that word still waits.
+    carried_before = carried_words;
+    ready_slow = 1'b1;
+    fork
+      port_traffic(0, 10, 600, 1514);
+      port_traffic(1, 10, 600, 1514);
+    join
+    drain();
+    ready_slow = 1'b0;
+    $display("slow egress: %0d words carried", carried_words - carried_before);
+    if (carried_words == carried_before) report_error("no word carried with egress held");
+
     reg_access(1'b1, 'h10, 1, rdata, err);
     if (err) report_error("cut-through start of 1 refused");
 
@@ -1218,8 +1250,8 @@ module tb_buf_path;
              desc_count, eof_count, frees_sent, copies_done);
     $display("cut-through early %0d, truncated %0d, stomped %0d, discarded %0d", ct_early,
              cut_frames, stomped, discarded_bad);
-    $display("status from the writer %0d, status read after its write %0d", status_bypassed,
-             status_after_write);
+    $display("status from the writer %0d, status read after its write %0d, words carried %0d",
+             status_bypassed, status_after_write, carried_words);
     if (failures == 0) pass();
     else fail($sformatf("%0d errors, first: %s", failures, first_failure));
   end

@@ -3,15 +3,17 @@ module tb_ram_tiles;
 
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 1000;
-  localparam int Shapes = 7;
+  localparam int Shapes = 10;
 
   // Shapes cover every tile kind, packed narrow words, several columns, a
-  // depth that is not a multiple of the tile, and both read latencies. The
-  // last shape is driven as a one-port RAM.
-  localparam int ShapeDepth[Shapes] = '{1024, 300, 4096, 64, 32, 2048, 200};
-  localparam int ShapeWidth[Shapes] = '{9, 150, 6, 100, 140, 33, 40};
-  localparam int ShapeLatency[Shapes] = '{1, 1, 2, 1, 2, 2, 1};
-  localparam bit ShapeSinglePort[Shapes] = '{0, 0, 0, 0, 0, 0, 1};
+  // depth that is not a multiple of the tile, both read latencies, and the
+  // registered row groups, among them a short last group. Shape 6 is driven
+  // as a one-port RAM.
+  localparam int ShapeDepth[Shapes] = '{1024, 300, 4096, 64, 32, 2048, 200, 2048, 1500, 4096};
+  localparam int ShapeWidth[Shapes] = '{9, 150, 6, 100, 140, 33, 40, 33, 70, 6};
+  localparam int ShapeLatency[Shapes] = '{1, 1, 2, 1, 2, 2, 1, 2, 2, 2};
+  localparam int ShapeGroupRows[Shapes] = '{0, 0, 0, 0, 0, 0, 0, 4, 8, 2};
+  localparam bit ShapeSinglePort[Shapes] = '{0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
 
   logic clk;
   int   cycle;
@@ -42,6 +44,7 @@ module tb_ram_tiles;
     localparam int Depth = ShapeDepth[shape];
     localparam int Width = ShapeWidth[shape];
     localparam int Latency = ShapeLatency[shape];
+    localparam int GroupRows = ShapeGroupRows[shape];
     localparam int AddrWidth = $clog2(Depth);
 
     logic                 we;
@@ -56,7 +59,8 @@ module tb_ram_tiles;
     bf_ram_tiles #(
         .DEPTH       (Depth),
         .WIDTH       (Width),
-        .READ_LATENCY(Latency)
+        .READ_LATENCY(Latency),
+        .GROUP_ROWS  (GroupRows)
     ) u_tiled (
         .clk  (clk),
         .we   (we),
@@ -188,9 +192,9 @@ module tb_ram_tiles;
 
     for (int shape = 0; shape < Shapes; shape++) begin
       $display(
-          "ram_tiles: shape %0d (%0d x %0d, latency %0d): %0d reads compared, %0d on a word being written",
-          shape, ShapeDepth[shape], ShapeWidth[shape], ShapeLatency[shape], checked[shape],
-          same_checked[shape]);
+          "ram_tiles: shape %0d (%0d x %0d, latency %0d, groups of %0d rows): %0d reads compared, %0d on a word being written",
+          shape, ShapeDepth[shape], ShapeWidth[shape], ShapeLatency[shape], ShapeGroupRows[shape],
+          checked[shape], same_checked[shape]);
       if (checked[shape] < Cycles / 4)
         fail($sformatf("too few reads compared on shape %0d", shape));
       if (!ShapeSinglePort[shape] && (same_checked[shape] < Cycles / 50)) begin

@@ -124,8 +124,8 @@ on a machine shared with other builds.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| cut-through, XGMII start to start, every length 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 250 bytes) | `make top-cut_through_latency` |
-| line rate, all eight ports loaded, 64, 69, 1,518 bytes and mixed | 10 Gb/s per port, no loss | no loss, every port within 55.7 ns of an ideal line-rate port | `make top-line_rate` |
+| cut-through, XGMII start to start, every length 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 210 bytes) | `make top-cut_through_latency` |
+| line rate, all eight ports loaded, 64, 69, 1,518 bytes and mixed | 10 Gb/s per port, no loss | no loss, every port within 54.6 ns of an ideal line-rate port | `make top-line_rate` |
 | transmit rate of one port, back-to-back 64 to 1,518 bytes | 10 Gb/s | 100.005 % of line rate, gaps 9 to 15 bytes | `make unit-mac_tx` |
 | express wait, two bridges back to back, every other class saturated by preemptable frames | the model's bound from the 64-byte minimum fragment (114.4 ns) plus 20 core cycles, 178.4 ns | 64.1 ns worst (1,493-byte express frame), every frame byte for byte | `make top-uc2_preempt` |
 | express wait at every transmit word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.7 ns worst over 347 cases, smallest fragments 68 bytes (non-final) and 64 bytes (final) | `make top-pre_sweep` |
@@ -202,7 +202,11 @@ Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
   top-cut_through_latency`), 32 ns more than before the policing and
   scheduling work. The ATS stage and the meters added six pipeline cycles
-  (19.2 ns), so little margin is left for later stages.
+  (19.2 ns), so little margin is left for later stages. The two-cycle cell
+  RAM read added one core cycle (3.2 ns) to the path. The worst figure is
+  still 391.6 ns, now at 210 bytes instead of 250, because the XGMII start
+  falls on lane boundaries of a clock with its own phase. By the same
+  reasoning another transmit clock phase may show up to 394.8 ns.
 - A core reset reaches the transmit side through a synchronizer. A frame can
   start up to 12.8 ns after the reset is asserted, as the Interface document
   allows, and is then cut with an error character after as little as one
@@ -239,9 +243,10 @@ Weaknesses:
   only while the port's receive or preemption enable is off. The Interface
   document does not say so yet and no load handshake exists.
 - Timing risks seen by reading, not measured (no full-size timing exists):
-  the cell RAM is read in one cycle through a 256-row tile mux into all 17
-  readers, and the readers' frame status copy has no output register. The
-  copy read by the buffer stage and the frees now registers its output
+  the cell RAM read address and write data reach all 2,304 tiles without a
+  register, and the readers' frame status copy has no output register. The
+  cell RAM read now registers the first level of its row mux, and the
+  status copy read by the buffer stage and the frees registers its output
   before the SDU compare and the allocator's cell count. The edit chunk
   stage was shortened by a prefix count of kept bytes. The Synthesis and
   timing document lists the paths (section Timing risks).
