@@ -36,6 +36,14 @@ module bf_buf_reader_chk
     may_start <= complete || written >= CellCountW'(ct_start_cells);
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      was_busy <= 1'b0;
+    end else begin
+      was_busy <= busy;
+    end
+  end
+
   // One decrement per copy
   always_ff @(posedge clk) begin
     if (rst) begin
