@@ -34,7 +34,7 @@ FILE_TEST = {
     "bf_parse_extract.sv": "parse_extract", "bf_qm_refcount.sv": "qm_refcount",
     "bf_arb_2level.sv": "arb", "bf_rr_arb.sv": "arb", "bf_crc32_d64.sv": "crc",
     "bf_fifo.sv": "fifo", "bf_ram_1p.sv": "ram", "bf_ram_1r1w.sv": "ram",
-    "bf_gate_engine*.sv": "sched_gate", "bf_sched_port.sv": "sched_port",
+    "bf_gate_*.sv": "sched_gate", "bf_sched_port.sv": "sched_port",
     "bf_sched_ats.sv": "sched_ats", "bf_psfp_meter.sv": "psfp_meter",
     "bf_psfp_gates.sv": "psfp_gate", "bf_frer*.sv": "frer_recovery",
     "bf_ram_tile*.sv": "ram_tiles",
