@@ -387,9 +387,25 @@ change is pending, that a read answer follows a request, and that the gate
 states change only two cycles after a shown list change or a configuration
 change. The checker of its executor asserts that the change queue has no
 holes, is never pushed when full and holds its changes in time order. The
-checker of each port's selection terms asserts that no overrun is ever
-counted, that no class may start behind a closed gate, and that a shaped
-class is not selected while the charge of its last frame is outstanding.
+checker of each port's selection terms asserts that no class may start
+behind a closed gate, that a shaped class is not selected while the charge
+of its last frame is outstanding, and that no overrun is counted unless the
+PHC advanced by more than 3.2 ns in some cycle after the class was last
+selected.
+
+The overrun rule is the promise of the Interface document (Scheduling
+rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
+its horizon is in PHC time, so its test holds exactly as long as the PHC
+moves by no more than 3.2 ns a cycle. The bind takes ``phc_ns``,
+``phc_frac`` and ``step`` from the time base of the enclosing
+``bf_sched``, and the checker takes the increment in use as the PHC's
+advance from one cycle to the next. The cycle in which a step or set
+reaches ``phc_ns``, four cycles after ``step``, is not counted as an
+advance. Because 3.2 ns is not a whole number of 2^-32 ns, the largest
+advance that still counts as slow is the nominal increment (3 ns and
+0x33333333 x 2^-32 ns). For example, with the PHC at 3.5 ns a cycle every
+class may count, and after a write back to 3.2 ns a class may count only
+until its next selection.
 The list swap property of the proof runs as ``bf_gate_engine_formal_sva``
 (Formal proofs document).
 

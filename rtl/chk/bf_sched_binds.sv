@@ -39,6 +39,7 @@ bind bf_gate_executor bf_gate_executor_chk #(
     .gates            (gates)
 );
 
+// The PHC comes from the enclosing scheduler, which owns the time base
 bind bf_sched_port bf_sched_port_chk u_chk (
     .clk           (clk),
     .rst           (rst),
@@ -48,5 +49,8 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .gates         (gates),
     .deq_valid     (deq_valid),
     .deq_class     (deq_class),
-    .charge_blocked(charge_blocked)
+    .charge_blocked(charge_blocked),
+    .phc_ns        (bf_sched.time_base.phc_ns),
+    .phc_frac      (bf_sched.time_base.phc_frac),
+    .step          (bf_sched.time_base.step)
 );

@@ -76,6 +76,7 @@ module tb_sched_port;
   bit step_request;
   longint step_delta;
   logic [63:0] phc_line[4];
+  logic [31:0] frac_line[5];
 
   always @(posedge clk) begin
     longint unsigned sum;
@@ -89,13 +90,15 @@ module tb_sched_port;
       time_base.step <= 1'b1;
     end
     time_base.phc_ahead_ns <= ahead_ns;
+    frac_line[0] <= ahead_frac;
     phc_line[0] <= time_base.phc_ahead_ns;
     for (int k = 1; k < 4; k++) phc_line[k] <= phc_line[k-1];
+    for (int k = 1; k < 5; k++) frac_line[k] <= frac_line[k-1];
     time_base.tick <= rst ? '0 : time_base.tick + 1'b1;
   end
 
   assign time_base.phc_ns = phc_line[3];
-  assign time_base.phc_frac = '0;
+  assign time_base.phc_frac = frac_line[4];
   assign time_base.tick_gray = '0;
 
   // Port 0 carries the traffic, port 1 the CQF list
@@ -696,7 +699,8 @@ module tb_sched_port;
     cqf_state = 1;
     cqf_tick = '0;
     steered = '{0, 0};
-    repeat (5) @(negedge clk);
+    // The time base's delay line fills during reset
+    repeat (8) @(negedge clk);
     rst = 1'b0;
 
     // Reset values and refused writes
