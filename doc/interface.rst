@@ -1402,13 +1402,42 @@ cut falls after ``64 x (1 + addFragSize)`` frame bytes and leaves at least
 more needs room for its first fragment of 68 bytes and the 8 bytes before
 it.
 
-``B`` is a per-port count of wire bytes of frames already selected. Each
-selection adds the frame's full wire bytes ``S + 24`` (preamble, FCS and a
-12-byte gap), or ``M + 20`` for an unknown length, in the cycle after the
-selection, and every cycle takes 4 bytes off, down to zero. Express frames
-are counted in ``B`` of the express context and every frame in ``B`` of
-the preemptable context. The test in cycle ``n`` uses ``B`` of cycle
-``n-1``.
+``B`` counts the wire bytes of frames already selected on the port, in an
+express part and a preemptable part. Each selection adds the frame's full
+wire bytes ``S + 24`` (preamble, FCS and a 12-byte gap), or ``M + 20`` for
+an unknown length, to the part of its context in the cycle after the
+selection. Every cycle takes 4 bytes off, from the express part first and
+what is left of the 4 from the preemptable part, each down to zero. The
+preemptable part loses nothing in a cycle in which ``hold`` is asserted or
+was asserted in one of the 8 cycles before, because the rest of a frame cut
+by hold waits in the MAC until hold has fallen and that change has reached
+the MAC (25.6 ns at most). In a cycle in which ``hold`` rises while the
+preemptable part is not zero, 24 bytes are added to it for the cut (mCRC,
+gap and the preamble of the continuation). An express frame is tested with
+the express part as ``B`` and a preemptable frame with the sum of both
+parts. The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
+
+For example, take a list with a set and hold entry that opens only express
+class 7 for 2,000 ns and a set and release entry that opens classes 0 and 1
+for 600 ns, with preemption active and no advances. A class 0 frame of
+1,500 bytes as sent is selected when classes 0 and 1 open and has about
+775 of its 1,524 wire bytes left in the preemptable part when hold rises
+600 ns later. With the 24 bytes of the cut the part holds about 800 bytes
+through the hold entry. When hold falls, a waiting class 1 frame of 1,000
+bytes as sent needs about 0.8 x (800 + 76) = 701 ns, more than the 600 ns
+before its gate closes, and does not start. On the wire the rest
+of the class 0 frame goes first, so the class 1 frame would have begun after
+its gate had closed.
+
+An express frame's test does not count a preemptable mPacket that is
+already on the wire. While ``hold`` is low, an express frame can therefore
+start up to ``147 + 64 x addFragSize`` wire bytes late (117.6 ns with
+``addFragSize`` 0), which is the longest preemptable mPacket that cannot
+be cut with its gap. This also holds right after hold falls, when the rest
+of a cut frame goes on before the next express frame is ready. Software
+that needs every express frame to end before its gate closes keeps hold
+asserted from ``HOLD_ADVANCE`` before each express window until that
+window has closed.
 
 For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
 and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
