@@ -316,11 +316,23 @@ the bytes ``W`` of the guard band test for the head's context, and the full
 wire bytes. ``S`` comes from the head's length and its edit fields as
 ``bf_edit`` applies them: minus 4 when a received tag is removed, plus 4
 when one is added, plus 6 for an R-TAG insert, minus 6 for a strip with
-``l2_len`` of at least 20, and at least 60. Two backlog counters per port
-(express and all) add the wire bytes of each request in the next cycle and
-drop by 4 each cycle. The test ``B + W <= X + floor(X / 4)``, with ``X``
-the engine's horizon in ns, is the rule ``0.8 ns x (B + W) <= H - t(n)`` in
-whole bytes. We register it one cycle before it is used.
+``l2_len`` of at least 20, and at least 60. The test
+``B + W <= X + floor(X / 4)``, with ``X`` the engine's horizon in ns, is
+the rule ``0.8 ns x (B + W) <= H - t(n)`` in whole bytes. We register it
+one cycle before it is used.
+
+The backlog ``B`` is kept in three counters per port: the express part, the
+preemptable part and their sum. A request adds its wire bytes to its own
+part and to the sum in the next cycle. The express part drops by up to 4
+bytes a cycle and the preemptable part by what is left of the 4, but not
+while ``hold`` is high or was high in the 8 cycles before, which a shift
+register of ``hold`` tells. A rising ``hold`` adds 24 bytes to a preemptable
+part that is not zero. The sum is updated with the same terms rather than
+added up from the two parts, so the preemptable test sees no extra adder.
+The preemptable part stops during hold because a frame cut by hold keeps
+its remainder in the MAC. If the count ran on, a preemptable frame selected
+after the release would pass its test although it goes on the wire only
+behind that remainder.
 
 For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
 port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
@@ -389,8 +401,9 @@ change. The checker of its executor asserts that the change queue has no
 holes, is never pushed when full and holds its changes in time order. The
 checker of each port's selection terms asserts that no class may start
 behind a closed gate, that a shaped class is not selected while the charge
-of its last frame is outstanding, and that no overrun is counted unless the
-PHC advanced by more than 3.2 ns in some cycle after the class was last
+of its last frame is outstanding, that the backlog sum equals its express
+and preemptable parts, and that no overrun is counted unless the PHC
+advanced by more than 3.2 ns in some cycle after the class was last
 selected.
 
 The overrun rule is the promise of the Interface document (Scheduling
@@ -431,7 +444,10 @@ Tests
        tick and the change time are compared exactly, and the horizon is checked to be no later than
        the model's and, away from arms, steps and changes, equal to it.
        ``hold`` is compared in every cycle without advance, and on a
-       directed list with a 300 ns hold and a 500 ns release advance. Both
+       directed list with a 300 ns hold and a 500 ns release advance, also
+       across a step, after which entry 0 must raise it at the restart
+       without the advance. A last step lands 5,000 ns before the low word
+       of the PHC wraps, so that ``T1`` carries into the high word. Both
        lists are read back, and a core reset in mid-cycle returns to the
        idle states. The run fails if a step while pending, a restart, an
        extension or a cut cycle never happened.
@@ -457,7 +473,12 @@ Tests
        slopes above 75 %, short cycles and intervals, arm and writes while
        pending, writes to the operational list), read back and the 64-bit
        capture, the overrun counters for zero, and a step while a change is
-       pending for the interrupt and the error counter.
+       pending for the interrupt and the error counter. A directed hold case
+       follows the example of the Interface document (Guard band): a
+       1,500-byte class 0 frame is cut by a 2,000 ns hold entry, and a
+       1,000-byte class 1 frame waiting at the release must not start in the
+       600 ns window that follows but in the next one. ``hold`` is compared
+       with the model in every cycle.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and

@@ -41,16 +41,19 @@ bind bf_gate_executor bf_gate_executor_chk #(
 
 // The PHC comes from the enclosing scheduler, which owns the time base
 bind bf_sched_port bf_sched_port_chk u_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .overrun       (overrun),
-    .shaped        (shaped),
-    .may_start     (may_start),
-    .gates         (gates),
-    .deq_valid     (deq_valid),
-    .deq_class     (deq_class),
-    .charge_blocked(charge_blocked),
-    .phc_ns        (bf_sched.time_base.phc_ns),
-    .phc_frac      (bf_sched.time_base.phc_frac),
-    .step          (bf_sched.time_base.step)
+    .clk                (clk),
+    .rst                (rst),
+    .overrun            (overrun),
+    .shaped             (shaped),
+    .may_start          (may_start),
+    .gates              (gates),
+    .deq_valid          (deq_valid),
+    .deq_class          (deq_class),
+    .charge_blocked     (charge_blocked),
+    .phc_ns             (bf_sched.time_base.phc_ns),
+    .phc_frac           (bf_sched.time_base.phc_frac),
+    .step               (bf_sched.time_base.step),
+    .backlog_all        (backlog_all),
+    .backlog_express    (backlog_express),
+    .backlog_preemptable(backlog_preemptable)
 );

@@ -13,7 +13,10 @@ module bf_sched_port_chk
     input logic   [NumClasses-1:0] charge_blocked,
     input logic   [    PhcNsW-1:0] phc_ns,
     input logic   [  PhcFracW-1:0] phc_frac,
-    input logic                    step
+    input logic                    step,
+    input logic   [          15:0] backlog_all,
+    input logic   [          15:0] backlog_express,
+    input logic   [          15:0] backlog_preemptable
 );
 
   localparam int LookAhead = 4;
@@ -70,6 +73,11 @@ module bf_sched_port_chk
         "bf_sched_port: a frame was still being sent when its gate closed (%b), with the PHC at most 3.2 ns a cycle",
         overrun & ~fast_since_selection
     );
+
+  a_backlog_sum :
+  assert property (@(posedge clk) disable iff (rst)
+                   {1'b0, backlog_all} == {1'b0, backlog_express} + {1'b0, backlog_preemptable})
+  else $error("bf_sched_port: backlog sum differs from its two parts");
 
   a_start_gate_open :
   assert property (@(posedge clk) disable iff (rst) (may_start & ~gates) == '0)

@@ -16,6 +16,7 @@ module bf_sched_port
     input  len_t                                   length             [NumClasses],
     input  logic   [  NumClasses-1:0]              preemptable_classes,
     input  logic   [  NumClasses-1:0]              gates,
+    input  logic                                   hold,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
     input  logic   [             1:0]              add_frag_size,
@@ -37,6 +38,8 @@ module bf_sched_port
   localparam int SlopeShift = 5;
   localparam int MinSent = 60;
   localparam logic [BacklogW-1:0] DrainPerCycle = BacklogW'(4);
+  localparam logic [BacklogW-1:0] CutBytes = BacklogW'(24);
+  localparam int HoldReach = 8;
   localparam logic signed [CreditW-1:0] CreditMax = {1'b0, {(CreditW - 1) {1'b1}}};
 
   function automatic logic [BacklogW-1:0] drain(input logic [BacklogW-1:0] value);
@@ -116,28 +119,54 @@ module bf_sched_port
     end
   end
 
-  // Backlog of wire bytes, all frames and express frames
+  // Backlog of wire bytes in an express and a preemptable part, and their
+  // sum. The wire takes 4 bytes a cycle, express first. The preemptable part
+  // stands still while hold is high or may not yet have fallen at the MAC,
+  // because the rest of a frame cut by hold waits there, and a rising hold
+  // adds the mCRC, gap and preamble of the cut.
   logic [BacklogW-1:0] backlog_all;
   logic [BacklogW-1:0] backlog_express;
+  logic [BacklogW-1:0] backlog_preemptable;
   logic [BacklogW-1:0] backlog_all_used;
   logic [BacklogW-1:0] backlog_express_used;
   logic [BacklogW-1:0] selected_wire;
+  logic [HoldReach-1:0] hold_recent;
+  logic [2:0] express_taken;
+  logic [2:0] preemptable_taken;
+  logic cut;
 
   assign selected_wire = BacklogW'(wire_bytes[deq_class]);
+
+  always_comb begin
+    logic [2:0] left;
+    express_taken = (backlog_express > DrainPerCycle) ? 3'd4 : backlog_express[2:0];
+    left = 3'd4 - express_taken;
+    if (hold || hold_recent != '0) begin
+      preemptable_taken = '0;
+    end else begin
+      preemptable_taken = (backlog_preemptable > BacklogW'(left)) ? left : backlog_preemptable[2:0];
+    end
+    cut = hold && !hold_recent[0] && backlog_preemptable != '0;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       backlog_all <= '0;
       backlog_express <= '0;
+      backlog_preemptable <= '0;
       backlog_all_used <= '0;
       backlog_express_used <= '0;
+      hold_recent <= '0;
     end else begin
-      backlog_all <= drain(backlog_all) + (deq_valid ? selected_wire : '0);
-      backlog_express <= drain(
-          backlog_express
-      ) + ((deq_valid && !deq_preemptable) ? selected_wire : '0);
+      backlog_all <= backlog_all - BacklogW'(express_taken) - BacklogW'(preemptable_taken) +
+          (cut ? CutBytes : '0) + (deq_valid ? selected_wire : '0);
+      backlog_express <= backlog_express - BacklogW'(express_taken) +
+          ((deq_valid && !deq_preemptable) ? selected_wire : '0);
+      backlog_preemptable <= backlog_preemptable - BacklogW'(preemptable_taken) +
+          (cut ? CutBytes : '0) + ((deq_valid && deq_preemptable) ? selected_wire : '0);
       backlog_all_used <= backlog_all;
       backlog_express_used <= backlog_express;
+      hold_recent <= {hold_recent[HoldReach-2:0], hold};
     end
   end
 

@@ -186,19 +186,22 @@ module tb_sched_port;
   longint unsigned list_cycle[2];
   logic [NumClasses-1:0] list_states0[2];
   logic [NumClasses-1:0] list_states1[2];
+  logic [1:0] list_operation0[2];
+  logic [1:0] list_operation1[2];
 
   task automatic program_list(input int port, input logic [7:0] states0, input logic [7:0] states1,
                               input longint unsigned interval0, input longint unsigned interval1,
-                              input longint unsigned base);
+                              input longint unsigned base, input logic [1:0] operation0 = 2'd0,
+                              input logic [1:0] operation1 = 2'd0);
     logic [15:0] list;
     logic [15:0] block;
     list  = 16'h8000 + 16'(port * 'h1000);
     block = 16'(port * 'h100);
-    reg_write(list + 16'h0, {24'd0, states0});
+    reg_write(list + 16'h0, {22'd0, operation0, states0});
     reg_write(list + 16'h4, 32'(interval0));
-    reg_write(list + 16'h8, {24'd0, states1});
+    reg_write(list + 16'h8, {22'd0, operation1, states1});
     reg_write(list + 16'hC, 32'(interval1));
-    reg_expect(list + 16'h8, {24'd0, states1}, "administrative entry read back");
+    reg_expect(list + 16'h8, {22'd0, operation1, states1}, "administrative entry read back");
     reg_write(block + 16'h08, base[31:0]);
     reg_write(block + 16'h0C, base[63:32]);
     reg_write(block + 16'h10, 32'(interval0 + interval1));
@@ -209,6 +212,8 @@ module tb_sched_port;
     list_cycle[port] = interval0 + interval1;
     list_states0[port] = states0;
     list_states1[port] = states1;
+    list_operation0[port] = operation0;
+    list_operation1[port] = operation1;
   endtask
 
   function automatic logic [NumClasses-1:0] states_at(input int port, input longint unsigned t);
@@ -216,6 +221,16 @@ module tb_sched_port;
     if (t < list_start[port]) return '1;
     offset = (t - list_start[port]) % list_cycle[port];
     return (offset < list_interval0[port]) ? list_states0[port] : list_states1[port];
+  endfunction
+
+  // Lists here either leave hold alone in both entries or hold in entry 0
+  // and release in entry 1, so hold follows the entry shown
+  function automatic logic hold_at(input int port, input longint unsigned t);
+    longint unsigned offset;
+    if (t < list_start[port]) return 1'b0;
+    offset = (t - list_start[port]) % list_cycle[port];
+    return (offset < list_interval0[port]) ? list_operation0[port] == 2'd1 :
+        list_operation1[port] == 2'd1;
   endfunction
 
   // Time from t to the horizon of class c on port 0, saturated
@@ -292,10 +307,11 @@ module tb_sched_port;
   endfunction
 
   // Model state
-  longint backlog_all;
   longint backlog_express;
+  longint backlog_preemptable;
   longint backlog_all_before;
   longint backlog_express_before;
+  logic [7:0] hold_recent;
   longint credit[NumClasses];
   longint sending[NumClasses];
   int slope[NumClasses];
@@ -321,6 +337,9 @@ module tb_sched_port;
   int preemptable_picks;
   int unknown_charges;
   int tolerated;
+  int hold_cuts;
+  int picked_class;
+  longint unsigned picked_at;
 
   function automatic int highest(input logic [NumClasses-1:0] mask);
     for (int c = NumClasses - 1; c >= 0; c--) begin
@@ -332,7 +351,7 @@ module tb_sched_port;
   task automatic drive_heads();
     for (int c = 0; c < NumClasses; c++) begin
       if (queue_pop[c]) begin
-        void'(queue[c].pop_front());
+        if (queue[c].size() != 0) void'(queue[c].pop_front());
         queue_pop[c] = 0;
       end
       head_valid[c] = queue[c].size() != 0;
@@ -411,6 +430,8 @@ module tb_sched_port;
     bit tolerant;
     int chosen;
     int context_of;
+    logic hold_now;
+    longint taken;
 
     t = time_base.phc_ns;
     gates = states_at(0, t);
@@ -430,6 +451,11 @@ module tb_sched_port;
       fail("gate states of port 0");
     end
     if (u_dut.gate_states[1] !== states_at(1, t)) fail("gate states of port 1");
+    hold_now = hold_at(0, t);
+    if (hold[0] !== hold_now) begin
+      $display("cycle %0d t %0d port 0 hold %b expected %b", cycle, t, hold[0], hold_now);
+      fail("hold of port 0");
+    end
 
     preemptable = active_used ? ~express_used : '0;
     settled = tracked[0] & tracked[1] & tracked[2];
@@ -547,18 +573,30 @@ module tb_sched_port;
     issued_last = '0;
 
     // Backlog, tracking and the selection itself
-    backlog_all_before = backlog_all;
+    // The preemptable part takes what the express part leaves of the 4
+    // bytes, and nothing while hold is high or was high in the 8 cycles before
+    backlog_all_before = backlog_express + backlog_preemptable;
     backlog_express_before = backlog_express;
-    backlog_all = (backlog_all > 4) ? backlog_all - 4 : 0;
-    backlog_express = (backlog_express > 4) ? backlog_express - 4 : 0;
-    tracked[2] = tracked[1];
-    tracked[1] = tracked[0];
-    tracked[0] = tracked[0] | head_valid;
+    taken = (backlog_express > 4) ? 4 : backlog_express;
+    backlog_express -= taken;
+    if (!hold_now && hold_recent == '0) begin
+      backlog_preemptable = (backlog_preemptable > 4 - taken) ? backlog_preemptable - (4 - taken) : 0;
+    end
+    if (hold_now && !hold_recent[0] && backlog_preemptable != 0) begin
+      backlog_preemptable += 24;
+      hold_cuts++;
+    end
+    hold_recent = {hold_recent[6:0], hold_now};
+    tracked[2]  = tracked[1];
+    tracked[1]  = tracked[0];
+    tracked[0]  = tracked[0] | head_valid;
     if (chosen >= 0) begin
+      picked_class = chosen;
+      picked_at = t;
       selections++;
       if (context_of == 1) preemptable_picks++;
-      backlog_all += wire_bytes(queue[chosen][0]);
       if (context_of == 0) backlog_express += wire_bytes(queue[chosen][0]);
+      else backlog_preemptable += wire_bytes(queue[chosen][0]);
       if (!queue[chosen][0].known && slope[chosen] != 0) begin
         charge_pending[context_of] = 1;
         charge_class[context_of]   = chosen;
@@ -584,6 +622,7 @@ module tb_sched_port;
   beat_t beats_sent[$];
   int beats_cycle[$];
   int steered[2];
+  bit cqf_send;
 
   task automatic cqf_cycle();
     logic [NumClasses-1:0] states;
@@ -604,7 +643,7 @@ module tb_sched_port;
     end
 
     beat_in.valid = 1'b0;
-    if (cycle % 2 == 0 && $urandom_range(0, 2) == 0) begin
+    if (cqf_send && cycle % 2 == 0 && $urandom_range(0, 2) == 0) begin
       bit open_then;
       tick_t since;
       beat = '0;
@@ -630,6 +669,110 @@ module tb_sched_port;
     if (states[2] != cqf_state) begin
       cqf_state = states[2];
       cqf_tick  = time_base.tick;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Hold on port 0
+  // ---------------------------------------------------------------------
+
+  // Cycles without the model, while the port settles
+  task automatic settle(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      drive_heads();
+      drive_readers();
+      cqf_cycle();
+    end
+  endtask
+
+  task automatic model_until(input longint unsigned until_ns);
+    while (time_base.phc_ns < until_ns) begin
+      @(negedge clk);
+      drive_heads();
+      drive_readers();
+      cqf_cycle();
+      #1;
+      model_cycle();
+    end
+  endtask
+
+  function automatic frame_t plain_frame(input int len);
+    frame_t frame;
+    frame.len = len;
+    frame.known = 1;
+    frame.vlan_valid = 1;
+    frame.untag = 0;
+    frame.rtag_op = RTAG_KEEP;
+    frame.l2_len = 14;
+    frame.elig = time_base.tick - tick_t'(10);
+    frame.cell_number = next_cell++;
+    return frame;
+  endfunction
+
+  // Entry 0 holds and opens express class 7 for 2,000 ns, entry 1 releases
+  // and opens classes 0 and 1 for 600 ns. A class 0 frame of 1,500 bytes
+  // starts when they open and is cut by hold with about 800 bytes to go.
+  // A class 1 frame of 1,000 bytes waiting at the release needs 0.8 x
+  // (800 + 76) ns, more than the 600 ns of its window, so it may start only
+  // in the window after, once the rest has drained.
+  task automatic hold_case();
+    longint unsigned base;
+    longint unsigned first_at;
+
+    preempt_active = 1;
+    express_class = 8'h80;
+    pstate.state[0].preempt_active = 1'b1;
+    cfg.port_cfg[0].express_class = 8'h80;
+    // Beats kept entering while the random phase was checked, so the
+    // pipeline is emptied before its outputs are compared again
+    cqf_send = 0;
+    beat_in.valid = 1'b0;
+    repeat (10) @(negedge clk);
+    beats_sent.delete();
+    beats_cycle.delete();
+    settle(12_000);
+    base = time_base.phc_ns + 64'd20_000;
+    program_list(0, 8'h80, 8'h03, 2000, 600, base, 2'd1, 2'd2);
+    while (time_base.phc_ns < base + 64'd500) settle(1);
+
+    // The port is idle and every credit has settled at zero
+    backlog_express = 0;
+    backlog_preemptable = 0;
+    backlog_all_before = 0;
+    backlog_express_before = 0;
+    hold_recent = '1;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c]  = 0;
+      sending[c] = 0;
+    end
+    charge_pending = '{0, 0};
+    tracked = '{default: '0};
+    issued_last = '0;
+    issued_before = 0;
+    active_used = 1;
+    express_used = 8'h80;
+    tolerant_until = 0;
+    picked_class = -1;
+    cqf_send = 1;
+
+    queue[0].push_back(plain_frame(1500));
+    model_until(base + 64'd2600);
+    if (picked_class != 0 || picked_at < base + 64'd2000)
+      fail("hold case: class 0 frame not started");
+    first_at = picked_at;
+    queue[1].push_back(plain_frame(1000));
+    model_until(base + 64'd3 * 64'd2600);
+    if (picked_class != 1) fail("hold case: class 1 frame never started");
+    $display("hold case: class 0 frame at %0d ns, class 1 frame at %0d ns into the list, %0d cuts",
+             first_at - base, picked_at - base, hold_cuts);
+    if (picked_at < base + 64'd7200)
+      fail("hold case: class 1 frame started in the window after the cut");
+    if (hold_cuts == 0) fail("hold case: no cut counted");
+    for (int c = 0; c < NumClasses; c++) queue[c].delete();
+    head_valid = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the hold case");
     end
   endtask
 
@@ -681,10 +824,14 @@ module tb_sched_port;
     list_start[1] = '1;
     list_cycle = '{1, 1};
     list_interval0 = '{1, 1};
-    backlog_all = 0;
     backlog_express = 0;
+    backlog_preemptable = 0;
     backlog_all_before = 0;
     backlog_express_before = 0;
+    hold_recent = '0;
+    hold_cuts = 0;
+    list_operation0 = '{2'd0, 2'd0};
+    list_operation1 = '{2'd0, 2'd0};
     charge_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
@@ -699,6 +846,7 @@ module tb_sched_port;
     cqf_state = 1;
     cqf_tick = '0;
     steered = '{0, 0};
+    cqf_send = 1;
     // The time base's delay line fills during reset
     repeat (8) @(negedge clk);
     rst = 1'b0;
@@ -789,6 +937,9 @@ module tb_sched_port;
     reg_expect(16'h0030, 32'd2, "operational length");
     reg_expect(16'h0020, base[31:0], "operational base, low word");
     reg_expect(16'h0024, base[63:32], "operational base, high word");
+
+    // Hold and the rest of a cut frame
+    hold_case();
 
     // A step while a change is pending counts an error and raises irq
     program_list(0, 8'hFF, 8'h0F, 3000, 1000, time_base.phc_ns + 64'd100_000);
