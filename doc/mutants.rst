@@ -114,10 +114,13 @@ files that arrived after the first draw::
         bf_psfp_meter.sv bf_psfp_gates.sv 'bf_frer*.sv' 'bf_ram_tile*.sv'
 
 No operator fits a data line of ``bf_ram_tiles`` or ``bf_ram_tile``, so both rows of
-``ram_tiles`` are control. The gate list engine (``bf_gate_engine*.sv``, test
-``sched_gate``) was left out of this draw because its single file is to be split into
-several, which would take every drawn line away. Its rows are to be drawn the same way with
-``--files 'bf_gate_engine*.sv'`` once the split has landed.
+``ram_tiles`` are control. The gate list engine (test ``sched_gate``) was left out of this
+draw because its single file was to be split into several, which would have taken every
+drawn line away. Once the split into ``bf_gate_engine``, ``bf_gate_planner``,
+``bf_gate_executor`` and ``bf_gate_sequencer`` had landed, ``FILE_TEST`` was widened to
+``bf_gate_*.sv`` and rows m43 and m44 were drawn the same way, with seed 7::
+
+    python3 dv/mutants/draw.py --add --files 'bf_gate_*.sv'
 
 Results
 -------
@@ -192,7 +195,36 @@ m41  sched   control  if_invert   unit-sched_port     killed      FAIL line
 m42  sched   data     plus_minus  unit-sched_port     killed      FAIL line
 ===  ======  =======  ==========  ==================  ==========  =================================
 
+The gate list engine rows were committed and then run with
+``bash dv/mutants/run.sh --record m43 m44`` (``MUTANT_BUILD=build/mutants``,
+``MUTANT_JOBS=3``). Both survived that first run. ``sched_gate`` got two directed cases
+(see m43 and m44 below), and the same command then killed both.
+
+===  ======  =======  ==========  ==================  ==========  =================================
+id   unit    kind     operator    test                result      caught by
+===  ======  =======  ==========  ==================  ==========  =================================
+m43  sched   control  const_flip  unit-sched_gate     killed      FAIL line (new step case)
+m44  sched   data     plus_minus  unit-sched_gate     killed      FAIL line (new wrap case)
+===  ======  =======  ==========  ==================  ==========  =================================
+
+With these two rows the table holds 44: 40 killed, one equivalent (m03), three with their
+line gone (m04, m17, m38) and none waived.
+
 The rows that were waived or not killed by their test are explained here.
+
+m43 (``bf_gate_planner``) lets the restart after a phase step apply the hold or release
+advance to entry 0, where the Interface document (Hold and release) sets ``hold`` at the
+restart itself. ``sched_gate`` had run steps only with both advances at zero, so the
+mutant passed. The hold advance case now ends with a step of 20,000 ns taken while
+``hold`` is low. The test expects ``hold`` to stay low until the restart, where entry 0
+(set and hold) raises it, and then to follow the advances again. Against the mutant,
+``hold`` rises 300 ns before the restart and the test fails with ``hold across a step``.
+
+m44 (``bf_gate_sequencer``) subtracts the carry of the low word instead of adding it when the
+8,192 ns margin is added to ``t(A)`` or ``t(s)``. The carry is set only when the low 32 bits
+of that time are within 8,192 ns of wrapping, which no earlier case of ``sched_gate`` hit.
+A last step now lands 5,000 ns before such a wrap. The mutant then finds the restart time
+2^32 ns too early, restarts the list at once, and the test fails with ``gate states``.
 
 m03 (``bf_mac_port``) connects the ``wr_level`` output of the receive FIFO to the second
 element of ``rx_wr_level`` instead of the first. Nothing in the port reads

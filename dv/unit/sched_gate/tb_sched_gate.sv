@@ -688,7 +688,8 @@ module tb_sched_gate;
         admin_list[i].interval = i == 1 ? 2000 : 102 + 70 * i;
       end
       program_and_arm(Entries, 18_303, cycle_start + 15_446 + 12_443, 3000);
-      if (m_bound <= cycle_start + 15_446) fail("directed change has no cycle end before the bound");
+      if (m_bound <= cycle_start + 15_446)
+        fail("directed change has no cycle end before the bound");
       cut_target = cut_cycles + 1;
       wait_change(200_000);
       wait_cycles(4000);
@@ -778,8 +779,54 @@ module tb_sched_gate;
         end
       end
       if (start_time == 0) fail("hold phase never started");
+
+      // A step while hold is low keeps it low until the restart, where
+      // entry 0 raises it without the advance
+      begin
+        int held_cycles;
+        int after_cycles;
+        int steps_before;
+        held_cycles  = 0;
+        after_cycles = 0;
+        steps_before = steps_seen;
+        while ((phc_ns - model_oper_base) % 8000 < 3600 || (phc_ns - model_oper_base) % 8000 > 3700) begin
+          @(negedge clk);
+        end
+        request_step(longint'(20_000));
+        repeat (6000) begin
+          longint unsigned offset;
+          bit expected;
+          @(negedge clk);
+          #1;
+          if (steps_seen == steps_before) continue;
+          offset   = (phc_ns - model_oper_base) % 8000;
+          expected = m_holding ? 1'b0 : (offset >= 6000 - 300 || offset < 4000 - 500);
+          if (hold !== expected) begin
+            $display("t %0d offset %0d holding %b hold %b expected %b", phc_ns, offset, m_holding,
+                     hold, expected);
+            fail("hold across a step");
+          end
+          if (m_holding) held_cycles++;
+          else after_cycles++;
+        end
+        if (held_cycles < 2000 || after_cycles == 0) fail("step with hold advance not reached");
+      end
       hold_advance = '0;
       release_advance = '0;
+    end
+
+    // A step that lands just before the low word of the PHC wraps, so the
+    // restart time is found from T1 = t(s) + 8,192 ns with a carry into the
+    // high word
+    begin
+      longint unsigned wrap;
+      int restarts_before;
+      wrap = ((phc_ns >> 32) + 2) << 32;
+      restarts_before = restarts;
+      request_step(longint'(wrap - 5000 - phc_ns));
+      wait_cycles(20_000);
+      if (restarts == restarts_before || phc_ns < wrap)
+        fail("step across the word wrap not reached");
     end
 
     // Core reset in mid-cycle, then idle states and a fresh change

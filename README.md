@@ -144,7 +144,7 @@ on a machine shared with other builds.
 | reference counts and allocator | every cell freed exactly once | proven unbounded at small sizes | `make formal` |
 | sequence recovery | no sequence number passes twice within its history | proven unbounded at two instances, 15-cycle bounded run | `make formal` |
 | gate list swap | only at the change time | proven unbounded at 2 entries and 2 gates | `make formal` |
-| planted test faults | 30, at most two waived | 42 rows, all run on the present design: 38 killed, 1 equivalent (eqy), 3 lines gone, none waived | `make mutants` |
+| planted test faults | 30, at most two waived | 44 rows: 40 killed, 1 equivalent (eqy), 3 lines gone, none waived. Rows m43 and m44 ran alone (`bash dv/mutants/run.sh --record m43 m44`) | `make mutants` |
 | RAM macros at full size | every array over 4,096 bits in macros | 4,220 `fakeregfile_128x64` tiles, 2,304 of them in the cell RAM, counted after elaboration | `make synth` |
 
 ## Known issues
@@ -169,10 +169,11 @@ Not finished:
   the report reader have not run on the full netlist.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
-- The gate list engine has no mutant rows yet. They will be drawn once its
-  split into planner, executor and sequencer has settled. Rows m04, m17 and
-  m38 lost their lines. The whole table ran in `make mutants` on the
-  present design (38 killed, 1 equivalent, 3 lines gone).
+- The gate list engine has only the two mutant rows m43 and m44, one per
+  kind, as the draw gives one pair per unit test. Rows m04, m17 and m38
+  lost their lines. The whole table last ran in `make mutants` before the
+  guard band backlog of `bf_sched_port` changed. Since then only m41 to
+  m44 have run.
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
@@ -281,12 +282,18 @@ Weaknesses:
   `make top-pre_hold_release` saw two cuts by hold. With an idle port the
   64-ns minimum entry interval cannot tell a first fragment of 72 from one of
   76 bytes, and no test loads the backlog to do so.
-- The guard band backlog of the preemptable context drains at line rate
-  from a frame's selection, also while `hold` keeps the rest of a cut frame
-  back. When hold is released at a gate opening, that rest goes first and a
-  preemptable frame selected at the opening can run past its own close.
-  Not fixed and not tested; releasing hold a maximum frame time before the
-  opening avoids it.
+- The preemptable part of the guard band backlog stands still while `hold`
+  is high and for 8 cycles after it falls, and a rising `hold` adds 24
+  bytes for the cut (Interface document, Guard band). Both figures come from
+  the hold timing at the MAC and the cut rule, not from a measurement, and
+  the 24 bytes are added also when no frame is on the wire to be cut. An
+  express frame that cuts a preemptable frame adds the same 24 bytes to the
+  wire, which the backlog does not count.
+- An express frame's guard band test does not count a preemptable mPacket
+  already on the wire, so while `hold` is low an express frame can start up
+  to 117.6 ns late (with `addFragSize` 0) and end after its gate closes. The
+  Interface document says so and asks software to keep `hold` asserted
+  across each express close where that matters. No test drives it.
 - The timing of `hold` at the transmit MAC (third or fourth transmit edge
   after the scheduler changes it, Interface document, Frame preemption) is
   taken from the design's two-flop synchronizer and combinational cut
