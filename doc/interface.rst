@@ -1417,17 +1417,22 @@ gap and the preamble of the continuation). An express frame is tested with
 the express part as ``B`` and a preemptable frame with the sum of both
 parts. The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
 
-For example, take a list with a set and hold entry that opens only express
-class 7 for 2,000 ns and a set and release entry that opens classes 0 and 1
-for 600 ns, with preemption active and no advances. A class 0 frame of
+For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
+and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
+0.8 x 1,512 = 1,209.6 ns and may start, but not in any cycle with
+``t(n)`` above 8,790.4 ns.
+
+As an example with hold, take a list with a set and hold entry that opens
+only express class 7 for 2,000 ns and a set and release entry that opens
+classes 0 and 1 for 600 ns, with preemption active and no advances. A class 0 frame of
 1,500 bytes as sent is selected when classes 0 and 1 open and has about
 775 of its 1,524 wire bytes left in the preemptable part when hold rises
 600 ns later. With the 24 bytes of the cut the part holds about 800 bytes
 through the hold entry. When hold falls, a waiting class 1 frame of 1,000
 bytes as sent needs about 0.8 x (800 + 76) = 701 ns, more than the 600 ns
-before its gate closes, and does not start. On the wire the rest
-of the class 0 frame goes first, so the class 1 frame would have begun after
-its gate had closed.
+before its gate closes, and does not start. On the wire the rest of the
+class 0 frame goes first, so the class 1 frame would have begun after its
+gate had closed.
 
 An express frame's test does not count a preemptable mPacket that is
 already on the wire. While ``hold`` is low, an express frame can therefore
@@ -1438,11 +1443,6 @@ of a cut frame goes on before the next express frame is ready. Software
 that needs every express frame to end before its gate closes keeps hold
 asserted from ``HOLD_ADVANCE`` before each express window until that
 window has closed.
-
-For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
-and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
-0.8 x 1,512 = 1,209.6 ns and may start, but not in any cycle with
-``t(n)`` above 8,790.4 ns.
 
 Each port counts, per class, frames still being sent when their gate
 closed (``SCHED_OVERRUN``). A frame counts as being sent from its
