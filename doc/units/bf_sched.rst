@@ -505,6 +505,9 @@ Limits of the tests:
 * No legal stimulus makes an overrun counter count, so its counting path is
   not exercised. The tests only read the counters as zero.
 * No test steps the PHC while CQF frames are in flight.
+* The hold case of ``sched_port`` is one directed list. It does not vary the
+  point of the cut, the advances or ``addFragSize``, and no unit test
+  measures how late an express frame starts behind a preemptable mPacket.
 
 Not built yet
 -------------
