@@ -11,6 +11,7 @@ localparam bit [19:0] RegFdbAged = 20'h4_000C;
 localparam bit [19:0] RegTimeClampedRx = 20'h2_0048;
 localparam bit [19:0] RegTimeClampedTx = 20'h2_004C;
 localparam bit [19:0] RegTimeTwoStepDrops = 20'h2_0054;
+localparam bit [19:0] RegMacPortStatus = 20'h1_0000;
 
 // A frame this close to a reset may be counted, cut or lost, and the events
 // of a MAC reach the counters up to 234 cycles after the frame
@@ -158,6 +159,8 @@ function automatic counter_range_t expected_rx_counter(int code, int port);
     drop_e reason = i < sent_reason[port].size() ? sent_reason[port][i] : DROP_NONE;
     bit cut_through = i < sent_cut_through[port].size() && sent_cut_through[port][i];
     int error_code = receive_error_code(frame, port);
+    int continuations = frame.fragments - 1;
+    bit reassembly_error = continuations > 0 && error_code inside {2, 3};
     bit certain;
     if (before_core_reset(frame.end_ps)) continue;
     certain = !near_core_reset(frame.start_ps, frame.end_ps) &&
@@ -165,7 +168,7 @@ function automatic counter_range_t expected_rx_counter(int code, int port);
     case (code)
       0: add_count(range, error_code < 0, certain);
       1: add_count(range, error_code < 0 ? frame.data.size() : 0, certain);
-      2, 3, 4, 5: add_count(range, error_code == code, certain);
+      2, 3, 4, 5: add_count(range, error_code == code && !reassembly_error, certain);
       6, 17: add_count(range, !certain, 0);
       11: add_count(range, reason == DROP_VLAN, certain);
       12: add_count(range, reason == DROP_NO_DEST, certain);
@@ -173,10 +176,46 @@ function automatic counter_range_t expected_rx_counter(int code, int port);
       // only when it has ended before its header record got there
       // A good frame cut by a reset ends truncated and may count here too
       15: add_count(range, error_code >= 0 || !certain, certain && !cut_through);
+      // Merge sublayer: the fragments each frame arrived in. Next to a
+      // receive reset a continuation may be taken, or counted as an SMD
+      // error once the frame has been ended.
+      20: add_count(range, continuations, certain);
+      21: add_count(range, reassembly_error, certain);
+      23: add_count(range, certain ? 0 : continuations, 0);
+      24: add_count(range, continuations > 0 && !reassembly_error, certain);
       default: ;
     endcase
   end
   return range;
+endfunction
+
+// Continuations sent on port p, from the link partner's record. Where the
+// bridge cuts depends on wire timing that the transaction model does not
+// follow, so the tests check each cut point against the cut rule instead.
+// A continuation cut by a transmit reset is not in the record, and the
+// bridge may have counted it.
+function automatic counter_range_t expected_tx_fragments(int port);
+  counter_range_t range = '{0, 0};
+  foreach (mm_seen[port][i]) begin
+    if (mm_seen[port][i].kind != MP_CONTINUE || before_core_reset(mm_seen[port][i].end_ps)) continue;
+    range.low++;
+  end
+  range.high = range.low + mm_abandoned[port];
+  return range;
+endfunction
+
+// Rises of hold that the lists give, for CNT_TX_HOLD
+function automatic int hold_rises(int port);
+  if (port >= NumPorts || !u_gate_monitor.hold_planned[port]) return 0;
+  return u_gate_monitor.hold_rise_ps[port].size();
+endfunction
+
+// Verify status at the end: 0 without verification, else succeeded when
+// the link partner answers verifies, and failed when it does not
+function automatic int expected_verify_status(int port);
+  bit answered = (pair_link && port == PairPort) || (mm_enable[port] && mm_respond_enable[port]);
+  if (!model.ports[port].verify_enable) return 0;
+  return answered ? 2 : 3;
 endfunction
 
 // Transmit side of port p, from the copies the scoreboard matched and the
@@ -231,6 +270,7 @@ endfunction
 
 function automatic counter_range_t expected_port_range(int code, int index);
   if (index == HostPort) return expected_host_counter(code);
+  if (code == 19) return expected_tx_fragments(index);
   if (code inside {7, 8, 9, 10}) return expected_tx_counter(code, index);
   return expected_rx_counter(code, index);
 endfunction
@@ -290,8 +330,7 @@ task automatic compare_counter(string name, longint unsigned value, counter_rang
     tb_error($sformatf("%s is %0d, the model counts %0d", name, value, range.low));
   end else if (value < longint'(range.low) || value > longint'(range.high)) begin
     tb_error($sformatf(
-             "%s is %0d, the model counts %0d to %0d next to a reset", name, value, range.low,
-             range.high));
+             "%s is %0d, the model allows %0d to %0d", name, value, range.low, range.high));
   end
 endtask
 
@@ -326,8 +365,33 @@ task automatic check_end_counters();
         waived++;
         continue;
       end
+      // Hold keeps rising while the lists run, so the count may move
+      // during the read
+      if (code == 25) begin
+        counter_range_t holds;
+        holds.low = hold_rises(index);
+        read_counter(code, index, value);
+        holds.high = hold_rises(index);
+        compare_counter(name, value, holds, compared);
+        continue;
+      end
       read_counter(code, index, value);
       compare_counter(name, value, expected_port_range(code, index), compared);
+    end
+  end
+
+  // Verify status and preemption active of the ports with preemption
+  for (int p = 0; p < NumPorts; p++) begin
+    int wanted;
+    bit active;
+    if (!model.ports[p].preempt_enable) continue;
+    wanted = expected_verify_status(p);
+    active = wanted != 3;
+    reg_read(RegMacPortStatus + 20'('h100 * p), word);
+    compared++;
+    if (int'(word[5:4]) != wanted || word[3] != active) begin
+      tb_error($sformatf("PORT_STATUS of port %0d shows verify status %0d and preemption active %0b, the model gives %0d and %0b",
+                         p, word[5:4], word[3], wanted, active));
     end
   end
 

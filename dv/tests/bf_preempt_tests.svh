@@ -453,6 +453,12 @@ task automatic test_uc2_preempt();
   check_count("receive errors seen by the link monitors", mm_receive_errors[PairPort] +
               mm_receive_errors[NumPorts + PairPort], 0);
   finish_pair();
+
+  // The end check reads the first bridge. Of the second bridge only the
+  // port 7 counters above are compared, because its ingress frames go to
+  // its own model and no receive log or reason is kept for them.
+  counter_not_predicted(13, PairPort, "the test compares it with the copies the scoreboard found missing");
+  check_end_counters();
 endtask
 
 // Single-bridge set-up with merge sublayer partners on the given ports
@@ -558,6 +564,7 @@ task automatic test_pre_verify();
   expect_counter("CNT_RX_ASSEMBLY_ERR of port 0", CounterRxAssemblyError, 0, 0);
   expect_counter("CNT_TX_FRAMES of port 1", CounterTxFrames, 1, sent_to_port1);
   finish_partners(8'b0000_1011);
+  check_end_counters();
 endtask
 
 // Fragment and frame counts: the partner cuts frames into up to nine
@@ -700,6 +707,7 @@ task automatic test_pre_fragments();
   expect_counter("CNT_TX_FRAGMENTS of port 6", CounterTxFragments, 6, count_mpackets(6, MP_CONTINUE));
   expect_counter("CNT_TX_FRAMES of port 6", CounterTxFrames, 6, to_port6);
   finish_partners(8'b0100_0011);
+  check_end_counters();
 endtask
 
 // Corner case: an express frame arriving while the preemptable frame has
@@ -829,6 +837,7 @@ task automatic test_pre_sweep();
   expect_counter("CNT_TX_FRAGMENTS of port 1", CounterTxFragments, 1, count_mpackets(1, MP_CONTINUE));
   expect_counter("CNT_TX_FRAGMENTS of port 4", CounterTxFragments, 4, count_mpackets(4, MP_CONTINUE));
   finish_partners(8'b0001_0010);
+  check_end_counters();
 endtask
 
 // Resets in mid-fragment. A transmit reset of port 1 while a continuation
@@ -926,7 +935,11 @@ task automatic test_pre_resets();
                  0, smd_errors_before + 3);
   expect_counter("CNT_RX_ASSEMBLY_ERR of port 0", CounterRxAssemblyError, 0, 0);
   expect_counter("CNT_RX_ASSEMBLY_OK of port 0", CounterRxAssemblyOk, 0, 6);
+  scoreboard.finish();
+  check_tx_reset_drops(1);
   finish_partners(8'b0000_0011);
+  counter_not_predicted(14, 1, "the test compares it with the copies its transmit reset cost");
+  check_end_counters();
 endtask
 
 // Guard band and hold with preemption, against the scheduler model
@@ -1182,6 +1195,10 @@ task automatic test_pre_guard_band();
   check_hold_count("pre_guard_band", 1);
   sched_check_monitor("pre_guard_band");
   finish_partners(8'b0000_0010);
+  if (overruns != 0) begin
+    counter_not_predicted(CodeSchedCounters, 1, "the test compares SCHED_OVERRUN of class 0 with the model's start decisions");
+  end
+  check_end_counters();
 endtask
 
 // Hold and release from a gate list: port 1 runs a 10 us cycle with an
@@ -1275,6 +1292,7 @@ task automatic test_pre_hold_release();
   expect_counter("pre_hold_release: CNT_TX_FRAGMENTS of port 1", CounterTxFragments, 1, count_mpackets(1, MP_CONTINUE));
   sched_check_monitor("pre_hold_release");
   finish_partners(8'b0000_0010);
+  check_end_counters();
 endtask
 
 `BF_TEST(uc2_preempt)
