@@ -1088,14 +1088,21 @@ endfunction
 
 // Design review case 15: guard band with preemption at the lengths around
 // the shortest frame the MAC can cut. Port 1 opens class 0 in a narrow
-// window of 96 ns and a wide one of 160 ns per 8 us cycle, with hold at each
-// close and release 1.5 us before each opening. Known lengths of 123 to 129
-// bytes come from port 0 (store-and-forward), and frames of unknown length
-// from port 2, which is still sending them when their window opens.
+// window of 96 ns and a wide one of 160 ns per 8 us cycle, with hold
+// 128 ns after each close and release 1.5 us before each opening. Known
+// lengths of 123 to 129 bytes come from port 0 (store-and-forward), and
+// frames of unknown length from port 2, which is still sending them when
+// their window opens.
+//
+// Hold rises after the close, not at it. A frame selected at an opening
+// reaches XGMII up to 194 ns later (selection delay, selection to wire and
+// the merge sublayer's look-ahead), so hold at the close kept every frame
+// back until the release and none was ever cut.
 localparam longint GuardCycleNs = 8000;
 localparam longint GuardNarrowNs = 96;
 localparam longint GuardWideNs = 160;
 localparam longint GuardReleaseNs = 1500;
+localparam longint GuardHoldDelayNs = 128;
 
 task automatic test_pre_guard_band();
   bf_frame templates[$];
@@ -1123,10 +1130,12 @@ task automatic test_pre_guard_band();
   // List of port 1 and its hold edges
   list.add(8'h80, GuardReleaseNs, OpSetRelease);
   list.add(8'h81, GuardNarrowNs);
-  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardNarrowNs, OpSetHold);
+  list.add(8'h80, GuardHoldDelayNs);
+  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardNarrowNs - GuardHoldDelayNs, OpSetHold);
   list.add(8'h80, GuardReleaseNs, OpSetRelease);
   list.add(8'h81, GuardWideNs);
-  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardWideNs, OpSetHold);
+  list.add(8'h80, GuardHoldDelayNs);
+  list.add(8'h80, GuardCycleNs / 2 - GuardReleaseNs - GuardWideNs - GuardHoldDelayNs, OpSetHold);
   list.cycle_time = GuardCycleNs;
   list.base_time = u_gate_monitor.phc_now + 20000;
   reg_write(sched_reg(1, SchedHoldAdvance), 0);
