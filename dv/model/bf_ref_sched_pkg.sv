@@ -144,6 +144,59 @@ package bf_ref_sched_pkg;
     return cycles_to_close < cycles_sending;
   endfunction
 
+  // Hold from its edges in simulation time
+  function automatic bit hold_at(real at_ps, const ref real rises[$], const ref real falls[$]);
+    real rise_ps = -1.0;
+    real fall_ps = -1.0;
+    foreach (rises[r]) if (rises[r] <= at_ps) rise_ps = rises[r];
+    foreach (falls[f]) if (falls[f] <= at_ps) fall_ps = falls[f];
+    return rise_ps >= 0.0 && rise_ps > fall_ps;
+  endfunction
+
+  // The two parts of B of a port in the cycle before at_ps, for one
+  // preemptable and one express selection (a time below zero is none).
+  // Each part gets its wire bytes in the cycle after the selection. A cycle
+  // takes 4 bytes, off the express part first. The preemptable part loses
+  // nothing while hold is set or in the 8 cycles after it fell, and gains
+  // 24 bytes at a rise of hold.
+  function automatic void backlog_parts(real preemptable_select_ps, int preemptable_bytes,
+                                        real express_select_ps, int express_bytes, real at_ps,
+                                        real rises[$], real falls[$], output int preemptable_part,
+                                        output int express_part);
+    real first_ps = preemptable_select_ps;
+    bit hold_last = 0;
+    int since_hold = 9;
+    preemptable_part = 0;
+    express_part = 0;
+    if (express_select_ps >= 0.0 && (first_ps < 0.0 || express_select_ps < first_ps)) first_ps = express_select_ps;
+    if (first_ps < 0.0) return;
+    hold_last = hold_at(first_ps, rises, falls);
+    for (int n = 1; first_ps + real'(n) * CorePeriodPs < at_ps - CorePeriodPs / 2.0; n++) begin
+      real now_ps = first_ps + real'(n) * CorePeriodPs;
+      bit hold_now = hold_at(now_ps, rises, falls);
+      int take = 4;
+      if (preemptable_select_ps >= 0.0 && now_ps > preemptable_select_ps &&
+          now_ps - preemptable_select_ps < 1.5 * CorePeriodPs) begin
+        preemptable_part += preemptable_bytes;
+      end
+      if (express_select_ps >= 0.0 && now_ps > express_select_ps &&
+          now_ps - express_select_ps < 1.5 * CorePeriodPs) begin
+        express_part += express_bytes;
+      end
+      if (hold_now && !hold_last && preemptable_part != 0) preemptable_part += 24;
+      since_hold = hold_now ? 0 : (since_hold < 9 ? since_hold + 1 : 9);
+      if (express_part >= take) begin
+        express_part -= take;
+        take = 0;
+      end else begin
+        take -= express_part;
+        express_part = 0;
+      end
+      if (since_hold >= 9) preemptable_part = preemptable_part > take ? preemptable_part - take : 0;
+      hold_last = hold_now;
+    end
+  endfunction
+
   typedef struct {
     longint at_ns;
     bit value;

@@ -1304,6 +1304,208 @@ task automatic test_pre_hold_release();
   check_end_counters();
 endtask
 
+// Guard band backlog of a frame cut by hold. Port 1 runs a 2 us cycle of
+// an express window of 1,400 ns (set and hold, class 7) and a preemptable
+// window of 600 ns (set and release, classes 0 and 1), advances 0. A
+// 1,504-byte class 0 frame is selected at a preemptable opening and cut by
+// hold at the next express opening, where a 1,504-byte express frame is
+// waiting. The express frame is tested with the express part of B alone,
+// so it starts in that window, although the held rest of the class 0 frame
+// would not leave it room. A 1,004-byte class 1 frame that waits at the
+// release is tested with both parts, which still hold that rest, so it
+// starts one cycle later.
+localparam longint GuardHoldCycleNs = 2000;
+localparam longint GuardHoldExpressNs = 1400;
+localparam int GuardHoldFirstCycle = 2;
+
+task automatic test_pre_guard_hold();
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  longint cycle_at;
+  real express_opens[$];
+  real express_closes[$];
+  real opens[$];
+  real closes[$];
+  real rises[$];
+  real falls[$];
+  real delay_ps = real'(sched_latency.select_delay_cycles) * CorePeriodPs;
+  real cut_open_ps;
+  real express_open_ps;
+  real first_release_ps;
+  real second_release_ps;
+  real express_from[$];
+  real express_to[$];
+  int cut_window;
+  int cut_index;
+  int express_index;
+  int waiting_index;
+  int cut_bytes;
+  int express_bytes;
+  int waiting_bytes;
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  bf_sched_item items[$];
+  watchdog_cycles = 2_000_000;
+  model.ports[3].default_pcp = 3'd1;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h80, GuardHoldExpressNs, OpSetHold);
+  list.add(8'h03, GuardHoldCycleNs - GuardHoldExpressNs, OpSetRelease);
+  list.cycle_time = GuardHoldCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 0);
+  reg_write(sched_reg(1, SchedReleaseAdvance), 0);
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+
+  // The class 0 frame is complete before its window and the express frame
+  // before its own. The class 1 frame comes after the class 0 selection.
+  cycle_at = change_at + GuardHoldFirstCycle * GuardHoldCycleNs + GuardHoldExpressNs;
+  send_at(0, preempt_frame(template_of_length(templates, 1504), 1, 0, 0, 3'd0),
+          phc_to_ps(cycle_at - 1800, 3.2));
+  send_at(2, preempt_frame(template_of_length(templates, 1504), 1, 2, 0, 3'd7),
+          phc_to_ps(cycle_at - 1100, 3.2));
+  send_at(3, preempt_frame(template_of_length(templates, 1004), 1, 3, 0, 3'd1),
+          phc_to_ps(cycle_at, 3.2));
+  sched_wait_change(1, change_at);
+  wait_sent_and_received();
+  while (u_gate_monitor.phc_now < cycle_at + 3 * GuardHoldCycleNs) @(posedge clk_core);
+  wait_egress_quiet(2_000_000.0);
+
+  // The three copies, by their ingress port
+  sched_collect(1);
+  items = sched_ports[1].items;
+  cut_index = -1;
+  express_index = -1;
+  waiting_index = -1;
+  foreach (items[k]) begin
+    case (items[k].copy.ingress)
+      0: cut_index = k;
+      2: express_index = k;
+      3: waiting_index = k;
+      default: ;
+    endcase
+  end
+  check_count("pre_guard_hold: copies at port 1", items.size(), 3);
+  if (cut_index < 0 || express_index < 0 || waiting_index < 0) begin
+    tb_error("pre_guard_hold: a copy never left port 1");
+    return;
+  end
+  cut_bytes = items[cut_index].length + 20;
+  express_bytes = items[express_index].length + 20;
+  waiting_bytes = guard_band_bytes(items[waiting_index].length, 1, 1, 0, 1522);
+
+  // Windows from the lists, hold from the model's edges
+  class_windows(1, 0, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  class_windows(1, 7, u_gate_monitor.record[1].change_ps[0], express_opens, express_closes);
+  rises = u_gate_monitor.hold_rise_ps[1];
+  falls = u_gate_monitor.hold_fall_ps[1];
+  cut_window = -1;
+  foreach (opens[w]) begin
+    if (opens[w] < items[cut_index].seen_start_ps - sched_latency.select_to_wire_ps[1] - delay_ps -
+        PreemptableLookAheadPs - sched_latency.slack_ps) continue;
+    cut_window = w;
+    break;
+  end
+  if (cut_window < 0 || cut_window + 2 >= opens.size()) begin
+    tb_error("pre_guard_hold: the class 0 frame did not start in a window the lists give");
+    return;
+  end
+  cut_open_ps = opens[cut_window];
+  first_release_ps = opens[cut_window+1];
+  second_release_ps = opens[cut_window+2];
+  express_open_ps = -1.0;
+  foreach (express_opens[w]) begin
+    if (express_opens[w] > cut_open_ps) begin
+      express_open_ps = express_opens[w];
+      break;
+    end
+  end
+  if (express_open_ps < 0.0) begin
+    tb_error("pre_guard_hold: no express window after the class 0 window");
+    return;
+  end
+
+  // Decisions of the model with the class 0 selection anywhere in its
+  // selection delay, at the first and the last cycle a selection may take
+  begin
+    bit express_alone[2];
+    bit express_with_rest[2];
+    bit first_window[2];
+    bit second_window[2];
+    real express_close_ps = first_release_ps;
+    foreach (express_alone[s]) begin
+      real select_ps = cut_open_ps + real'(s) * delay_ps;
+      int preemptable_part;
+      int express_part;
+      real late_ps = real'(s) * delay_ps;
+      backlog_parts(select_ps, cut_bytes, -1.0, 0, express_open_ps + late_ps, rises, falls,
+                    preemptable_part, express_part);
+      express_alone[s] = guard_fits(express_part + items[express_index].length + 8, 0.0,
+                                    (express_close_ps - express_open_ps - late_ps) / 1000.0);
+      express_with_rest[s] = guard_fits(preemptable_part + express_part + items[express_index].length + 8,
+                                        0.0, (express_close_ps - express_open_ps - late_ps) / 1000.0);
+      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
+                    first_release_ps + late_ps, rises, falls, preemptable_part, express_part);
+      first_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
+                                   (closes[cut_window+1] - first_release_ps - late_ps) / 1000.0);
+      tb_note($sformatf("pre_guard_hold: class 0 selected %.1f ns after its opening: B at the release %0d + %0d bytes",
+                        late_ps / 1000.0, preemptable_part, express_part));
+      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
+                    second_release_ps + late_ps, rises, falls, preemptable_part, express_part);
+      second_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
+                                    (closes[cut_window+2] - second_release_ps - late_ps) / 1000.0);
+      tb_note($sformatf("pre_guard_hold: B at the second release %0d + %0d bytes", preemptable_part,
+                        express_part));
+    end
+    if (!(express_alone[0] && express_alone[1]) || express_with_rest[0] || express_with_rest[1] ||
+        first_window[0] || first_window[1] || !(second_window[0] && second_window[1])) begin
+      tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, first release %0b%0b, second %0b%0b)",
+                         express_alone[0], express_alone[1], express_with_rest[0], express_with_rest[1],
+                         first_window[0], first_window[1], second_window[0], second_window[1]));
+    end
+  end
+
+  // Starts on XGMII against the decisions
+  begin
+    real express_low = express_open_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    real express_high = express_open_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
+        express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs + sched_latency.slack_ps;
+    real waiting_low = second_release_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    real waiting_high = second_release_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
+        PreemptableLookAheadPs + sched_latency.slack_ps;
+    real express_seen = items[express_index].seen_start_ps;
+    real waiting_seen = items[waiting_index].seen_start_ps;
+    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns; express started %.1f ns, class 1 %.1f ns",
+                      cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
+                      second_release_ps / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0));
+    if (express_seen < express_low || express_seen > express_high) begin
+      tb_error($sformatf("pre_guard_hold: express frame started at %.1f ns, the model selects it at the opening at %.1f ns (start %.1f to %.1f ns)",
+                         express_seen / 1000.0, express_open_ps / 1000.0, express_low / 1000.0,
+                         express_high / 1000.0));
+    end
+    if (waiting_seen < waiting_low || waiting_seen > waiting_high) begin
+      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back at the release at %.1f ns and selects it at %.1f ns (start %.1f to %.1f ns)",
+                         waiting_seen / 1000.0, first_release_ps / 1000.0, second_release_ps / 1000.0,
+                         waiting_low / 1000.0, waiting_high / 1000.0));
+    end
+  end
+
+  // The class 0 frame is cut by hold, as the cut rule allows
+  foreach (express_opens[w]) begin
+    express_from.push_back(express_opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
+    express_to.push_back(express_closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
+  end
+  check_hold_cuts("pre_guard_hold", 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
+  if (hold_cuts == 0) tb_error("pre_guard_hold: cover: the class 0 frame was not cut by hold");
+  sched_check_monitor("pre_guard_hold");
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
 `BF_TEST(uc2_preempt)
 `BF_TEST(pre_verify)
 `BF_TEST(pre_fragments)
@@ -1311,3 +1513,4 @@ endtask
 `BF_TEST(pre_resets)
 `BF_TEST(pre_guard_band)
 `BF_TEST(pre_hold_release)
+`BF_TEST(pre_guard_hold)
