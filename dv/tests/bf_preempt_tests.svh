@@ -1096,8 +1096,9 @@ endfunction
 //
 // Hold rises after the close, not at it. A frame selected at an opening
 // reaches XGMII up to 194 ns later (selection delay, selection to wire and
-// the merge sublayer's look-ahead), so hold at the close kept every frame
-// back until the release and none was ever cut.
+// the merge sublayer's look-ahead). With hold at the close, hold can reach
+// the MAC before the frame's first word, and the MAC then starts the frame
+// only after the release, whole.
 localparam longint GuardCycleNs = 8000;
 localparam longint GuardNarrowNs = 96;
 localparam longint GuardWideNs = 160;
