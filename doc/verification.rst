@@ -887,9 +887,10 @@ Tests
        before the respond. ``CNT_DROP_ADMISSION`` of port 7 equals the missing
        copies, and ``CNT_TX_FRAGMENTS``, ``CNT_RX_FRAGMENTS``,
        ``CNT_RX_ASSEMBLY_OK``, ``CNT_RX_ASSEMBLY_ERR``, ``CNT_TX_FRAMES`` and
-       ``CNT_RX_FRAMES`` at both ends equal the monitors' records. Cover: a
-       frame cut on the link in each direction, an express frame inside a
-       preemptable frame, all four frame counts.
+       ``CNT_RX_FRAMES`` at both ends equal the monitors' records. Every
+       counter of the first bridge in the end check. Cover: a frame cut on
+       the link in each direction, an express frame inside a preemptable
+       frame, all four frame counts.
    * - ``make top-pre_verify``
      - ``VERIFY_TIME`` 8 (3.3 µs). Port 1 verifies against a partner that
        drops the first two verifies, with preemptable and express traffic
@@ -903,7 +904,8 @@ Tests
        while failed, status 0 with preemption active when verification is
        disabled, ``PREEMPT_EVENT`` bits 1 and 3, the partner's own
        verification succeeded, ``CNT_RX_FRAGMENTS`` and
-       ``CNT_RX_ASSEMBLY_OK`` of port 0, ``CNT_TX_FRAMES`` of port 1.
+       ``CNT_RX_ASSEMBLY_OK`` of port 0, ``CNT_TX_FRAMES`` of port 1. The
+       end check.
    * - ``make top-pre_fragments``
      - The partner of port 0 sends 24 frames, one cut into nine fragments,
        the others at up to five random bytes, with express frames between
@@ -915,7 +917,7 @@ Tests
        bridge, all four frame counts, express frames between fragments, a
        frame in three fragments with fragment counts 0 and 1, a frame cut on
        port 6 with every non-final fragment at least 192 bytes. Fragment,
-       assembly and frame counters of ports 0, 1 and 6.
+       assembly and frame counters of ports 0, 1 and 6, and the end check.
    * - ``make top-pre_sweep``
      - The corner case of the requirements. Preemptable frames of 120 to 136
        bytes (a remainder of 56 to 72 bytes behind the first 64) leave ports
@@ -925,7 +927,8 @@ Tests
      - No fragment under 64 bytes, every express wait within the bound plus
        20 core cycles (against its mean idle latency over 12 samples),
        frames under 128 bytes never cut, and every length from 128 bytes cut
-       at least once. ``CNT_TX_FRAGMENTS`` of ports 1 and 4.
+       at least once. ``CNT_TX_FRAGMENTS`` of ports 1 and 4, and the end
+       check.
    * - ``make top-pre_resets``
      - A transmit reset of port 1 while a continuation of an open frame is
        on the wire, with the partner dropping the first verify after it
@@ -936,7 +939,8 @@ Tests
        cut by a receive reset is delivered, the frames after them arrive
        whole, ``CNT_RX_TRUNCATED`` counts one per receive reset,
        ``CNT_RX_SMD_ERROR`` the three continuations after them,
-       ``CNT_RX_ASSEMBLY_ERR`` none.
+       ``CNT_RX_ASSEMBLY_ERR`` none, ``CNT_DROP_TX_RESET`` of port 1 the
+       copies its transmit reset cost. The end check.
 
 The sweep places
 the express frame by its ingress time, so its arrival at the MAC moves by a
@@ -947,7 +951,7 @@ per-frame prediction of the cut point.
 Guard band and hold with a gate list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two tests run a gate list with set and hold and set and release entries on
+Three tests run a gate list with set and hold and set and release entries on
 port 1, with a verified partner. The gate monitor compares ``u_sched.hold``
 in every cycle with the edges the lists give (``T - HOLD_ADVANCE`` and
 ``T - RELEASE_ADVANCE``, entry 0 at the change itself), one cycle late
@@ -968,8 +972,8 @@ express frame may wait.
      - checks
    * - ``make top-pre_guard_band``
      - Design review case 15. Class 0 of port 1 (preemptable) opens for
-       96 ns and for 160 ns in an 8 µs cycle, with hold at each close and
-       release 1.5 µs before each opening. Port 0 queues frames of 123, 124,
+       96 ns and for 160 ns in an 8 µs cycle, with hold 128 ns after each
+       close and release 1.5 µs before each opening. Port 0 queues frames of 123, 124,
        127, 128, 1,000, 125, 129 and 126 bytes (store-and-forward), and port
        2 sends 1,500-byte cut-through frames that are still arriving when a
        narrow and two wide windows open (unknown length).
@@ -978,7 +982,7 @@ express frame may wait.
        after the release that follows. A frame that cannot be cut on the
        wire no longer than its window. Hold and cuts as above,
        ``SCHED_OVERRUN`` of class 0 as the model, ``CNT_TX_HOLD`` equal to
-       the rises of the lists.
+       the rises of the lists, the end check. Cover: a frame cut by hold.
    * - ``make top-pre_hold_release``
      - A 10 µs cycle on port 1: an express window of 2 µs (set and hold,
        advance 300 ns) and a preemptable window of 8 µs (set and release,
@@ -987,9 +991,35 @@ express frame may wait.
      - Express frames whole inside their window, allowing the express wait
        bound of use case 2 once hold has fallen, hold and cuts as above,
        every frame byte for byte, ``CNT_TX_HOLD`` and ``CNT_TX_FRAGMENTS``,
-       no overrun.
+       no overrun, the end check.
+   * - ``make top-pre_guard_hold``
+     - A 2 µs cycle on port 1: an express window of 1,400 ns (set and
+       hold, class 7) and a preemptable window of 600 ns (set and release,
+       classes 0 and 1), advances 0. A 1,504-byte class 0 frame starts at a
+       preemptable opening, and at the next express opening a 1,504-byte
+       express frame waits. A 1,004-byte class 1 frame arrives after the
+       class 0 selection.
+     - The model follows ``B`` in its two parts, with the held rest of the
+       class 0 frame, and must find that the express frame fits with the
+       express part alone but would not with the rest, and that the class 1
+       frame does not fit at the first release but fits at the next. The
+       express frame starts within the selection delay and the express
+       bound of its opening, the class 1 frame within the selection delay
+       of the second release. The class 0 frame cut by hold as above, the
+       end check.
 
-Results of the preemption tests, seed 7:
+In ``pre_guard_band`` hold rises 128 ns after each close. A frame selected
+at an opening reaches XGMII up to 194 ns later by the testbench's latency
+bounds (eight cycles of selection delay, 117.6 ns from selection to XGMII and
+51.2 ns of look-ahead in the merge sublayer). With hold at the close, hold
+can reach the MAC before the frame's first word, and the MAC then keeps the
+frame until the release and sends it whole. The rules allow that, because
+the guard band is defined at selection, but then no frame is cut by hold.
+
+Results of the preemption tests, seed 7. These runs predate the end-of-test
+counter check of the preemption tests, the hold 128 ns after each close in
+``pre_guard_band`` and the test ``pre_guard_hold``, none of which has been
+run yet:
 
 .. list-table::
    :header-rows: 1
@@ -1012,16 +1042,16 @@ Results of the preemption tests, seed 7:
      - 69 continuations from the partner, 2 fragment count wraps from the
        bridge, smallest non-final fragment 196 bytes with addFragSize 2
    * - ``make top-pre_guard_band``
-     - fails
-     - the 124-byte frame is selected in the 96 ns window (old rows), and 7
-       later starts move with it. Hold 45 edges and gates 47 changes all in
-       their exact cycle, 11 frames byte for byte, one cut by hold with a
-       68-byte first fragment, the cut-through frames held at the MAC until
-       the release
+     - fails (README, Known issues)
+     - start decisions as the guard band rows give them, but with hold at
+       each close no frame was cut by hold, so the cover point was missed
    * - ``make top-pre_hold_release``
      - passes
      - 36 express frames inside their windows, hold 14 edges in their exact
        cycle, 2 cuts by hold, 68 frames byte for byte
+   * - ``make top-pre_guard_hold``
+     - not run
+     - no figure yet
 
 Stream policing and FRER tests
 ------------------------------
@@ -1359,8 +1389,8 @@ than one capture in ten is left out.
 Counters at the end of a test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of the top, pipeline, design-review and time groups ends with
-``check_end_counters``, once its traffic has drained. It reads every
+Every test of the top, pipeline, design-review, time and preemption groups
+ends with ``check_end_counters``, once its traffic has drained. It reads every
 per-port code of every index, the 16 per-stream codes of every handle the
 model knows (identified, filtered, recovered or numbered, and handle 0),
 ``SCHED_CHANGE_ERRORS`` and ``SCHED_OVERRUN`` of every port,
@@ -1378,6 +1408,27 @@ may be counted, cut or dropped for initialization, so it widens the
 expected value to a range instead of an exact count. Counts from before the
 last core reset are cleared, and per-stream counters are not compared after
 a core reset in mid-test, because the model's stream counts survive it.
+
+The merge sublayer codes follow the same scheme. A frame that the link
+partner sent in n mPackets adds n - 1 to ``CNT_RX_FRAGMENTS`` and one to
+``CNT_RX_ASSEMBLY_OK`` (or to ``CNT_RX_ASSEMBLY_ERR`` when it ends bad).
+Next to a receive reset its continuations may instead count in
+``CNT_RX_SMD_ERROR``, which is otherwise zero. ``CNT_TX_FRAGMENTS`` is taken
+from the continuations that the partner received, because where the bridge
+cuts depends on wire timing that the transaction model does not follow. The
+cut points themselves are checked by the preemption tests. A continuation cut
+by a transmit reset is not in the partner's record and may or may not be
+counted. ``CNT_TX_HOLD`` must lie between the rises of hold that the lists
+give before and after the read, because the lists keep running. For every
+port with preemption enabled in the model, ``PORT_STATUS`` must show verify
+status succeeded and preemption active when the partner answers verifies,
+failed when it does not, and status 0 with preemption active without
+verification.
+
+In the bridge pair of ``uc2_preempt`` the check reads the first bridge. The
+second bridge's ingress frames go to its own model, which keeps no receive
+log or drop reasons, so of its counters only those of port 7 that the test
+compares with the link monitors are checked.
 
 A counter that the model cannot predict in a test is listed in that test
 with ``counter_not_predicted`` and its reason, and the log names every
@@ -1410,14 +1461,25 @@ such counter. The lists are:
        handles 5 and 6
      - the streams are written to the bridge only, and the test compares
        ``CNT_STREAM_SDU`` with the oversize frames it sent
+   * - ``uc2_preempt``
+     - ``CNT_DROP_ADMISSION`` of port 7
+     - compared by the test with the copies the scoreboard found missing
+   * - ``pre_resets``
+     - ``CNT_DROP_TX_RESET`` of port 1
+     - compared by the test with the copies its transmit reset cost
+   * - ``pre_guard_band``
+     - ``SCHED_OVERRUN`` and ``SCHED_CHANGE_ERRORS`` of port 1, only when
+       the model predicts an overrun
+     - the test compares ``SCHED_OVERRUN`` of class 0 with the model's start
+       decisions
 
 The model predicts zero for ``CNT_TX_UNDERRUN``, ``CNT_DROP_ADMISSION``,
-``CNT_DROP_TX_RESET``, ``CNT_LEARN_DROP``, ``CNT_DROP_NO_CELL``, the merge
-sublayer codes and ``CNT_HOST_DROP`` outside the lists above, and for a
+``CNT_DROP_TX_RESET``, ``CNT_LEARN_DROP``, ``CNT_DROP_NO_CELL`` and
+``CNT_HOST_DROP`` outside the lists above, and for a
 bad frame of a cut-through port it accepts ``CNT_DROP_BAD_FRAME`` with or
 without a count, because whether such a frame had ended before its header
 was complete depends on its length against the header point. The
-scheduler, preemption and stream tests do not call the check yet.
+scheduler and stream tests do not call the check yet.
 
 What the counter tests do not cover:
 

@@ -185,8 +185,12 @@ Failing tests:
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
 - `make top-pre_guard_band` (design review case 15): the start decisions
-  now follow the guard band rows of the Interface document, but no frame is
-  cut by hold in the run, so a cover point of the test is not reached.
+  follow the guard band rows of the Interface document, but with hold at
+  each close no frame was cut by hold, so a cover point was not reached.
+  Hold now rises 128 ns after each close (Verification document, Frame
+  preemption tests), and the test has not been run since.
+- `make top-pre_guard_hold`: new directed test of the guard band backlog
+  under hold, for the scheduler change merged with it. Not run yet.
 - `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
@@ -289,6 +293,17 @@ Weaknesses:
   the 24 bytes are added also when no frame is on the wire to be cut. An
   express frame that cuts a preemptable frame adds the same 24 bytes to the
   wire, which the backlog does not count.
+- A preemptable frame selected at the opening of a short window reaches
+  XGMII up to about 194 ns later by the testbench's latency bounds. If hold
+  rises at the close of a window shorter than that, the MAC keeps the frame
+  until the release and sends it whole, outside its window. The guard band is
+  defined at selection, so the rules allow it, and the Interface document
+  gives no bound on selection to XGMII that software could plan hold with.
+- The end-of-test counter check takes `CNT_TX_FRAGMENTS` from the link
+  partner's record, not from the model, because the model does not follow
+  where the bridge cuts, and it bounds `CNT_TX_HOLD` by the rises the lists
+  give before and after the read. The second bridge of `make top-uc2_preempt`
+  is checked only on the port 7 counters that the test compares.
 - An express frame's guard band test does not count a preemptable mPacket
   already on the wire, so while `hold` is low an express frame can start up
   to 117.6 ns late (with `addFragSize` 0) and end after its gate closes. The
