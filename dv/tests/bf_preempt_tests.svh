@@ -1314,7 +1314,9 @@ endtask
 // so it starts in that window, although the held rest of the class 0 frame
 // would not leave it room. A 1,004-byte class 1 frame that waits at the
 // release is tested with both parts, which still hold that rest, so it
-// starts one cycle later.
+// is selected one cycle later. It goes on the wire behind the last
+// fragment of the class 0 frame, which does not fit into one preemptable
+// window and is cut by hold once more.
 localparam longint GuardHoldCycleNs = 2000;
 localparam longint GuardHoldExpressNs = 1400;
 localparam int GuardHoldFirstCycle = 2;
@@ -1478,8 +1480,13 @@ task automatic test_pre_guard_hold();
     real waiting_low = second_release_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
     real waiting_high = second_release_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         PreemptableLookAheadPs + sched_latency.slack_ps;
+    real rest_end_ps = items[cut_index].seen_end_ps + real'(GapBytes) * ByteTimePs + sched_latency.slack_ps;
     real express_seen = items[express_index].seen_start_ps;
     real waiting_seen = items[waiting_index].seen_start_ps;
+
+    // The rest of the class 0 frame, which hold may have cut again at the
+    // next express opening, goes on the wire before the class 1 frame
+    if (rest_end_ps > waiting_high) waiting_high = rest_end_ps;
     tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns; express started %.1f ns, class 1 %.1f ns",
                       cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
                       second_release_ps / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0));
