@@ -174,6 +174,10 @@ Not finished:
   lost their lines. The whole table last ran in `make mutants` before the
   guard band backlog of `bf_sched_port` changed. Since then only m41 to
   m44 have run.
+- The preemption tests now end with the shared counter check, and the
+  merged scheduler change of the guard band backlog is in this tree, but no
+  top-level preemption test has been run since. Their last results are
+  those of the Verification document.
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
