@@ -303,6 +303,13 @@ Weaknesses:
   until the release and sends it whole, outside its window. The guard band is
   defined at selection, so the rules allow it, and the Interface document
   gives no bound on selection to XGMII that software could plan hold with.
+- The guard band backlog starts to drain at the selection, while the frame
+  reaches XGMII up to about 194 ns later, so the held rest of a frame cut by
+  hold is up to about 240 bytes more than the preemptable part of `B` shows.
+  In `make top-pre_guard_hold` the rest of a 1,504-byte frame does not fit
+  into one 600 ns preemptable window, is cut by hold a second time, and the
+  class 1 frame selected at the next release goes on the wire behind it.
+  Found by reasoning, the test allows for it.
 - The end-of-test counter check takes `CNT_TX_FRAGMENTS` from the link
   partner's record, not from the model, because the model does not follow
   where the bridge cuts, and it bounds `CNT_TX_HOLD` by the rises the lists
