@@ -243,7 +243,9 @@ Weaknesses:
   the cell RAM is read in one cycle through a 256-row tile mux into all 17
   readers, and the frame status RAMs feed the buffer stage's SDU compare and
   the allocator's cell count in the same cycle as their read. The edit
-  chunk stage was shortened by a prefix count of kept bytes.
+  chunk stage was shortened by a prefix count of kept bytes. The guard band
+  backlog of each port now adds four terms in the cycle of the selection,
+  behind the combinational pick.
 - Gate list writes stage word 0 of an entry once for all ports, so software
   must not interleave the entry writes of two ports.
 - The guard band backlog drains at 4 bytes per core cycle whatever the PHC
