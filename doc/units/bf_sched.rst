@@ -404,21 +404,29 @@ behind a closed gate, that a shaped class is not selected while the charge
 of its last frame is outstanding, that the backlog sum equals its express
 and preemptable parts, and that no overrun is counted unless the PHC
 advanced by more than 3.2 ns in some cycle after the class was last
-selected.
+selected or that selection met its guard band test exactly.
 
 The overrun rule is the promise of the Interface document (Scheduling
 rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
-its horizon is in PHC time, so its test holds exactly as long as the PHC
-moves by no more than 3.2 ns a cycle. The bind takes ``phc_ns``,
-``phc_frac`` and ``step`` from the time base of the enclosing
-``bf_sched``, and the checker takes the increment in use as the PHC's
-advance from one cycle to the next. The cycle in which a step or set
-reaches ``phc_ns``, four cycles after ``step``, is not counted as an
+its horizon is in PHC time, so its test holds as long as the PHC moves by
+no more than 3.2 ns a cycle. The one exception is a frame that met the test
+exactly (``4 x (B + W) = 5 x X``), because ``t(n)`` is ``phc_ns`` in whole
+nanoseconds and the real PHC can be up to 1 ns further. When ``B + W`` is
+one more than a multiple of 4 and the PHC fraction at the selection is
+above 0.8 ns, its close can be shown in the cycle that takes off its last
+byte. The checker forms the exact-fit flag from the same operands as the
+registered fit test and keeps it per class from the selection.
+
+The bind takes ``phc_ns``, ``phc_frac`` and ``step`` from the time base of
+the enclosing ``bf_sched``, and the checker takes the increment in use as
+the PHC's advance from one cycle to the next. The cycle in which a step or
+set reaches ``phc_ns``, four cycles after ``step``, is not counted as an
 advance. Because 3.2 ns is not a whole number of 2^-32 ns, the largest
 advance that still counts as slow is the nominal increment (3 ns and
 0x33333333 x 2^-32 ns). For example, with the PHC at 3.5 ns a cycle every
 class may count, and after a write back to 3.2 ns a class may count only
 until its next selection.
+
 The list swap property of the proof runs as ``bf_gate_engine_formal_sva``
 (Formal proofs document).
 

@@ -55,5 +55,8 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .step               (bf_sched.time_base.step),
     .backlog_all        (backlog_all),
     .backlog_express    (backlog_express),
-    .backlog_preemptable(backlog_preemptable)
+    .backlog_preemptable(backlog_preemptable),
+    .preemptable_classes(preemptable_classes),
+    .guard              (guard),
+    .horizon_held       (horizon_held)
 );

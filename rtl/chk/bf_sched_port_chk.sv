@@ -2,21 +2,24 @@
 module bf_sched_port_chk
   import bf_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst,
-    input logic   [NumClasses-1:0] overrun,
-    input logic   [NumClasses-1:0] shaped,
-    input logic   [NumClasses-1:0] may_start,
-    input logic   [NumClasses-1:0] gates,
-    input logic                    deq_valid,
-    input class_t                  deq_class,
-    input logic   [NumClasses-1:0] charge_blocked,
-    input logic   [    PhcNsW-1:0] phc_ns,
-    input logic   [  PhcFracW-1:0] phc_frac,
-    input logic                    step,
-    input logic   [          15:0] backlog_all,
-    input logic   [          15:0] backlog_express,
-    input logic   [          15:0] backlog_preemptable
+    input logic                      clk,
+    input logic                      rst,
+    input logic   [  NumClasses-1:0] overrun,
+    input logic   [  NumClasses-1:0] shaped,
+    input logic   [  NumClasses-1:0] may_start,
+    input logic   [  NumClasses-1:0] gates,
+    input logic                      deq_valid,
+    input class_t                    deq_class,
+    input logic   [  NumClasses-1:0] charge_blocked,
+    input logic   [      PhcNsW-1:0] phc_ns,
+    input logic   [    PhcFracW-1:0] phc_frac,
+    input logic                      step,
+    input logic   [            15:0] backlog_all,
+    input logic   [            15:0] backlog_express,
+    input logic   [            15:0] backlog_preemptable,
+    input logic   [  NumClasses-1:0] preemptable_classes,
+    input logic   [            11:0] guard              [NumClasses],
+    input logic   [GateHorizonW-1:0] horizon_held       [NumClasses]
 );
 
   localparam int LookAhead = 4;
@@ -47,16 +50,33 @@ module bf_sched_port_chk
   assign advance = {phc_ns, phc_frac} - phc_before;
   assign fast = phc_before_valid && !step_line[LookAhead] && advance > IncrementLimit;
 
+  // The test compares against phc_ns in whole nanoseconds, so a frame that
+  // met it exactly (0.8 ns x (B + W) = H - t(n)) can see its close up to
+  // 0.2 ns early in real time. Such a frame may be counted at any rate. The
+  // operands are those of the registered fit test, one cycle ahead of its use.
+  logic [NumClasses-1:0] exact;
+  logic [NumClasses-1:0] exact_at_selection;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logic [23:0] need;
+      need = 24'(preemptable_classes[c] ? backlog_all : backlog_express) + 24'(guard[c]);
+      exact[c] <= (need << 2) == 24'(horizon_held[c]) * 24'd5;
+    end
+  end
+
   // Per class, whether the PHC ran fast in a cycle after its last selection
   logic [NumClasses-1:0] fast_since_selection;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fast_since_selection <= '0;
+      exact_at_selection   <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         if (deq_valid && deq_class == class_t'(c)) begin
           fast_since_selection[c] <= 1'b0;
+          exact_at_selection[c]   <= exact[c];
         end else if (fast) begin
           fast_since_selection[c] <= 1'b1;
         end
@@ -64,14 +84,15 @@ module bf_sched_port_chk
     end
   end
 
-  // The guard band test holds at 3.2 ns a cycle, so only a faster PHC can
-  // let a gate close on a frame that passed it
+  // The guard band test holds at 3.2 ns a cycle, so only a faster PHC or an
+  // exact fit can let a gate close on a frame that passed it
   a_no_overrun :
-  assert property (@(posedge clk) disable iff (rst) (overrun & ~fast_since_selection) == '0)
+  assert property (@(posedge clk) disable iff (rst)
+                   (overrun & ~fast_since_selection & ~exact_at_selection) == '0)
   else
     $error(
-        "bf_sched_port: a frame was still being sent when its gate closed (%b), with the PHC at most 3.2 ns a cycle",
-        overrun & ~fast_since_selection
+        "bf_sched_port: overrun counted at 3.2 ns a cycle without an exact fit (%b)",
+        overrun & ~fast_since_selection & ~exact_at_selection
     );
 
   a_backlog_sum :
