@@ -510,8 +510,9 @@ Limits of the tests:
   With the earlier rows, a planted change of the 72-byte first fragment to
   64 bytes, or of the split to 125 bytes, was not caught.
 * ``sched_port`` runs with ``addFragSize`` 0 only.
-* No legal stimulus makes an overrun counter count, so its counting path is
-  not exercised. The tests only read the counters as zero.
+* No unit test makes an overrun counter count. The unit tests read the
+  counters as zero, and only ``make top-sched_overrun_trim``, with the PHC
+  at 3.5 ns a cycle, counts one.
 * No test steps the PHC while CQF frames are in flight.
 * The hold case of ``sched_port`` is one directed list. It does not vary the
   point of the cut, the advances or ``addFragSize``, and no unit test

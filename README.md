@@ -187,10 +187,13 @@ Failing tests:
 - `make top-pre_guard_band` (design review case 15): the start decisions
   now follow the guard band rows of the Interface document, but no frame is
   cut by hold in the run, so a cover point of the test is not reached.
-- `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
-  bridge's own assertion `a_no_overrun` stops the run at the first close
-  where the Interface document lets `SCHED_OVERRUN` count, so the counter
-  is never read.
+- `make top-sched_overrun_trim`: the bound checker now allows the counts
+  that the Interface document allows, so the run reaches its end, and
+  `SCHED_OVERRUN` of every class equals the test's expectation (one count
+  on class 5 of port 4). The test still fails on its own window model. It
+  finds seven 64-byte copies that left port 4 at about 16 µs, before the
+  list began, in class 5 windows of the list, and reports that each window
+  could take a second frame, which it does not decide (22 errors).
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
