@@ -195,10 +195,13 @@ Failing tests:
   preemption tests), and the test has not been run since.
 - `make top-pre_guard_hold`: new directed test of the guard band backlog
   under hold, for the scheduler change merged with it. Not run yet.
-- `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
-  bridge's own assertion `a_no_overrun` stops the run at the first close
-  where the Interface document lets `SCHED_OVERRUN` count, so the counter
-  is never read.
+- `make top-sched_overrun_trim`: the bound checker now allows the counts
+  that the Interface document allows, so the run reaches its end, and
+  `SCHED_OVERRUN` of every class equals the test's expectation (one count
+  on class 5 of port 4). The test still fails on its own window model. It
+  finds seven 64-byte copies that left port 4 at about 16 µs, before the
+  list began, in class 5 windows of the list, and reports that each window
+  could take a second frame, which it does not decide (22 errors).
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
@@ -258,7 +261,9 @@ Weaknesses:
   status copy read by the buffer stage and the frees registers its output
   before the SDU compare and the allocator's cell count. The edit chunk
   stage was shortened by a prefix count of kept bytes. The Synthesis and
-  timing document lists the paths (section Timing risks).
+  timing document lists the paths (section Timing risks). The guard band
+  backlog of each port now adds four terms in the cycle of the selection,
+  behind the combinational pick.
 - Gate list writes stage word 0 of an entry once for all ports, so software
   must not interleave the entry writes of two ports.
 - The guard band backlog drains at 4 bytes per core cycle whatever the PHC
