@@ -7,6 +7,7 @@ localparam bit [19:0] RegStreamCountersAt = 20'hD_0000;
 localparam bit [19:0] RegSchedPortBase = 20'h9_0000;
 localparam bit [19:0] RegSchedChangeErrors = 20'h9_003C;
 localparam bit [19:0] RegSchedOverrun = 20'h9_0080;
+localparam bit [19:0] RegSchedCredit = 20'h9_00A0;
 localparam bit [19:0] RegFdbAged = 20'h4_000C;
 localparam bit [19:0] RegTimeClampedRx = 20'h2_0048;
 localparam bit [19:0] RegTimeClampedTx = 20'h2_004C;
@@ -31,6 +32,13 @@ int counter_extra_handles[$];
 localparam int CodeSchedCounters = -2;
 localparam int CodeLearnCounters = -3;
 int twostep_drops_expected = 0;
+
+// Scheduler values a test expects at its end, zero unless it sets them.
+// An unshaped class keeps its reset credit, and a shaped class that has
+// gone idle with its gate open is back at zero.
+longint sched_change_errors_expected[NumPorts];
+longint sched_overrun_expected[NumPorts][NumClasses];
+int sched_credit_expected[NumPorts][NumClasses];
 
 // Expected value of a counter, exact when low equals high
 typedef struct {
@@ -296,9 +304,9 @@ task automatic compare_counter(string name, longint unsigned value, counter_rang
 endtask
 
 // Reads every per-port counter, the per-stream counters of the handles in
-// use and the scheduler, learning and time counters once traffic has
-// drained, and compares them with the model. Waived counters are listed in
-// the log with their reason.
+// use, the scheduler counters and credits, and the learning and time
+// counters once traffic has drained, and compares them with the model.
+// Waived counters are listed in the log with their reason.
 task automatic check_end_counters();
   int handles[$];
   int compared = 0;
@@ -362,16 +370,28 @@ task automatic check_end_counters();
 
   // Scheduler, learning and time counters
   for (int p = 0; p < NumPorts; p++) begin
-    counter_range_t zero = '{0, 0};
+    counter_range_t errors = '{sched_change_errors_expected[p], sched_change_errors_expected[p]};
     if (counter_waiver(CodeSchedCounters, p) != "") begin
-      waived += 9;
+      waived += 1 + 2 * NumClasses;
       continue;
     end
     reg_read(RegSchedChangeErrors + 20'('h100 * p), word);
-    compare_counter($sformatf("SCHED_CHANGE_ERRORS of port %0d", p), word, zero, compared);
+    compare_counter($sformatf("SCHED_CHANGE_ERRORS of port %0d", p), word, errors, compared);
     for (int c = 0; c < NumClasses; c++) begin
+      counter_range_t overruns = '{sched_overrun_expected[p][c], sched_overrun_expected[p][c]};
       reg_read(RegSchedOverrun + 20'('h100 * p + 4 * c), word);
-      compare_counter($sformatf("SCHED_OVERRUN of port %0d class %0d", p, c), word, zero, compared);
+      compare_counter($sformatf("SCHED_OVERRUN of port %0d class %0d", p, c), word, overruns,
+                      compared);
+    end
+
+    // Credits are signed, so they are compared here and not as counts
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_read(RegSchedCredit + 20'('h100 * p + 4 * c), word);
+      compared++;
+      if ($signed(word) != sched_credit_expected[p][c]) begin
+        tb_error($sformatf("SCHED_CREDIT of port %0d class %0d is %0d, the model gives %0d", p, c,
+                           $signed(word), sched_credit_expected[p][c]));
+      end
     end
   end
   if (counter_waiver(CodeLearnCounters, 0) == "") begin

@@ -386,6 +386,7 @@ task automatic test_sched_uc3_gates();
   if (u_gate_monitor.changes_at_list_change < 4 * (Uc3Changes + 1)) begin
     tb_error("uc3: not every list change was seen by the monitor");
   end
+  check_end_counters();
 endtask
 
 // A list change that lands while class 0 waits for its guard band: the
@@ -429,6 +430,7 @@ task automatic test_sched_change_in_guard();
   if (sched_ports[4].guard_at_change == 0) begin
     tb_error("change_in_guard: no frame was held by the guard band up to a list change (cover)");
   end
+  check_end_counters();
 endtask
 
 // Steps of the PHC during a gate cycle: the gates keep their states until
@@ -483,11 +485,13 @@ endtask
 task automatic test_sched_step_back();
   sched_step_run("step_back", -7000, 20000);
   if (u_gate_monitor.steps_backward == 0) tb_error("step_back: no backward step seen (cover)");
+  check_end_counters();
 endtask
 
 task automatic test_sched_step_forward();
   sched_step_run("step_forward", 23000, 5000);
   if (u_gate_monitor.steps_forward == 0) tb_error("step_forward: no forward step seen (cover)");
+  check_end_counters();
 endtask
 
 // Base times in the past on two ports, one on the lattice of T0
@@ -519,6 +523,7 @@ task automatic test_sched_base_past();
   sched_check_monitor("base_past");
   sched_check_ports("base_past");
   sched_check_counters("base_past");
+  check_end_counters();
 endtask
 
 // Cycle time extension at its limit: the last cycle end before the change
@@ -569,12 +574,14 @@ endtask
 
 task automatic test_sched_extension();
   sched_extension_run("extension", 1000, 1000);
+  check_end_counters();
 endtask
 
 // The armed lists carry 400 ns and 2,500 ns, so both ports would show the
 // opposite outcome if the armed list's extension were taken
 task automatic test_sched_extension_armed();
   sched_extension_run("extension_armed", 400, 2500);
+  check_end_counters();
 endtask
 
 // CBS: two shaped classes between strict-priority traffic above and below
@@ -698,6 +705,18 @@ task automatic test_sched_cbs();
     end
     if (credit_high[c] <= 0.0) tb_error($sformatf("cbs: class %0d never built up credit while blocked (cover)", c));
   end
+
+  // Credits of the shaped classes once idle, from the model's shaper
+  for (int c = 5; c <= 6; c++) begin
+    bf_cbs_class shaper = sched_ports[4].cbs[c];
+    shaper.advance($realtime, 0, sched_ports[4].gates.open_at(c, $realtime));
+    for (int waited = 0; waited < 1000 && shaper.credit < 0.0; waited++) begin
+      repeat (64) @(posedge clk_core);
+      shaper.advance($realtime, 0, sched_ports[4].gates.open_at(c, $realtime));
+    end
+    sched_credit_expected[4][c] = int'(shaper.credit * 65536.0);
+  end
+  check_end_counters();
 endtask
 
 // CQF on port 4 with classes 6 and 7: every frame leaves in the window of
@@ -798,6 +817,7 @@ endtask
 
 task automatic test_sched_cqf();
   sched_cqf_run("cqf", 0);
+  check_end_counters();
 endtask
 
 // Design review case 5: a backward PHC step with CQF. Steering follows the
@@ -805,6 +825,7 @@ endtask
 task automatic test_sched_dr_step_cqf();
   sched_cqf_run("dr_step_cqf", -5000);
   if (u_gate_monitor.steps_backward == 0) tb_error("dr_step_cqf: no backward step seen (cover)");
+  check_end_counters();
 endtask
 
 // Design review case 7: a gate held closed while 64-byte cut-through frames
@@ -863,6 +884,8 @@ task automatic test_sched_dr_gate_trim();
   // horizon is not known yet, so no start is compared here
   sched_check_ports("dr_gate_trim", 0, 0);
   sched_check_counters("dr_gate_trim", 9'h002);
+  counter_not_predicted(CounterDropAdmission, 1, "the test compares it with the burst less the class maximum");
+  check_end_counters();
 endtask
 
 // Strict priority with every gate open: two ports load port 4 to 80 %
@@ -884,6 +907,7 @@ task automatic test_sched_priority();
   sched_drain();
   sched_check_ports("priority");
   sched_check_counters("priority");
+  check_end_counters();
 endtask
 
 // Start decisions at gate windows and overrun counters
@@ -892,7 +916,8 @@ localparam bit [19:0] RegIncFrac = 20'h2_0020;
 localparam bit [19:0] RegIncNs = 20'h2_0024;
 
 // Opening and closing of one class's gate, in simulation time of the
-// cycles that show them, from the monitor's record after the list change
+// cycles that show them, after the list change. The monitor's record holds
+// the model's timeline at the bridge's PHC, not the gates the bridge shows.
 function automatic void class_windows(int port, int traffic_class, real after_ps, ref real opens[$],
                                       ref real closes[$]);
   bf_gate_record record = u_gate_monitor.record[port];
@@ -1103,6 +1128,8 @@ task automatic test_sched_overrun_trim();
                          lengths_ns[w % lengths_ns.size()]));
     end
   end
+  // The expected overruns are the model's: the guard band and the overrun
+  // rule applied to the windows of the list
   predict_windows("sched_overrun_trim", items, opens, closes, lengths_ns, 3.5, 0, 0, 1522, window_of, overrun_of,
                   overruns);
   compared = check_window_starts("sched_overrun_trim", 4, items, opens, window_of, 0);
@@ -1117,6 +1144,8 @@ task automatic test_sched_overrun_trim();
   if (overruns == 0) tb_error("sched_overrun_trim: cover: the model expects no overrun");
   sched_check_monitor("sched_overrun_trim");
   sched_check_counters("sched_overrun_trim");
+  sched_overrun_expected[4][5] = overruns;
+  check_end_counters();
 endtask
 
 `BF_TEST(sched_priority)
