@@ -1416,14 +1416,21 @@ and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
 ``t(n)`` above 8,790.4 ns.
 
 Each port counts, per class, frames still being sent when their gate
-closed (``SCHED_OVERRUN``). A frame counts as being sent from its
-selection until ``B + W`` bytes (the values of its own guard band test)
-have been taken off at 4 bytes a cycle, the first 4 in the cycle of the
-selection. The counter counts one when the class's gate closes while that
-has not happened. In normal operation it stays zero. Because the bytes are
-taken off per core cycle while the horizon is in PHC time, a PHC increment
-above 3.2 ns lets a frame that passed its test with less than the rate
-difference to spare be counted.
+closed (``SCHED_OVERRUN``). A frame selected in cycle ``n`` is being sent
+in cycles ``n`` to ``n + ceil((B + W) / 4) - 1``, where ``B`` and ``W`` are
+the values of its own guard band test, because its bytes are taken off at 4
+bytes a cycle. The counter counts one when the close of the frame's gate is
+shown in one of those cycles.
+
+While the PHC increment stays at or below 3.2 ns, only a frame that met its
+guard band test exactly (``0.8 ns x (B + W) = H - t(n)``) can be counted,
+because ``t(n)`` is in whole nanoseconds. The bytes are taken off per core
+cycle while the horizon is in PHC time, so a larger increment lets a frame
+that passed its test with less than the rate difference to spare be
+counted. For example, at 3.5 ns a frame with ``B + W`` = 1,512 bytes is
+being sent for 378 cycles. Selected when its gate opens for 1,266 ns, it
+sees the close about 362 cycles later and is counted. In a window of
+1,420 ns (about 406 cycles) it is not.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
