@@ -597,6 +597,15 @@ the first window of their steered class after their arrival, and frames
 that arrive within 60 ns of a window edge are not judged, because the
 receive tick is captured a few receive cycles after the start character.
 
+Every test then ends with the end-of-test counter check (section Counters
+at the end of a test). Besides every per-port counter, the learning and the
+time counters, it reads ``SCHED_CHANGE_ERRORS``, ``SCHED_OVERRUN`` and
+``SCHED_CREDIT`` of all eight ports, not only the ports a test uses. The
+model expects no change error and no overrun, except where a test gives
+the model's own count, and a credit of zero: an unshaped class keeps its
+reset value, and a shaped class that has gone idle with its gate open is
+brought back to zero by the shaper.
+
 Gate monitor
 ~~~~~~~~~~~~
 
@@ -628,6 +637,8 @@ Tests
      - Every gate open. Ports 0 and 1 send 120 mixed frames of all eight
        priorities to port 4 at two thirds of the line rate each.
      - Every start time against the egress model. Frame and byte counters.
+       At the end, every counter against the model, with every scheduler
+       counter and credit zero.
      - at least one start compared
    * - ``make top-sched_uc3_gates``
      - Use case 3. Ports 4 to 7 get random lists of 2, 256, 3 to 31 and 33 to
@@ -638,38 +649,42 @@ Tests
        priority and 64 to 1,518 bytes.
      - Gate states in every cycle against the timeline. Start times, wire
        windows, ``SCHED_OVERRUN``, the reported change times, frame and byte
-       counters, no admission drop.
+       counters, no admission drop. At the end, every counter against the
+       model, with no change error, overrun or credit on any port after the
+       16 list changes.
      - every list change seen at selection, four changes per port taken
    * - ``make top-sched_change_in_guard``
      - Class 0 open 3 µs in a 4 µs cycle with 1,518-byte frames queued. A new
        list takes effect 2.4 µs into an open window.
-     - as above
+     - as above, and at the end no overrun of class 0 at the change
      - a head held by the guard band with the change time as its horizon
    * - ``make top-sched_step_back``
      - A 20 µs cycle with windows for classes 7, 0 and 1 to 6 under traffic.
        A step of -7 µs in the window of class 0.
      - as above, gates held until the restart, ``SCHED_CHANGE_ERRORS`` 0
+       (no change pending at the step) read by the test and again at the
+       end
      - backward step seen, hold ended
    * - ``make top-sched_step_forward``
      - The same with a 5 µs cycle and a step of +23 µs (over four cycles).
-     - as above
+     - as ``sched_step_back``
      - forward step seen, hold ended
    * - ``make top-sched_base_past``
      - Base times half the PHC in the past on ports 4 and 5, and the example
        of section Configuration change.
-     - as above
+     - as ``sched_uc3_gates``
      - none beyond the checks
    * - ``make top-sched_extension``
      - Ports 4 and 5 run a 4 µs cycle with a 1 µs extension. The next base
        time is exactly the extension after a cycle end on port 4, and 1 ns
        more on port 5.
-     - as above
+     - as ``sched_uc3_gates``
      - port 4 runs an extended cycle, port 5 does not
    * - ``make top-sched_extension_armed``
      - As ``sched_extension``, with armed lists of 400 ns and 2,500 ns
        extension, so the outcome on both ports would flip if the armed
        list's extension were used.
-     - as above
+     - as ``sched_uc3_gates``
      - port 4 runs an extended cycle, port 5 does not
    * - ``make top-sched_overrun_trim``
      - PHC increment 3.5 ns. Port 4 opens class 5 in windows of 1,150,
@@ -679,7 +694,9 @@ Tests
        in PHC time, and ``SCHED_OVERRUN`` of class 5 equal to the model's
        count of frames whose bytes were not all taken off at their close
        (four), every other class 0. Window lengths at selection against the
-       list.
+       list. At the end, every counter against the model, with the same
+       count on class 5 of port 4 and zero on every other class and port, so
+       a counter stuck at zero or one that counts too many fails.
      - a non-zero overrun count
    * - ``make top-sched_cbs``
      - Classes 6 and 5 of port 4 shaped at 19,661 and 13,107 (30 % and 20 %),
@@ -688,24 +705,32 @@ Tests
      - Start times with the shaper in the model. Bandwidth of each shaped
        class within 2 % of the model and at most 5 % above its idle slope.
        ``SCHED_CREDIT`` sampled every 37 cycles within the model's credit
-       range plus 0.2 µs of idle slope and 64 bits.
+       range plus 0.2 µs of idle slope and 64 bits. At the end, every
+       counter against the model, and the credit of classes 5 and 6 equal
+       to the model's shaper once both are idle (zero).
      - credit built up while blocked, for both classes
    * - ``make top-sched_cqf``
      - CQF on port 4 with classes 6 and 7 and 8 µs windows. Port 0
        sends 100 frames of priority 6 spread over the windows.
      - Each frame in the first window of its steered class after its
-       arrival. A write with equal classes refused.
+       arrival. A write with equal classes refused. At the end, every
+       counter against the model, with every scheduler counter and credit
+       zero.
      - frames steered to both classes, at least 60 judged
    * - ``make top-sched_dr_step_cqf``
      - Design review case 5: the CQF run with a step of -5 µs in mid-window.
-     - as above, across the step
+     - as above, across the step, with ``SCHED_CHANGE_ERRORS`` 0 at the end
+       (no change pending at the step)
      - backward step seen
    * - ``make top-sched_dr_gate_trim``
      - Design review case 7: the gate of class 0 of port 1 closed while port
        0 sends 160 cut-through frames of 64 bytes into a class maximum of
        100 cells, then opened.
      - Nothing leaves while closed. ``QM_CLASS_USED`` 100, exactly 100
-       delivered after the gate opens, ``CNT_DROP_ADMISSION`` 60.
+       delivered after the gate opens, ``CNT_DROP_ADMISSION`` 60. At the
+       end, every other counter against the model (``CNT_DROP_ADMISSION`` of
+       port 1 is left out of that check, because the model has no
+       admission), with every scheduler counter and credit zero.
      - none beyond the checks
 
 Design review case 10 (every gate change against its scheduled time, across
@@ -790,6 +815,10 @@ Known issues and weaknesses of these tests:
   overrun boundary.
 * The ``sched_dr_step_cqf`` step comes while CQF frames are queued, but the
   test does not check that a frame arrived just before the step.
+* At the nominal increment the end check expects no overrun, although the
+  Interface document lets a frame that met its guard band test exactly be
+  counted. The model cannot place a selection to the cycle, so it cannot
+  rule such a frame out.
 
 Frame preemption tests
 ----------------------
@@ -1359,13 +1388,16 @@ than one capture in ten is left out.
 Counters at the end of a test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of the top, pipeline, design-review and time groups ends with
-``check_end_counters``, once its traffic has drained. It reads every
-per-port code of every index, the 16 per-stream codes of every handle the
-model knows (identified, filtered, recovered or numbered, and handle 0),
-``SCHED_CHANGE_ERRORS`` and ``SCHED_OVERRUN`` of every port,
-``FDB_LEARNED``, ``FDB_MOVED``, ``FDB_AGED``, ``RX_CLAMPED``,
-``TX_CLAMPED`` and ``TXTS_DROPS``, and compares each with the model.
+Every test of the top, pipeline, design-review, scheduled traffic and time
+groups ends with ``check_end_counters``, once its traffic has drained. It
+reads every per-port code of every index, the 16 per-stream codes of every
+handle the model knows (identified, filtered, recovered or numbered, and
+handle 0), ``SCHED_CHANGE_ERRORS`` of every port, ``SCHED_OVERRUN`` and
+``SCHED_CREDIT`` of every port and class, ``FDB_LEARNED``, ``FDB_MOVED``,
+``FDB_AGED``, ``RX_CLAMPED``, ``TX_CLAMPED`` and ``TXTS_DROPS``, and
+compares each with the model. The scheduler values are zero unless a test
+sets the model's own value (``sched_overrun_trim`` its overrun count,
+``sched_cbs`` the credits of its shaper once idle).
 
 Receive codes are predicted frame by frame from what each link partner sent
 and the model's decision on it, with the code precedence of the per-port
@@ -1405,6 +1437,9 @@ such counter. The lists are:
    * - ``dr_reset_first_cycle``
      - ``CNT_DROP_TX_RESET`` of port 4
      - compared by the test with the copies the reset cost
+   * - ``sched_dr_gate_trim``
+     - ``CNT_DROP_ADMISSION`` of port 1
+     - compared by the test with the burst less the class maximum
    * - ``dr_sdu_late_ct``
      - ``CNT_STREAM_MATCH``, ``CNT_STREAM_PASS`` and ``CNT_STREAM_SDU`` of
        handles 5 and 6
@@ -1417,7 +1452,7 @@ sublayer codes and ``CNT_HOST_DROP`` outside the lists above, and for a
 bad frame of a cut-through port it accepts ``CNT_DROP_BAD_FRAME`` with or
 without a count, because whether such a frame had ended before its header
 was complete depends on its length against the header point. The
-scheduler, preemption and stream tests do not call the check yet.
+preemption and stream tests do not call the check yet.
 
 What the counter tests do not cover:
 
