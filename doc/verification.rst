@@ -741,7 +741,11 @@ top-pre_guard_band`` among the preemption tests.
 Results
 ~~~~~~~
 
-One run of each target with seed 7, with the scheduler merged.
+One run of each target with seed 7, in one make invocation, before the
+bound checker of the overrun counter was changed. The end-of-test check
+compared 392 values in every test that reached it (391 in
+``sched_dr_gate_trim``, which leaves one out), and all of them equalled the
+model.
 
 .. list-table::
    :header-rows: 1
@@ -754,38 +758,42 @@ One run of each target with seed 7, with the scheduler merged.
      - 11 of 127 starts compared, none outside its interval
    * - ``make top-sched_uc3_gates``
      - passes
-     - 64,014 cycles compared, 1,767 gate changes all in their exact cycle,
-       16 at list changes, no mismatch, 216 frames matched
+     - 77,613 cycles compared, 5,059 gate changes all in their exact cycle,
+       16 at list changes, no mismatch, 92 of 188 starts compared, 216
+       frames matched
    * - ``make top-sched_change_in_guard``
      - passes
      - 6 of 47 starts compared, the guard band cover point reached
    * - ``make top-sched_step_back``
      - passes
-     - 52 of 97 starts compared, gates held until the restart
+     - 78 of 97 starts compared, gates held until the restart
    * - ``make top-sched_step_forward``
-     - passes
-     - 28 of 97 starts compared, gates held until the restart
+     - fails
+     - no start compared (0 of 97), see below. Gates held until the restart,
+       every counter equal to the model at the end.
    * - ``make top-sched_base_past``
      - passes
-     - 16 of 134 starts compared, change times as the rule gives
+     - 41 of 134 starts compared, change times as the rule gives
    * - ``make top-sched_extension``, ``make top-sched_extension_armed``
      - pass
-     - port 4 extended its last cycle, port 5 ran a short one
+     - port 4 extended its last cycle, port 5 ran a short one, 4 of 114
+       starts compared
    * - ``make top-sched_overrun_trim``
      - fails
      - the bridge's assertion ``a_no_overrun`` stops the run at the first
        overrun the model expects, so ``SCHED_OVERRUN`` is not read
    * - ``make top-sched_cbs``
      - passes
-     - class 6 at 3.044 Gb/s against 3.047 Gb/s in the model (idle slope
-       3.0 Gb/s), class 5 at 2.020 against 2.021 Gb/s. Credits read within
-       the model's range. No start compared (shaped classes compete).
+     - class 6 at 3.043 Gb/s against 3.047 Gb/s in the model (idle slope
+       3.0 Gb/s), class 5 at 2.019 against 2.021 Gb/s. Credits read within
+       the model's range while frames wait and zero at the end. No start
+       compared (shaped classes compete).
    * - ``make top-sched_cqf``
      - passes
      - 99 frames judged against the next window, both classes used
    * - ``make top-sched_dr_step_cqf``
      - passes
-     - as ``sched_cqf``, with the step of -5 µs
+     - 100 frames judged across the step of -5 µs, both classes used
    * - ``make top-sched_dr_gate_trim``
      - passes
      - ``QM_CLASS_USED`` 100 behind the closed gate, 100 of 160 delivered,
@@ -793,6 +801,18 @@ One run of each target with seed 7, with the scheduler merged.
 
 Each of these runs takes 24 to 41 s of wall time on a loaded machine
 (``sched_uc3_gates`` 21 s when run alone).
+
+``sched_step_forward`` with seed 7 sends class 7 and class 3 frames just
+before the step of +23 µs. They wait behind closed gates while the gates
+are held, so the port's queues never run empty again in the run. The model
+leaves every selection open from the step until the port is empty (the
+scheduler may not know its horizon after a step), so no start is compared
+and the test fails its own requirement of at least one comparison. The
+same binary passes with seeds 1 and 3 (83 and 86 of 97 compared). The end
+check runs after that failure and does not change the stimulus, but the
+test was not run on the tree without it. From 60 µs on, every class 7 frame
+left one window later than both model runs place it (copy 72 first), which
+the rules above do not decide.
 
 Known issues and weaknesses of these tests:
 

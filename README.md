@@ -191,6 +191,13 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
+- `make top-sched_step_forward`: with seed 7 the class 7 and class 3 frames
+  queued before the step wait through the held gates, the port's queues
+  never empty again, and the model leaves every start open after a step
+  until they do, so no start is compared and the test fails its own
+  requirement of one. Every check that ran agrees with the model, and seeds
+  1 and 3 compare 83 and 86 of 97 starts. A test limit, not a design fault
+  found.
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
