@@ -745,7 +745,8 @@ One run of each target with seed 7, in one make invocation, before the
 bound checker of the overrun counter was changed. The end-of-test check
 compared 392 values in every test that reached it (391 in
 ``sched_dr_gate_trim``, which leaves one out), and all of them equalled the
-model.
+model. The changed checker and the split guard band backlog have been
+merged since, and these tests have not been run on that design yet.
 
 .. list-table::
    :header-rows: 1

@@ -188,9 +188,10 @@ Failing tests:
   now follow the guard band rows of the Interface document, but no frame is
   cut by hold in the run, so a cover point of the test is not reached.
 - `make top-sched_overrun_trim`: with the PHC increment at 3.5 ns the
-  bridge's own assertion `a_no_overrun` stops the run at the first close
+  bridge's own assertion `a_no_overrun` stopped the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
-  is never read.
+  was never read. The checker now asserts only what the Interface document
+  promises, but the test has not been run on the design with that change.
 - `make top-sched_step_forward`: with seed 7 the class 7 and class 3 frames
   queued before the step wait through the held gates, the port's queues
   never empty again, and the model leaves every start open after a step
