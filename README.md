@@ -202,6 +202,13 @@ Failing tests:
   finds seven 64-byte copies that left port 4 at about 16 µs, before the
   list began, in class 5 windows of the list, and reports that each window
   could take a second frame, which it does not decide (22 errors).
+- `make top-sched_step_forward`: with seed 7 the class 7 and class 3 frames
+  queued before the step wait through the held gates, the port's queues
+  never empty again, and the model leaves every start open after a step
+  until they do, so no start is compared and the test fails its own
+  requirement of one. Every check that ran agrees with the model, and seeds
+  1 and 3 compare 83 and 86 of 97 starts. A test limit, not a design fault
+  found.
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
@@ -342,15 +349,21 @@ Weaknesses:
   that margin is not seen. Meter behaviour at the 32-bit tick wrap and the
   elapsed-time limit is out of reach of a top-level simulation. The latent
   error count is checked against a range.
-- Tests: every test of the top, pipeline, design-review and time groups
-  ends with a check of every per-port counter, the per-stream counters of
-  the handles the model knows, and the scheduler, learning and time
-  counters against the model. Next to a reset it accepts a range, and it
-  takes the transmit counts from the copies the scoreboard matched. Each
-  counter a test cannot predict is left out by name with its reason (in
-  `make top-pipe_stream_1024` the learn counters, which are checked there as
-  learnt plus dropped). The scheduler, preemption and stream tests do not
-  call it.
+- Tests: every test of the top, pipeline, design-review, scheduled traffic
+  and time groups ends with a check of every per-port counter, the
+  per-stream counters of the handles the model knows, the scheduler
+  counters and credits, and the learning and time counters against the
+  model. Next to a reset it accepts a range, and it takes the transmit
+  counts from the copies the scoreboard matched. Each counter a test cannot
+  predict is left out by name with its reason (in `make
+  top-pipe_stream_1024` the learn counters, which are checked there as
+  learnt plus dropped, and in `make top-sched_dr_gate_trim` the admission
+  drops, which the test compares with the burst less the class maximum).
+  The preemption and stream tests do not call it.
+- Tests: at the nominal PHC increment the end check expects `SCHED_OVERRUN`
+  to stay zero, although the Interface document lets a frame that met its
+  guard band test exactly be counted, because the model cannot place a
+  selection to the cycle. No run has shown such a count.
 - Tests: no test provokes `CNT_DROP_NO_CELL`, a truncation for a missing
   cell, a full MAC bucket or an underrun, and no top-level test runs one-bank counter
   traffic against the loss bound of the Interface document (`make
