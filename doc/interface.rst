@@ -959,8 +959,18 @@ A transmit timestamp waits in the two-step queue of its egress port, which
 holds 4 records. A timestamp that finds that queue full is dropped and
 counted in the port's ``TXTS_DROPS[p]`` (time registers), and the queues of
 other ports go on accepting. Transmit timestamp records leave in the order
-of their transmit captures across all ports. When frame records and
+in which their frames ended on ``xgmii_txd``, across all ports. Two frames
+that ended on different ports less than 50 ns apart may have their records
+in either order, because the end of a frame reaches the queues through the
+port's clock crossing and a merge of the eight ports. When frame records and
 timestamp records both wait, the two kinds take turns, one record each.
+
+The first beat of the next record is held on ``m_axis`` while
+``m_axis_tready`` is low. A timestamp record held there has left its queue,
+so it no longer counts in ``TXTS_LEVEL[p]``, and its port can take one more
+timestamp while the host stream is stopped. For example, with
+``m_axis_tready`` low from reset, port 2 keeps five timestamps and drops
+its sixth when the first record that waits is one of its own.
 
 Timestamps
 ----------
