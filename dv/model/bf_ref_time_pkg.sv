@@ -178,4 +178,129 @@ package bf_ref_time_pkg;
     endfunction
   endclass
 
+  // Two-step queues of the host stream (Interface document, Host stream):
+  // TwoStepDepth records per port, and a result that finds its port's queue
+  // full is dropped. The testbench knows when a result entered its queue
+  // and when a record left it only as windows of time, from the frame's end
+  // on XGMII and the record's beats on m_axis. A decision that the windows
+  // leave open is counted as either outcome, and a record seen on m_axis
+  // proves its capture was kept.
+  localparam int TwoStepDepth = 4;
+  localparam int TwoStepPorts = 8;
+
+  typedef enum {
+    TWOSTEP_KEPT,
+    TWOSTEP_DROPPED,
+    TWOSTEP_EITHER
+  } twostep_verdict_e;
+
+  typedef struct {
+    int port;
+    int tag;
+    real end_ps;
+    real entry_early_ps;
+    real entry_late_ps;
+    bit seen;
+    twostep_verdict_e verdict;
+  } twostep_capture_t;
+
+  typedef struct {
+    int port;
+    real take_early_ps;
+    real take_late_ps;
+  } twostep_take_t;
+
+  class bf_ref_twostep;
+    // From the end of a frame on XGMII to its result in the queue: the
+    // clock crossing, the eight-port merge and the mapping pipeline, with
+    // ample margin, since a wider window only widens the expected range
+    real entry_delay_ps = 200_000.0;
+    twostep_capture_t captures[$];
+    twostep_take_t takes[$];
+    longint drops_low[TwoStepPorts];
+    longint drops_high[TwoStepPorts];
+
+    function automatic void clear();
+      captures.delete();
+      takes.delete();
+    endfunction
+
+    // Captures are kept in the order of their frame ends
+    function automatic void add_capture(int port, int tag, real end_ps, bit seen);
+      twostep_capture_t capture;
+      int position = captures.size();
+      capture.port = port;
+      capture.tag = tag;
+      capture.end_ps = end_ps;
+      capture.entry_early_ps = end_ps;
+      capture.entry_late_ps = end_ps + entry_delay_ps;
+      capture.seen = seen;
+      capture.verdict = TWOSTEP_EITHER;
+      while (position > 0 && captures[position-1].end_ps > end_ps) position--;
+      captures.insert(position, capture);
+    endfunction
+
+    function automatic void add_take(int port, real early_ps, real late_ps);
+      takes.push_back('{port, early_ps, late_ps});
+    endfunction
+
+    function automatic int takes_before(int port, real when_ps, bit certain);
+      int count = 0;
+      foreach (takes[i]) begin
+        if (takes[i].port != port) continue;
+        if (certain ? takes[i].take_late_ps < when_ps : takes[i].take_early_ps < when_ps) count++;
+      end
+      return count;
+    endfunction
+
+    // Decides every capture, port by port in the order of frame ends
+    function automatic void run();
+      int kept_low[TwoStepPorts];
+      int kept_high[TwoStepPorts];
+      foreach (drops_low[p]) begin
+        drops_low[p] = 0;
+        drops_high[p] = 0;
+        kept_low[p] = 0;
+        kept_high[p] = 0;
+      end
+      foreach (captures[i]) begin
+        int p = captures[i].port;
+        int most = kept_high[p] - takes_before(p, captures[i].entry_early_ps, 1);
+        int least = kept_low[p] - takes_before(p, captures[i].entry_late_ps, 0);
+        if (most < TwoStepDepth) begin
+          captures[i].verdict = TWOSTEP_KEPT;
+          kept_low[p]++;
+          kept_high[p]++;
+        end else if (least >= TwoStepDepth) begin
+          captures[i].verdict = TWOSTEP_DROPPED;
+          drops_low[p]++;
+          drops_high[p]++;
+        end else begin
+          captures[i].verdict = TWOSTEP_EITHER;
+          kept_high[p]++;
+          if (captures[i].seen) kept_low[p]++;
+          else drops_high[p]++;
+        end
+      end
+    endfunction
+
+    // Records of a port waiting at a given time, after run()
+    function automatic void level_at(int port, real when_ps, output int low, output int high);
+      low = 0;
+      high = 0;
+      foreach (captures[i]) begin
+        bit kept = captures[i].verdict == TWOSTEP_KEPT ||
+            (captures[i].verdict == TWOSTEP_EITHER && captures[i].seen);
+        bit maybe = captures[i].verdict == TWOSTEP_EITHER && !captures[i].seen;
+        if (captures[i].port != port) continue;
+        if (kept && captures[i].entry_late_ps <= when_ps) low++;
+        if ((kept || maybe) && captures[i].entry_early_ps <= when_ps) high++;
+      end
+      low -= takes_before(port, when_ps, 0);
+      high -= takes_before(port, when_ps, 1);
+      if (low < 0) low = 0;
+      if (high > TwoStepDepth) high = TwoStepDepth;
+    endfunction
+  endclass
+
 endpackage

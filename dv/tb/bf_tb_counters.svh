@@ -10,7 +10,12 @@ localparam bit [19:0] RegSchedOverrun = 20'h9_0080;
 localparam bit [19:0] RegFdbAged = 20'h4_000C;
 localparam bit [19:0] RegTimeClampedRx = 20'h2_0048;
 localparam bit [19:0] RegTimeClampedTx = 20'h2_004C;
-localparam bit [19:0] RegTimeTwoStepDrops = 20'h2_0054;
+localparam bit [19:0] RegTimeTxtsLevelBase = 20'h2_0140;
+localparam bit [19:0] RegTimeTxtsDropsBase = 20'h2_0144;
+
+// Records of frames that ended on different ports closer than this may
+// leave in either order (Interface document, Host stream)
+localparam real TwoStepOrderPs = 50_000.0;
 
 // A frame this close to a reset may be counted, cut or lost, and the events
 // of a MAC reach the counters up to 234 cycles after the frame
@@ -30,7 +35,7 @@ int counter_extra_handles[$];
 // Codes for counter_not_predicted of the counters outside the counter window
 localparam int CodeSchedCounters = -2;
 localparam int CodeLearnCounters = -3;
-int twostep_drops_expected = 0;
+localparam int CodeTwoStepDrops = -4;
 
 // Expected value of a counter, exact when low equals high
 typedef struct {
@@ -283,6 +288,93 @@ function automatic void handles_in_use(ref int handles[$]);
   foreach (seen[h]) handles.push_back(h);
 endfunction
 
+// Two-step queues, fed with every tagged host copy seen on its port and
+// every timestamp record on m_axis since the last core reset
+bf_ref_time_pkg::bf_ref_twostep twostep = new;
+
+function automatic bit twostep_recorded(int port, int tag);
+  foreach (tx_timestamps[i]) begin
+    if (tx_timestamps[i].port == port && tx_timestamps[i].tag == tag) return 1;
+  end
+  return 0;
+endfunction
+
+function automatic bf_match twostep_copy(int tag, int port);
+  foreach (scoreboard.results[i]) begin
+    if (scoreboard.results[i].copy.original == tagged_frame[tag] &&
+        scoreboard.results[i].seen.port == port) begin
+      return scoreboard.results[i];
+    end
+  end
+  return null;
+endfunction
+
+function automatic void twostep_update();
+  twostep.clear();
+  foreach (tagged_frame[tag]) begin
+    foreach (scoreboard.results[i]) begin
+      bf_match found = scoreboard.results[i];
+      int port = found.seen.port;
+      if (found.copy.original != tagged_frame[tag] || port >= NumPorts) continue;
+      if (before_core_reset(found.seen.end_ps)) continue;
+      twostep.add_capture(port, tag, found.seen.end_ps, twostep_recorded(port, tag));
+    end
+  end
+  foreach (tx_timestamps[i]) begin
+    if (before_core_reset(tx_timestamps[i].seen_ps)) continue;
+    twostep.add_take(tx_timestamps[i].port, tx_timestamps[i].after_ps - 2.0 * CorePeriodPs,
+                     tx_timestamps[i].start_ps);
+  end
+  twostep.run();
+endfunction
+
+function automatic counter_range_t expected_twostep_drops(int port);
+  return '{twostep.drops_low[port], twostep.drops_high[port]};
+endfunction
+
+// Every kept capture has its record, no dropped one has, and the records
+// leave in the order of their frame ends: exactly within a port, and
+// within TwoStepOrderPs across ports
+function automatic void check_twostep_records();
+  real end_of_record[$];
+  foreach (twostep.captures[i]) begin
+    bf_ref_time_pkg::twostep_capture_t capture = twostep.captures[i];
+    if (capture.verdict == bf_ref_time_pkg::TWOSTEP_KEPT && !capture.seen) begin
+      tb_error($sformatf("no timestamp record for tag %0d of port %0d, which the model keeps",
+                         capture.tag, capture.port));
+    end
+    if (capture.verdict == bf_ref_time_pkg::TWOSTEP_DROPPED && capture.seen) begin
+      tb_error($sformatf("timestamp record for tag %0d of port %0d, which the model drops",
+                         capture.tag, capture.port));
+    end
+  end
+  foreach (tx_timestamps[i]) begin
+    bf_match found;
+    if (before_core_reset(tx_timestamps[i].seen_ps)) continue;
+    found = tagged_frame.exists(tx_timestamps[i].tag) ?
+        twostep_copy(tx_timestamps[i].tag, tx_timestamps[i].port) : null;
+    if (found == null) begin
+      tb_error($sformatf("timestamp record of port %0d with tag %0d matches no tagged copy",
+                         tx_timestamps[i].port, tx_timestamps[i].tag));
+      end_of_record.push_back(-1.0);
+    end else begin
+      end_of_record.push_back(found.seen.end_ps);
+    end
+  end
+  foreach (end_of_record[i]) begin
+    for (int j = i + 1; j < end_of_record.size(); j++) begin
+      real margin_ps = tx_timestamps[i].port == tx_timestamps[j].port ? 0.0 : TwoStepOrderPs;
+      if (end_of_record[i] < 0.0 || end_of_record[j] < 0.0) continue;
+      if (end_of_record[i] > end_of_record[j] + margin_ps) begin
+        tb_error($sformatf(
+                 "timestamp record of tag %0d (port %0d) left before tag %0d (port %0d), whose frame ended %.1f ns earlier",
+                 tx_timestamps[i].tag, tx_timestamps[i].port, tx_timestamps[j].tag,
+                 tx_timestamps[j].port, (end_of_record[i] - end_of_record[j]) / 1000.0));
+      end
+    end
+  end
+endfunction
+
 task automatic compare_counter(string name, longint unsigned value, counter_range_t range,
                                ref int compared);
   compared++;
@@ -296,9 +388,9 @@ task automatic compare_counter(string name, longint unsigned value, counter_rang
 endtask
 
 // Reads every per-port counter, the per-stream counters of the handles in
-// use and the scheduler, learning and time counters once traffic has
-// drained, and compares them with the model. Waived counters are listed in
-// the log with their reason.
+// use and the scheduler, learning and time counters (with the two-step
+// drops of every port) once traffic has drained, and compares them with
+// the model. Waived counters are listed in the log with their reason.
 task automatic check_end_counters();
   int handles[$];
   int compared = 0;
@@ -389,13 +481,21 @@ task automatic check_end_counters();
   end
   begin
     counter_range_t zero = '{0, 0};
-    counter_range_t drops = '{twostep_drops_expected, twostep_drops_expected};
     reg_read(RegTimeClampedRx, word);
     compare_counter("RX_CLAMPED", word, zero, compared);
     reg_read(RegTimeClampedTx, word);
     compare_counter("TX_CLAMPED", word, zero, compared);
-    reg_read(RegTimeTwoStepDrops, word);
-    compare_counter("TXTS_DROPS", word, drops, compared);
+    twostep_update();
+    check_twostep_records();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (counter_waiver(CodeTwoStepDrops, p) != "") begin
+        waived++;
+        continue;
+      end
+      reg_read(RegTimeTxtsDropsBase + 20'(8 * p), word);
+      compare_counter($sformatf("TXTS_DROPS of port %0d", p), word, expected_twostep_drops(p),
+                      compared);
+    end
   end
 
   u_axil.max_delay = saved_delay;

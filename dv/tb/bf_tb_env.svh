@@ -168,14 +168,27 @@ endtask
 localparam int RecordFrame = 1;
 localparam int RecordTimestamp = 2;
 
+// A record leaves its two-step queue between the end of the record before
+// it on m_axis and the acceptance of its own first beat
 typedef struct {
   int port;
   int tag;
   longint unsigned timestamp;
   real seen_ps;
+  real start_ps;
+  real after_ps;
 } tx_timestamp_t;
 
 tx_timestamp_t tx_timestamps[$];
+
+// Kinds of all host records in the order they left
+int record_kinds[$];
+real record_starts_ps[$];
+real last_record_end_ps = 0.0;
+
+// Host frames with a timestamp request, by tag
+bf_frame tagged_frame[int];
+int tagged_port[int];
 
 // Receive timestamps of frame records, with the copy each one matched
 typedef struct {
@@ -195,11 +208,16 @@ endfunction
 
 function automatic void host_record(axis_packet_t packet);
   bit [63:0] header;
+  real previous_end_ps;
   if (packet.data.size() < 16) begin
     tb_error($sformatf("host record of %0d bytes", packet.data.size()));
     return;
   end
   header = packet_word(packet, 0);
+  record_kinds.push_back(int'(header[3:0]));
+  record_starts_ps.push_back(packet.start_ps);
+  previous_end_ps = last_record_end_ps;
+  last_record_end_ps = packet.end_ps;
   case (int'(header[3:0]))
     RecordFrame: begin
       bf_frame frame = new;
@@ -233,6 +251,8 @@ function automatic void host_record(axis_packet_t packet);
       record.tag = int'(header[31:16]);
       record.timestamp = packet_word(packet, 1);
       record.seen_ps = packet.end_ps;
+      record.start_ps = packet.start_ps;
+      record.after_ps = previous_end_ps;
       tx_timestamps.push_back(record);
     end
     default: tb_error($sformatf("host record type %0d", header[3:0]));
@@ -253,6 +273,10 @@ function automatic void host_send(bf_frame frame, bit direct, bit [7:0] ports,
   for (int k = 0; k < 8; k++) packet.data.push_back(header[8*k+:8]);
   for (int i = 0; i < frame.data.size() - 4; i++) packet.data.push_back(frame.data[i]);
   axis_send.push_back(packet);
+  if (ts_request) begin
+    tagged_frame[int'(ts_tag)] = frame;
+    for (int p = 0; p < NumPorts; p++) if (ports[p]) tagged_port[int'(ts_tag)] = p;
+  end
 endfunction
 
 // Host frames that the model sees once the source has sent them

@@ -10,8 +10,6 @@ localparam bit [19:0] TimeSetNsLo = RegTime + 20'h034;
 localparam bit [19:0] TimeSetNsHi = RegTime + 20'h038;
 localparam bit [19:0] TimeRxClamped = RegTime + 20'h048;
 localparam bit [19:0] TimeTxClamped = RegTime + 20'h04C;
-localparam bit [19:0] TimeTxtsLevel = RegTime + 20'h050;
-localparam bit [19:0] TimeTxtsDrops = RegTime + 20'h054;
 localparam bit [19:0] TimePpsControl = RegTime + 20'h060;
 localparam bit [19:0] TimePpsWidth = RegTime + 20'h064;
 localparam bit [19:0] TimePpsPeriod = RegTime + 20'h068;
@@ -20,9 +18,11 @@ localparam bit [19:0] TimePpsTargetHi = RegTime + 20'h074;
 localparam bit [19:0] TimeIrqStatus = RegTime + 20'h080;
 localparam bit [19:0] TimeRxLatency = RegTime + 20'h100;
 localparam bit [19:0] TimeTxLatency = RegTime + 20'h104;
+localparam bit [19:0] TimeTxtsLevel = RegTime + 20'h140;
+localparam bit [19:0] TimeTxtsDrops = RegTime + 20'h144;
 
 localparam int TimestampLimitNs = 32;  // tenths of a nanosecond
-localparam int TwoStepDepth = 16;
+localparam int TwoStepDepth = bf_ref_time_pkg::TwoStepDepth;
 localparam bit [47:0] HostStation = 48'h02B1_0900_0001;
 
 // The Interface document does not give the cycle in which a time command
@@ -57,10 +57,6 @@ always @(posedge clk_core) begin
   end
   pps_before = pps_out;
 end
-
-// Host frames with a timestamp request, by tag
-bf_frame tagged_frame[int];
-int tagged_port[int];
 
 function automatic int rx_latency_of(int port);
   return 17 * port - 60;
@@ -135,10 +131,6 @@ function automatic void time_host_send(bf_frame frame, bit direct, bit [7:0] por
   job.traffic_class = traffic_class;
   host_jobs.push_back(job);
   host_send(frame, direct, ports, traffic_class, request, tag);
-  if (request) begin
-    tagged_frame[int'(tag)] = frame;
-    for (int p = 0; p < NumPorts; p++) if (ports[p]) tagged_port[int'(tag)] = p;
-  end
 endfunction
 
 // Timestamp checks against the PHC model
@@ -281,20 +273,48 @@ task automatic report_timestamps(int rx_expected, int tx_expected, bit need_lane
   phc.set_shift(0);
 endtask
 
-// Counters of the time window, after traffic
-task automatic check_time_counters(int drops_expected, int level_expected);
+// Level and drops of one port's two-step queue against the model, which
+// must be exact here, and against the values the test planned (a planned
+// level of -1 leaves the plan out)
+task automatic expect_twostep(int port, int level_planned, int drops_planned, string when);
+  bit [31:0] value;
+  int low;
+  int high;
+  counter_range_t drops;
+  twostep_update();
+  twostep.level_at(port, $realtime, low, high);
+  drops = expected_twostep_drops(port);
+  if (low != high || drops.low != drops.high) begin
+    tb_error($sformatf(
+             "the two-step model leaves port %0d open %s: level %0d to %0d, drops %0d to %0d",
+             port, when, low, high, drops.low, drops.high));
+  end
+  if (level_planned >= 0 && (low != level_planned || drops.low != drops_planned)) begin
+    tb_error($sformatf(
+             "the two-step model gives port %0d level %0d and %0d drops %s, the test planned %0d and %0d",
+             port, low, drops.low, when, level_planned, drops_planned));
+  end
+  reg_read(TimeTxtsLevel + 20'(8 * port), value);
+  if (value[31:3] != 0) tb_error($sformatf("TXTS_LEVEL of port %0d reads %08h", port, value));
+  check_count($sformatf("TXTS_LEVEL of port %0d %s", port, when), int'(value), low);
+  reg_read(TimeTxtsDrops + 20'(8 * port), value);
+  check_count($sformatf("TXTS_DROPS of port %0d %s", port, when), int'(value), int'(drops.low));
+endtask
+
+// Counters of the time window after traffic, with every two-step queue
+// drained
+task automatic check_time_counters();
   bit [31:0] value;
   reg_read(TimeRxClamped, value);
   if (value != 0) tb_error($sformatf("RX_CLAMPED is %0d", value));
   reg_read(TimeTxClamped, value);
   if (value != 0) tb_error($sformatf("TX_CLAMPED is %0d", value));
-  reg_read(TimeTxtsDrops, value);
-  if (value != 32'(drops_expected)) begin
-    tb_error($sformatf("TXTS_DROPS is %0d, expected %0d", value, drops_expected));
-  end
-  reg_read(TimeTxtsLevel, value);
-  if (value[4:0] != 5'(level_expected)) begin
-    tb_error($sformatf("TXTS_LEVEL is %0d, expected %0d", value[4:0], level_expected));
+  for (int p = 0; p < NumPorts; p++) begin
+    int low;
+    int high;
+    expect_twostep(p, -1, 0, "after traffic");
+    twostep.level_at(p, $realtime, low, high);
+    if (high != 0) tb_error($sformatf("the two-step model still holds %0d records of port %0d", high, p));
   end
 endtask
 
@@ -361,7 +381,7 @@ task automatic test_time_uc6();
   repeat (1500) @(posedge clk_core);
 
   report_timestamps(NumPorts * rounds, NumPorts * rounds, 1);
-  check_time_counters(0, 0);
+  check_time_counters();
   check_end_counters();
 endtask
 
@@ -451,7 +471,7 @@ task automatic test_time_pps();
   reg_write(TimeIrqStatus, 32'h2);
   reg_read(TimeIrqStatus, status);
   if (status[1]) tb_error("IRQ_STATUS bit 1 not cleared by writing 1");
-  check_time_counters(0, 0);
+  check_time_counters();
   check_end_counters();
 endtask
 
@@ -557,98 +577,197 @@ task automatic test_counters_readout();
   if (scoreboard.stomped[3] == 0) tb_error("the bad cut-through frame did not leave port 3 stomped");
 
   check_count("stream 5 matches in the model", model_count(model.stream_match, 5), 3);
-  check_time_counters(0, 0);
+  check_time_counters();
   check_register_counters();
   for (int handle = 0; handle < 1024; handle++) counter_extra_handles.push_back(handle);
   check_end_counters();
 endtask
 
-// Host port: records held back by m_axis_tready, a full two-step queue and
-// its overflow, and host frames to every port
+// Host port: records held back by m_axis_tready, every two-step queue full
+// at once, one port overflowing while another still accepts, the two
+// record kinds taking turns, and host frames to every port and class
+localparam int FrameRecordWaitCycles = 20_000;
+localparam int TaggedWaitCycles = 40_000;
+
+// Tags of the timestamped host frames of each port, in the order sent
+int backpressure_tags[NumPorts][$];
+int backpressure_next_tag = 2000;
+
+function automatic void send_tagged(int port);
+  int tag = backpressure_next_tag;
+  backpressure_next_tag++;
+  time_host_send(build_frame(station(port, 300), HostStation, $urandom_range(64, 200), -1, 0,
+                             16'h8100, tag), 1, 8'(1) << port, 1, 16'(tag));
+  backpressure_tags[port].push_back(tag);
+endfunction
+
+// Waits until every timestamped frame sent so far has left its port, and
+// then long enough for its result to reach its queue
+task automatic wait_tagged_sent();
+  int cycles = 0;
+  forever begin
+    int missing = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < backpressure_tags[p].size(); i++) begin
+        if (match_of_tag(backpressure_tags[p][i], p) == null) missing++;
+      end
+    end
+    if (missing == 0) break;
+    if (cycles > TaggedWaitCycles) begin
+      tb_error($sformatf("%0d timestamped host frames did not leave their ports", missing));
+      break;
+    end
+    repeat (64) @(posedge clk_core);
+    cycles += 64;
+  end
+  repeat (300) @(posedge clk_core);
+endtask
+
+// From record index first on, while records of both kinds still wait, no
+// two records of one kind may follow each other
+function automatic void check_turns(int first, int frames_waiting, int stamps_waiting);
+  int alternated = 0;
+  for (int k = first; k < record_kinds.size(); k++) begin
+    if (frames_waiting == 0 || stamps_waiting == 0) break;
+    if (k > first && record_kinds[k] == record_kinds[k-1]) begin
+      tb_error($sformatf(
+               "two %s records in a row at %.1f ns while %0d frame and %0d timestamp records waited",
+               record_kinds[k] == RecordFrame ? "frame" : "timestamp",
+               record_starts_ps[k] / 1000.0, frames_waiting, stamps_waiting));
+    end else begin
+      alternated++;
+    end
+    if (record_kinds[k] == RecordFrame) frames_waiting--;
+    else stamps_waiting--;
+  end
+  if (frames_waiting != 0 && stamps_waiting != 0) begin
+    tb_error($sformatf("records ended with %0d frame and %0d timestamp records still waiting",
+                       frames_waiting, stamps_waiting));
+  end
+  tb_note($sformatf("%0d records after the release alternated in kind", alternated));
+endfunction
+
 task automatic test_host_backpressure();
   bit [31:0] value;
-  int kept[int];
-  real latest_kept_ps = 0.0;
-  real earliest_dropped_ps = 1.0e18;
-  int tx_total = 3 * NumPorts;
+  int planned[NumPorts] = '{7, 5, 7, 5, 6, 7, 5, 6};
+  int kept_total = 0;
   int frame_records_before;
-  watchdog_cycles = 400_000;
+  int records_before;
+  int release_first;
+  int cycles = 0;
+  int close_pairs = 0;
+  watchdog_cycles = 500_000;
   time_setup();
   write_latencies();
   reg_write(TimeIrqStatus, 32'h7);
+  foreach (planned[p]) kept_total += planned[p] < TwoStepDepth ? planned[p] : TwoStepDepth;
 
-  // Stretch one: records wait while 24 timestamped host frames leave
+  // Stretch one. A frame record is held on m_axis before the first
+  // timestamp is captured, so that no timestamp record can leave its queue
+  // into the held beat while m_axis_tready is low.
   axis_sink_stall_percent = 100;
   for (int p = 0; p < NumPorts; p++) begin
     for (int i = 0; i < 2; i++) begin
       send(p, build_frame(HostStation, station(p, i), $urandom_range(64, 400)));
     end
   end
-  for (int i = 0; i < tx_total; i++) begin
-    int port = i % NumPorts;
-    time_host_send(build_frame(station(port, 300), HostStation, $urandom_range(64, 200), -1, 0,
-                               16'h8100, i), 1, 8'(1) << port, 1, 16'(2000 + i));
+  while (!(m_axis_tvalid === 1'b1 && m_axis_tdata[3:0] == 4'(RecordFrame)) &&
+         cycles < FrameRecordWaitCycles) begin
+    @(posedge clk_core);
+    cycles++;
   end
+  if (cycles >= FrameRecordWaitCycles) tb_error("no frame record held on m_axis");
   while (!send_queues_empty()) @(posedge clk_core);
-  while (scoreboard.pending() > 2 * NumPorts) @(posedge clk_core);
-  repeat (3000) @(posedge clk_core);
-  if (rx_timestamps.size() != 0 || tx_timestamps.size() != 0) begin
-    tb_error("a host record left while m_axis_tready was low");
+  repeat (2000) @(posedge clk_core);
+  reg_read(TimeIrqStatus, value);
+  if (value[0]) tb_error("IRQ_STATUS bit 0 set before any timestamp");
+
+  // Port 0 overflows alone
+  repeat (6) send_tagged(0);
+  wait_tagged_sent();
+  for (int p = 0; p < NumPorts; p++) begin
+    expect_twostep(p, p == 0 ? TwoStepDepth : 0, p == 0 ? 2 : 0, "after six timestamps of port 0");
   end
-  reg_read(TimeTxtsLevel, value);
-  check_count("TXTS_LEVEL with the host stream stopped", int'(value[4:0]), TwoStepDepth);
-  reg_read(TimeTxtsDrops, value);
-  check_count("TXTS_DROPS with the host stream stopped", int'(value), tx_total - TwoStepDepth);
   reg_read(TimeIrqStatus, value);
   if (!value[0]) tb_error("two-step drop did not set IRQ_STATUS bit 0");
 
-  // Release, then stretch two with frame records alone
+  // Port 1 takes four while port 0 stays full
+  repeat (4) send_tagged(1);
+  wait_tagged_sent();
+  expect_twostep(0, TwoStepDepth, 2, "after four timestamps of port 1");
+  expect_twostep(1, TwoStepDepth, 0, "after four timestamps of port 1");
+
+  // The rest in turns across the ports, five to seven per port in all
+  for (int round = 0; round < 8; round++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (backpressure_tags[p].size() < planned[p]) send_tagged(p);
+    end
+  end
+  wait_tagged_sent();
+  if (record_kinds.size() != 0) tb_error("a host record left while m_axis_tready was low");
+  for (int p = 0; p < NumPorts; p++) begin
+    expect_twostep(p, TwoStepDepth, planned[p] - TwoStepDepth, "with every queue full");
+  end
+
+  // Release. The 16 frame records and every kept timestamp record wait, so
+  // the kinds take turns until the frame records run out.
+  release_first = record_kinds.size();
   axis_sink_stall_percent = 30;
   wait_sent_and_received();
   repeat (1000) @(posedge clk_core);
+  check_turns(release_first, 2 * NumPorts, kept_total);
+
+  // Stretch two with frame records alone
   axis_sink_stall_percent = 100;
+  repeat (4) @(posedge clk_core);
+  records_before = record_kinds.size();
   for (int p = 0; p < NumPorts; p++) begin
     send(p, build_frame(HostStation, station(p, 40), $urandom_range(64, 1000)));
   end
   repeat (8000) @(posedge clk_core);
+  if (record_kinds.size() != records_before) begin
+    tb_error("a frame record left while m_axis_tready was low");
+  end
   axis_sink_stall_percent = 30;
   wait_sent_and_received();
   repeat (1500) @(posedge clk_core);
 
-  // The queue keeps the first sixteen captures in frame-end order
-  check_count("transmit timestamp records after the overflow", tx_timestamps.size(),
-              TwoStepDepth);
-  foreach (tx_timestamps[i]) kept[tx_timestamps[i].tag] = 1;
-  for (int i = 0; i < tx_total; i++) begin
-    bf_match found = match_of_tag(2000 + i, i % NumPorts);
-    if (found == null) begin
-      tb_error($sformatf("host frame with tag %0d not seen on port %0d", 2000 + i, i % NumPorts));
-      continue;
+  // Each port keeps its first four timestamps, and the records leave in
+  // the order of their frame ends across the ports
+  check_count("transmit timestamp records after the overflow", tx_timestamps.size(), kept_total);
+  for (int p = 0; p < NumPorts; p++) begin
+    int kept_of_port[$];
+    for (int i = 0; i < backpressure_tags[p].size(); i++) begin
+      if (match_of_tag(backpressure_tags[p][i], p) == null) begin
+        tb_error($sformatf("host frame with tag %0d not seen on port %0d", backpressure_tags[p][i], p));
+      end
     end
-    if (kept.exists(2000 + i)) begin
-      if (found.seen.end_ps > latest_kept_ps) latest_kept_ps = found.seen.end_ps;
-    end else if (found.seen.end_ps < earliest_dropped_ps) begin
-      earliest_dropped_ps = found.seen.end_ps;
+    foreach (tx_timestamps[i]) begin
+      if (tx_timestamps[i].port == p) kept_of_port.push_back(tx_timestamps[i].tag);
     end
-  end
-  if (latest_kept_ps > earliest_dropped_ps + 50_000.0) begin
-    tb_error($sformatf(
-             "a capture ending at %.1f ns was kept and one ending at %.1f ns dropped",
-             latest_kept_ps / 1000.0,
-             earliest_dropped_ps / 1000.0
-             ));
+    check_count($sformatf("timestamp records of port %0d", p), kept_of_port.size(), TwoStepDepth);
+    foreach (kept_of_port[i]) begin
+      if (i < backpressure_tags[p].size() && kept_of_port[i] != backpressure_tags[p][i]) begin
+        tb_error($sformatf("timestamp record %0d of port %0d has tag %0d, the port's timestamp %0d has tag %0d",
+                           i, p, kept_of_port[i], i, backpressure_tags[p][i]));
+      end
+    end
   end
   for (int i = 1; i < tx_timestamps.size(); i++) begin
     bf_match earlier = match_of_tag(tx_timestamps[i-1].tag, tx_timestamps[i-1].port);
     bf_match later = match_of_tag(tx_timestamps[i].tag, tx_timestamps[i].port);
     if (earlier == null || later == null) continue;
-    if (later.seen.end_ps + 50_000.0 < earlier.seen.end_ps) begin
-      tb_error($sformatf("timestamp record of tag %0d left before that of tag %0d, whose frame ended %.1f ns earlier",
-                         tx_timestamps[i-1].tag, tx_timestamps[i].tag,
-                         (earlier.seen.end_ps - later.seen.end_ps) / 1000.0));
+    if (tx_timestamps[i-1].port != tx_timestamps[i].port &&
+        later.seen.end_ps - earlier.seen.end_ps < TwoStepOrderPs &&
+        earlier.seen.end_ps - later.seen.end_ps < TwoStepOrderPs) begin
+      close_pairs++;
     end
   end
-  report_timestamps(3 * NumPorts, TwoStepDepth, 0);
+  tb_note($sformatf("%0d neighbouring records of two ports whose frames ended under %.0f ns apart",
+                    close_pairs, TwoStepOrderPs / 1000.0));
+  twostep_update();
+  check_twostep_records();
+  report_timestamps(3 * NumPorts, kept_total, 0);
 
   reg_write(TimeIrqStatus, 32'h1);
   reg_read(TimeIrqStatus, value);
@@ -699,8 +818,10 @@ task automatic test_host_backpressure();
     check_count($sformatf("looked-up host frames of every priority on port %0d", p), lookup_seen,
                 NumClasses);
   end
-  check_time_counters(tx_total - TwoStepDepth, 0);
-  twostep_drops_expected = tx_total - TwoStepDepth;
+  for (int p = 0; p < NumPorts; p++) begin
+    expect_twostep(p, 0, planned[p] - TwoStepDepth, "at the end");
+  end
+  check_time_counters();
   check_end_counters();
 endtask
 
