@@ -43,3 +43,33 @@ bind bf_time_regs bf_time_regs_chk u_chk (
     .step_write(step_write),
     .set_write (set_write)
 );
+
+bind bf_time_txts bf_time_txts_chk #(
+    .DEPTH  (DEPTH),
+    .LEVEL_W(LEVEL_W)
+) u_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .in_valid      (in_valid),
+    .in_port       (in_port),
+    .in_tag        (in_tag),
+    .in_ts         (in_ts),
+    .txts_valid    (txts.valid),
+    .txts_ready    (txts.ready),
+    .txts_record   (txts.txts),
+    .level         (level),
+    .drop          (drop),
+    .queue_push    (queue_push),
+    .queue_wr_ready(queue_wr_ready),
+    .queue_valid   (queue_valid),
+    .queue_pop     (queue_pop),
+    .queue_level   (queue_level),
+    .accept        (accept),
+    .order_wr_ready(order_wr_ready),
+    .order_valid   (order_valid),
+    .order_pop     (order_pop),
+    .order_port    (order_port),
+    .order_level   (order_level),
+    .head_valid    (head_valid),
+    .head_port     (head_port)
+);

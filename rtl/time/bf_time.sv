@@ -1,4 +1,4 @@
-// Time unit: PHC, local tick, capture mapping, two-step queue and PPS
+// Time unit: PHC, local tick, capture mapping, two-step queues and PPS
 module bf_time
   import bf_pkg::*;
 (
@@ -17,7 +17,7 @@ module bf_time
   localparam int LookAhead = 4;
   localparam int IncNsW = 4;
   localparam int History = 1024;
-  localparam int TxtsDepth = 16;
+  localparam int TxtsDepth = 4;
   localparam int TxtsLevelW = $clog2(TxtsDepth + 1);
 
   // Register window outputs
@@ -57,9 +57,8 @@ module bf_time
   logic                         tx_clamped;
   port_t                        tx_port_line     [TsMapLatency];
   logic  [          15:0]       tx_tag_line      [TsMapLatency];
-  logic                         txts_wr_ready;
-  logic  [TxtsLevelW-1:0]       txts_level;
-  logic                         txts_drop;
+  logic  [  NumPorts-1:0][TxtsLevelW-1:0] txts_level;
+  logic  [  NumPorts-1:0]       txts_drop;
 
   logic  [    PhcNsW-1:0]       pps_target;
   logic                         pps_rise;
@@ -185,23 +184,21 @@ module bf_time
     end
   end
 
-  // Two-step queue, shared by the ports
-  bf_fifo #(
-      .WIDTH($bits(txts_t)),
-      .DEPTH(TxtsDepth)
-  ) u_txts_queue (
+  // Two-step queues
+  bf_time_txts #(
+      .DEPTH  (TxtsDepth),
+      .LEVEL_W(TxtsLevelW)
+  ) u_txts (
       .clk     (clk),
       .rst     (rst),
-      .wr_valid(tx_valid),
-      .wr_ready(txts_wr_ready),
-      .wr_data ({tx_port_line[TsMapLatency-1], tx_tag_line[TsMapLatency-1], tx_ts}),
-      .rd_valid(txts.valid),
-      .rd_ready(txts.ready),
-      .rd_data (txts.txts),
-      .level   (txts_level)
+      .in_valid(tx_valid),
+      .in_port (tx_port_line[TsMapLatency-1]),
+      .in_tag  (tx_tag_line[TsMapLatency-1]),
+      .in_ts   (tx_ts),
+      .txts    (txts),
+      .level   (txts_level),
+      .drop    (txts_drop)
   );
-
-  assign txts_drop = tx_valid && !txts_wr_ready;
 
   bf_time_pps #(
       .LOOK_AHEAD(LookAhead)

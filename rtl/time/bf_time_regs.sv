@@ -3,7 +3,7 @@ module bf_time_regs
   import bf_pkg::*;
 #(
     parameter int INC_NS_W = 4,
-    parameter int LEVEL_W  = 5
+    parameter int LEVEL_W  = 3
 ) (
     input  logic                              clk,
     input  logic                              rst,
@@ -27,8 +27,8 @@ module bf_time_regs
     output logic         [NumPorts-1:0][31:0] tx_latency,
     input  logic                              rx_clamped,
     input  logic                              tx_clamped,
-    input  logic         [ LEVEL_W-1:0]       txts_level,
-    input  logic                              txts_drop,
+    input  logic         [NumPorts-1:0][LEVEL_W-1:0] txts_level,
+    input  logic         [NumPorts-1:0]       txts_drop,
     // PPS
     output logic                              pps_enable,
     output logic         [        31:0]       pps_width,
@@ -58,8 +58,6 @@ module bf_time_regs
   localparam logic [15:0] OffTxDelay = 16'h0044;
   localparam logic [15:0] OffRxClamped = 16'h0048;
   localparam logic [15:0] OffTxClamped = 16'h004C;
-  localparam logic [15:0] OffTxtsLevel = 16'h0050;
-  localparam logic [15:0] OffTxtsDrops = 16'h0054;
   localparam logic [15:0] OffPpsControl = 16'h0060;
   localparam logic [15:0] OffPpsWidth = 16'h0064;
   localparam logic [15:0] OffPpsPeriod = 16'h0068;
@@ -68,6 +66,7 @@ module bf_time_regs
   localparam logic [15:0] OffIrqStatus = 16'h0080;
   localparam logic [15:0] OffIrqMask = 16'h0084;
   localparam logic [15:0] OffLatencyBase = 16'h0100;
+  localparam logic [15:0] OffTxtsBase = 16'h0140;
 
   // Reset values
   localparam logic [PhcFracW-1:0] IncFracReset = 32'h3333_3333;
@@ -81,6 +80,10 @@ module bf_time_regs
   logic latency_hit;
   logic latency_tx;
   port_t latency_port;
+  logic [4:0] txts_index;
+  logic txts_hit;
+  logic txts_drops_read;
+  port_t txts_port;
   logic hit;
   logic read_only;
   logic write_ok;
@@ -100,7 +103,7 @@ module bf_time_regs
   logic [PhcFracW-1:0] snap_frac;
   logic [31:0] rx_clamped_count;
   logic [31:0] tx_clamped_count;
-  logic [31:0] txts_drop_count;
+  logic [NumPorts-1:0][31:0] txts_drop_count;
   logic [IrqBits-1:0] irq_status;
   logic [IrqBits-1:0] irq_mask;
 
@@ -112,6 +115,13 @@ module bf_time_regs
   assign latency_tx = offset[2];
   assign latency_port = offset[3+:PortW];
 
+  // Per-port two-step level and drop count pairs
+  assign txts_index = offset[7:3] - OffTxtsBase[7:3];
+  assign txts_hit = (offset[15:8] == OffTxtsBase[15:8]) && (offset[7:3] >= OffTxtsBase[7:3]) &&
+      (txts_index < 5'(NumPorts)) && (offset[1:0] == 2'b00);
+  assign txts_drops_read = offset[2];
+  assign txts_port = txts_index[PortW-1:0];
+
   // Read value and decode
   always_comb begin
     hit = 1'b1;
@@ -119,6 +129,9 @@ module bf_time_regs
     current = '0;
     if (latency_hit) begin
       current = latency_tx ? tx_latency[latency_port] : rx_latency[latency_port];
+    end else if (txts_hit) begin
+      current   = txts_drops_read ? txts_drop_count[txts_port] : 32'(txts_level[txts_port]);
+      read_only = 1'b1;
     end else begin
       unique case (offset)
         OffPhcLow: begin
@@ -157,14 +170,6 @@ module bf_time_regs
         end
         OffTxClamped: begin
           current   = tx_clamped_count;
-          read_only = 1'b1;
-        end
-        OffTxtsLevel: begin
-          current   = 32'(txts_level);
-          read_only = 1'b1;
-        end
-        OffTxtsDrops: begin
-          current   = txts_drop_count;
           read_only = 1'b1;
         end
         OffPpsControl: current = 32'(pps_enable);
@@ -308,11 +313,13 @@ module bf_time_regs
     end else begin
       rx_clamped_count <= rx_clamped_count + 32'(rx_clamped);
       tx_clamped_count <= tx_clamped_count + 32'(tx_clamped);
-      txts_drop_count  <= txts_drop_count + 32'(txts_drop);
+      for (int p = 0; p < NumPorts; p++) begin
+        txts_drop_count[p] <= txts_drop_count[p] + 32'(txts_drop[p]);
+      end
       if (access && regs.we && (offset == OffIrqStatus)) begin
         irq_status <= irq_status & ~(regs.wdata[IrqBits-1:0] & strobe_mask[IrqBits-1:0]);
       end
-      if (txts_drop) begin
+      if (|txts_drop) begin
         irq_status[0] <= 1'b1;
       end
       if (pps_rise) begin

@@ -26,8 +26,6 @@ package tb_time_model_pkg;
   localparam logic [15:0] RegTxDelay = 16'h0044;
   localparam logic [15:0] RegRxClamped = 16'h0048;
   localparam logic [15:0] RegTxClamped = 16'h004C;
-  localparam logic [15:0] RegTxtsLevel = 16'h0050;
-  localparam logic [15:0] RegTxtsDrops = 16'h0054;
   localparam logic [15:0] RegPpsControl = 16'h0060;
   localparam logic [15:0] RegPpsWidth = 16'h0064;
   localparam logic [15:0] RegPpsPeriod = 16'h0068;
@@ -36,6 +34,9 @@ package tb_time_model_pkg;
   localparam logic [15:0] RegIrqStatus = 16'h0080;
   localparam logic [15:0] RegIrqMask = 16'h0084;
   localparam logic [15:0] RegLatencyBase = 16'h0100;
+  // TXTS_LEVEL[p] and TXTS_DROPS[p] at these plus 8p
+  localparam logic [15:0] RegTxtsLevelBase = 16'h0140;
+  localparam logic [15:0] RegTxtsDropsBase = 16'h0144;
 
   // Timing of commands, counted from the cycle in which ack is seen
   localparam longint unsigned PhcDelay = 10;

@@ -1,5 +1,6 @@
-// Receive and transmit capture mapping and the two-step queue of bf_time,
-// against the PHC model and a model of the MAC's tick samplers
+// Receive and transmit capture mapping and the two-step queues of bf_time,
+// against the PHC model, a model of the MAC's tick samplers and a model of
+// the per-port queues
 module tb_time_map;
   // Output arguments of the register tasks and the unit's unused outputs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -14,7 +15,9 @@ module tb_time_map;
   localparam longint RxSampleCycles = 4;
   localparam longint TxSampleCycles = 8;
   localparam longint HistoryAge = 1020;
-  localparam int TxtsDepth = 16;
+  // Port 2 overflows while port 5 still has room
+  localparam port_t OverflowPorts[9] = '{3'd2, 3'd5, 3'd2, 3'd2, 3'd5, 3'd2, 3'd2, 3'd5, 3'd2};
+  localparam int TxtsDepth = 4;
 
   `include "bf_unit_tb.svh"
   `include "bf_time_tb.svh"
@@ -40,12 +43,18 @@ module tb_time_map;
   int tx_clamped_count;
   int txts_count;
   int txts_dropped;
+  int txts_held[NumPorts];
+  int txts_port_drops[NumPorts];
+  int txts_drops_beside_take;
   real worst_error;
   real worst_random_error;
   real worst_clamped_error;
   logic signed [31:0] rx_latency[NumPorts];
   logic signed [31:0] tx_latency[NumPorts];
   bit txts_random_ready;
+  int txts_ready_percent;
+  port_t tx_port_low;
+  port_t tx_port_high;
 
   // Error of a result against the model, in nanoseconds
   function automatic real error_of(input logic [63:0] ts, input expect_t e);
@@ -111,20 +120,30 @@ module tb_time_map;
         end else if (tsmap.rsp_valid !== 1'b0) begin
           fail($sformatf("cycle %0d: receive result without request", cycle));
         end
+        // A result finds its port's queue full by the level at the start of
+        // its cycle, so a record taken in the same cycle makes no room
         if (tx_expect.exists(cycle)) begin
-          txts_expect.push_back(tx_expect[cycle]);
+          expect_t e;
+          e = tx_expect[cycle];
           tx_expect.delete(cycle);
           tx_count++;
+          if (txts_held[e.port] == TxtsDepth) begin
+            txts_port_drops[e.port]++;
+            txts_dropped++;
+            if (txts.valid === 1'b1 && txts.ready === 1'b1 && txts.txts.port === e.port) begin
+              txts_drops_beside_take++;
+            end
+          end else begin
+            txts_expect.push_back(e);
+            txts_held[e.port]++;
+          end
         end
-        // The queue drops a result that finds it full
-        if (txts_expect.size() > TxtsDepth + (txts.valid && txts.ready ? 1 : 0)) begin
-          void'(txts_expect.pop_back());
-          txts_dropped++;
-        end
+        // Records leave in capture order across all ports
         if (txts.valid === 1'b1 && txts.ready === 1'b1) begin
           expect_t e;
           if (txts_expect.size() == 0) fail("two-step record without capture");
           e = txts_expect.pop_front();
+          txts_held[e.port]--;
           if (txts.txts.port !== e.port || txts.txts.tag !== e.tag) begin
             fail($sformatf(
                  "two-step record port %0d tag %h, expected port %0d tag %h",
@@ -224,7 +243,7 @@ module tb_time_map;
         end
       end
       if ($urandom_range(99, 0) < tx_percent) begin
-        port = port_t'($urandom_range(NumPorts - 1, 0));
+        port = port_t'($urandom_range(int'(tx_port_high), int'(tx_port_low)));
         quarters = ($urandom_range(3, 0) == 0) ? $urandom_range(7, 0) : 4 * $urandom_range(1, 0);
         e = make_capture(1'b1, request_cycle, $urandom_range(max_age, 20), quarters, port, cap);
         e.tag = 16'($urandom());
@@ -239,7 +258,7 @@ module tb_time_map;
       end
       if (!valid_rx) drive_rx(1'b0, '0, '0);
       if (!valid_tx) txcap.valid <= 1'b0;
-      if (txts_random_ready) txts.ready <= ($urandom_range(3, 0) != 0);
+      if (txts_random_ready) txts.ready <= ($urandom_range(99, 0) < txts_ready_percent);
       @(posedge clk);
     end
     drive_rx(1'b0, '0, '0);
@@ -274,6 +293,47 @@ module tb_time_map;
       fail($sformatf("%s reads %0d, expected %0d", name, value, expected));
   endtask
 
+  // Levels and drop counts of every port against the queue model, while no
+  // result is in flight and the levels cannot move
+  task automatic check_txts_registers(input string when);
+    for (int p = 0; p < NumPorts; p++) begin
+      check_counter(RegTxtsLevelBase + 16'(8 * p), txts_held[p],
+                    $sformatf("TXTS_LEVEL[%0d] %s", p, when));
+      check_counter(RegTxtsDropsBase + 16'(8 * p), txts_port_drops[p],
+                    $sformatf("TXTS_DROPS[%0d] %s", p, when));
+    end
+  endtask
+
+  // One transmit capture on the given port, presented in the next cycle.
+  // The caller clears txcap.valid after the last one.
+  task automatic send_tx(input port_t port);
+    longint unsigned request_cycle;
+    cap_t cap;
+    expect_t e;
+    request_cycle = cycle + 1;
+    e = make_capture(1'b1, request_cycle, $urandom_range(40, 20), 4 * $urandom_range(1, 0), port,
+                     cap);
+    if (e.lane_window_step) fail("directed transmit capture spans a time change");
+    e.tag = 16'($urandom());
+    tx_expect[request_cycle+longint'(TsMapLatency)] = e;
+    txcap.valid <= 1'b1;
+    txcap.txcap <= '{port: port, tag: e.tag, cap: cap};
+    @(posedge clk);
+  endtask
+
+  // Random ready until the model holds no record, within a bound
+  task automatic drain_txts(input int ready_percent, input int max_cycles, input string when);
+    for (int i = 0; i < max_cycles && txts_expect.size() != 0; i++) begin
+      txts.ready <= ($urandom_range(99, 0) < ready_percent);
+      @(posedge clk);
+    end
+    txts.ready <= 1'b1;
+    repeat (10) @(posedge clk);
+    if (txts_expect.size() != 0) begin
+      fail($sformatf("%0d two-step records missing %s", txts_expect.size(), when));
+    end
+  endtask
+
   initial begin
     longint unsigned ignored;
     longint unsigned request_cycle;
@@ -288,6 +348,9 @@ module tb_time_map;
     model_running = 1'b0;
     changes_running = 1'b0;
     txts_random_ready = 1'b1;
+    txts_ready_percent = 75;
+    tx_port_low = '0;
+    tx_port_high = port_t'(NumPorts - 1);
     worst_error = 0.0;
     worst_clamped_error = 0.0;
     reset_unit(20);
@@ -307,10 +370,12 @@ module tb_time_map;
     changes_running = 1'b1;
     random_traffic(RandomCycles, 1000, 50, 50);
     changes_running = 1'b0;
+    txts.ready <= 1'b1;
     repeat (200) @(posedge clk);
     if (rx_expect.size() != 0 || tx_expect.size() != 0) fail("results missing at the end");
     if (txts_expect.size() != 0) fail("two-step records missing at the end");
-    if (txts_dropped != 0) fail("two-step records dropped under random ready");
+    check_txts_registers("after the random phase");
+    $display("time_map: %0d two-step records dropped in the random phase", txts_dropped);
     worst_random_error = worst_error;
 
     // Every tick and quarter across a carry out of the low nanosecond word,
@@ -408,27 +473,67 @@ module tb_time_map;
     reg_read(RegIrqStatus, value, ignored);
     if (value[2] !== 1'b1) fail("clamp interrupt cause not set");
 
-    // Two-step queue overflow: no ready while 20 captures arrive
+    // Host stream stopped. Port 2 overflows while port 5 still accepts.
     txts_random_ready = 1'b0;
     txts.ready <= 1'b0;
     reg_write(RegIrqStatus, 32'h7, ignored);
     reg_write(RegIrqMask, 32'h1, ignored);
-    random_traffic(20, 500, 0, 100);
+    repeat (50) @(posedge clk);
+    foreach (OverflowPorts[i]) send_tx(OverflowPorts[i]);
+    txcap.valid <= 1'b0;
     repeat (10) @(posedge clk);
-    check_counter(RegTxtsLevel, TxtsDepth, "two-step queue level");
-    check_counter(RegTxtsDrops, 4, "two-step drop count");
-    if (txts_dropped != 4) fail($sformatf("model dropped %0d records", txts_dropped));
+    if (txts_held[2] != TxtsDepth || txts_held[5] != 3 || txts_port_drops[2] != 2) begin
+      fail("model of the overflow sequence does not reach its intended state");
+    end
+    check_txts_registers("with port 2 full");
     if (irq !== 1'b1) fail("no interrupt for a two-step drop");
-    txts.ready <= 1'b1;
-    repeat (30) @(posedge clk);
-    if (txts_expect.size() != 0) fail("two-step records missing after the drain");
-    check_counter(RegTxtsLevel, 0, "two-step queue level after the drain");
+    send_tx(3'd5);
+    send_tx(3'd2);
+    txcap.valid <= 1'b0;
+    repeat (10) @(posedge clk);
+    if (txts_held[5] != TxtsDepth || txts_port_drops[5] != 0) fail("port 5 did not take its fourth");
+    check_txts_registers("after port 5 took a record beside a full port 2");
+
+    // Every port full, so the order queue holds one port number per record
+    begin
+      port_t fill[$];
+      for (int p = 0; p < NumPorts; p++) begin
+        repeat (TxtsDepth + 1) fill.push_back(port_t'(p));
+      end
+      fill.shuffle();
+      foreach (fill[i]) send_tx(fill[i]);
+      txcap.valid <= 1'b0;
+    end
+    repeat (10) @(posedge clk);
+    foreach (txts_held[p]) begin
+      if (txts_held[p] != TxtsDepth) fail($sformatf("model of port %0d not full", p));
+    end
+    check_txts_registers("with every port full");
+    drain_txts(50, 400, "after every port was full");
+    check_txts_registers("after the drain");
     reg_write(RegIrqStatus, 32'h1, ignored);
     repeat (2) @(posedge clk);
     if (irq !== 1'b0) fail("interrupt still high after clearing its cause");
 
+    // Two busy ports against a slow host stream, so results meet full
+    // queues while records are taken
+    txts_random_ready = 1'b1;
+    txts_ready_percent = 40;
+    tx_port_low = 3'd3;
+    tx_port_high = 3'd4;
+    random_traffic(4000, 200, 0, 80);
+    txts_random_ready = 1'b0;
+    tx_port_low = '0;
+    tx_port_high = port_t'(NumPorts - 1);
+    repeat (10) @(posedge clk);
+    drain_txts(100, 100, "after the busy ports");
+    check_txts_registers("after the busy ports");
+    if (txts_drops_beside_take == 0) fail("no result met a full queue in a cycle with a take");
+
     $display("time_map: %0d receive and %0d transmit captures, %0d two-step records, %0d dropped",
              rx_count, tx_count, txts_count, txts_dropped);
+    $display("time_map: %0d drops in a cycle in which the same port's record was taken",
+             txts_drops_beside_take);
     $display("time_map: worst timestamp error %.3f ns in the random phase, %.3f ns overall %s",
              worst_random_error, worst_error, "(target 3.2 ns)");
     $display("time_map: worst fallback error %.3f ns", worst_clamped_error);

@@ -124,7 +124,13 @@ module tb_time_phc;
     // Refused and unmapped accesses
     expect_refused(1'b1, RegPhcLow, 32'd1);
     expect_refused(1'b1, RegIncNs, 32'd16);
-    expect_refused(1'b1, RegTxtsLevel, 32'd0);
+    expect_refused(1'b1, RegTxtsLevelBase + 16'(8 * 3), 32'd0);
+    expect_refused(1'b1, RegTxtsDropsBase + 16'(8 * 7), 32'd0);
+    // Unmapped offsets below the PPS registers
+    expect_refused(1'b0, 16'h0050, 32'd0);
+    expect_refused(1'b0, 16'h0054, 32'd0);
+    // Past the last port's pair
+    expect_refused(1'b0, RegTxtsLevelBase + 16'(8 * NumPorts), 32'd0);
     expect_refused(1'b0, 16'h0fc0, 32'd0);
     expect_refused(1'b1, 16'h0fc0, 32'd0);
     reg_read(RegIncNs, value, ignored);
