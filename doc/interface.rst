@@ -962,8 +962,13 @@ other ports go on accepting. Transmit timestamp records leave in the order
 in which their frames ended on ``xgmii_txd``, across all ports. Two frames
 that ended on different ports less than 50 ns apart may have their records
 in either order, because the end of a frame reaches the queues through the
-port's clock crossing and a merge of the eight ports. When frame records and
-timestamp records both wait, the two kinds take turns, one record each.
+port's clock crossing and a merge of the eight ports.
+
+The two kinds of record take turns. When a record ends, a waiting timestamp
+record goes next unless the record that ended was one, so two frame records
+never follow each other while a timestamp record waits. A frame record is
+ready only once the first word of its frame has been read from the buffer,
+and timestamp records may leave one after another while it is not.
 
 The first beat of the next record is held on ``m_axis`` while
 ``m_axis_tready`` is low. A timestamp record held there has left its queue,

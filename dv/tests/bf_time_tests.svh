@@ -623,19 +623,25 @@ task automatic wait_tagged_sent();
   repeat (300) @(posedge clk_core);
 endtask
 
-// From record index first on, while records of both kinds still wait, no
-// two records of one kind may follow each other
+// From record index first on, while timestamp records still wait, no two
+// frame records may follow each other. A frame record is ready only once
+// its frame has been read from the buffer, which the ports do not show, so
+// timestamp records in a row are counted and not judged.
 function automatic void check_turns(int first, int frames_waiting, int stamps_waiting);
-  int alternated = 0;
+  int turns = 0;
+  int stamps_in_row = 0;
   for (int k = first; k < record_kinds.size(); k++) begin
     if (frames_waiting == 0 || stamps_waiting == 0) break;
     if (k > first && record_kinds[k] == record_kinds[k-1]) begin
-      tb_error($sformatf(
-               "two %s records in a row at %.1f ns while %0d frame and %0d timestamp records waited",
-               record_kinds[k] == RecordFrame ? "frame" : "timestamp",
-               record_starts_ps[k] / 1000.0, frames_waiting, stamps_waiting));
-    end else begin
-      alternated++;
+      if (record_kinds[k] == RecordFrame) begin
+        tb_error($sformatf(
+                 "two frame records in a row at %.1f ns while %0d timestamp records waited",
+                 record_starts_ps[k] / 1000.0, stamps_waiting));
+      end else begin
+        stamps_in_row++;
+      end
+    end else if (k > first) begin
+      turns++;
     end
     if (record_kinds[k] == RecordFrame) frames_waiting--;
     else stamps_waiting--;
@@ -644,7 +650,10 @@ function automatic void check_turns(int first, int frames_waiting, int stamps_wa
     tb_error($sformatf("records ended with %0d frame and %0d timestamp records still waiting",
                        frames_waiting, stamps_waiting));
   end
-  tb_note($sformatf("%0d records after the release alternated in kind", alternated));
+  if (turns == 0) tb_error("the record kinds never changed after the release");
+  tb_note($sformatf(
+          "after the release: %0d changes of record kind, %0d timestamp records straight after another",
+          turns, stamps_in_row));
 endfunction
 
 task automatic test_host_backpressure();
@@ -710,7 +719,7 @@ task automatic test_host_backpressure();
   end
 
   // Release. The 16 frame records and every kept timestamp record wait, so
-  // the kinds take turns until the frame records run out.
+  // a timestamp record follows every frame record until one kind runs out.
   release_first = record_kinds.size();
   axis_sink_stall_percent = 30;
   wait_sent_and_received();
