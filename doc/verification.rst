@@ -1285,6 +1285,19 @@ word holding it is sampled, plus 3.2 ns for lane 4 and the port's latency
 register. The link partners record that edge (see Testbench), so the model
 never looks at the design's time.
 
+The two-step queues have a model of their own in the same package, written
+from section Host stream of the Interface document. It takes the tagged host
+copies that the scoreboard matched on their ports and the timestamp records
+seen on ``m_axis``. A result enters its port's queue between the end of its
+frame on ``xgmii_txd`` and 200 ns later, and a record leaves its queue
+between the end of the record before it on ``m_axis`` and the acceptance of
+its own first beat. Going through the results in the order of their frame
+ends, the model decides from these windows whether the port's queue had
+room. A decision that the windows leave open may go either way, so
+``TXTS_DROPS[p]`` is then expected within a range, and a record seen on
+``m_axis`` shows that its result was kept. The tests that read a queue's
+level or drops in mid-run arrange the traffic so that the model is exact.
+
 The Interface document does not say in which cycle a time command takes
 effect relative to the AXI4-Lite write response. The tests take the window
 acknowledge to lie two cycles before the first cycle of ``BVALID``, our
@@ -1316,7 +1329,8 @@ than one capture in ten is left out.
        rate trims of +400, -300 and +150 ppm, steps of +1,000,003 ns and
        -777,777 ns, and a time set with a fraction. Every receive and
        transmit timestamp within 3.2 ns of the model's ideal, one record per
-       frame, ``TXTS_LEVEL``, and the end-of-test counter check.
+       frame, ``TXTS_LEVEL`` and ``TXTS_DROPS`` of every port against the
+       two-step model, and the end-of-test counter check.
      - every port's receive and transmit timestamps on lane 0 and on lane 4
    * - ``time_pps``
      - ``PPS_WIDTH`` 1 µs, ``PPS_PERIOD`` 5 µs. A trim of +5,000 ppm, a step
@@ -1337,24 +1351,34 @@ than one capture in ten is left out.
        end-of-test check reads every per-port counter (codes 0 to 25 at
        indices 0 to 8) and all 16 per-stream codes of all 1,024 handles,
        and the test adds ``SGATE_DROPS`` of the 32 stream gates,
-       ``FRER_LATENT_ERRORS`` and ``QM_CLASS_USED`` of every destination
-       and class.
+       ``FRER_LATENT_ERRORS``, ``QM_CLASS_USED`` of every destination
+       and class, and ``TXTS_LEVEL`` and ``TXTS_DROPS`` of every port. No
+       timestamp is requested, so the two-step values are all zero here, and
+       ``host_backpressure`` checks them nonzero.
      - every drop reason of the receive path once per port, a stomped copy
    * - ``host_backpressure``
-     - ``m_axis_tready`` held low while 16 frame records wait and the host
-       sends 24 timestamped frames, three to each port. With the host stream
-       stopped, no record leaves, ``TXTS_LEVEL`` is 16, ``TXTS_DROPS`` is 8
-       and interrupt cause bit 0 is set. After release every frame record
-       arrives, exactly 16 transmit timestamps arrive and they belong to the
-       frames that ended first, each within 3.2 ns of the model. A second
-       stretch of 25 µs holds eight more records. The kept timestamp records
-       must leave in the order their frames ended. A third stretch of
-       38 µs holds 32 frame records while the host sends a direct frame of
-       every class and a priority-tagged looked-up frame of every priority
-       to every port. ``TXTS_DROPS`` is expected at 8 in the end-of-test
-       counter check.
-     - a full two-step queue, host frames of every class to all eight ports,
-       direct and looked up
+     - ``m_axis_tready`` held low while 16 frame records wait, the first of
+       them held on ``m_axis`` before any timestamp is captured. The host
+       then sends timestamped direct frames: six to port 0, four to port 1,
+       and the rest in turns across the ports up to five to seven per port,
+       48 in all. Port 0 alone must show level 4 and 2 drops, port 1 must
+       fill to level 4 without a drop while port 0 is full, and at the end
+       of the stretch every port shows level 4 with the rest of its
+       timestamps dropped. Each value equals both the two-step model and
+       the test's plan, no record leaves, and interrupt cause bit 0 is set.
+       After the release a timestamp record follows every frame record
+       while timestamp records wait. A second stretch of 25 µs holds eight more frame
+       records. Each port's four records are its first four timestamps in
+       order, the records leave in the order of their frame ends (exactly
+       within a port, within 50 ns across ports), and each timestamp is
+       within 3.2 ns of the model. A third stretch of 38 µs holds 32 frame
+       records while the host sends a direct frame of every class and a
+       priority-tagged looked-up frame of every priority to every port.
+       The end-of-test check compares ``TXTS_DROPS`` of every port with the
+       model.
+     - every two-step queue full at once, one port overflowing while
+       another accepts, both record kinds waiting at a release, host frames
+       of every class to all eight ports, direct and looked up
 
 Counters at the end of a test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1365,7 +1389,11 @@ per-port code of every index, the 16 per-stream codes of every handle the
 model knows (identified, filtered, recovered or numbered, and handle 0),
 ``SCHED_CHANGE_ERRORS`` and ``SCHED_OVERRUN`` of every port,
 ``FDB_LEARNED``, ``FDB_MOVED``, ``FDB_AGED``, ``RX_CLAMPED``,
-``TX_CLAMPED`` and ``TXTS_DROPS``, and compares each with the model.
+``TX_CLAMPED`` and ``TXTS_DROPS`` of every port, and compares each with the
+model. It also checks the timestamp records against the two-step model:
+a record for every result the model keeps, none for a result it drops, no
+record without a timestamped copy, and the order of section Host stream of
+the Interface document.
 
 Receive codes are predicted frame by frame from what each link partner sent
 and the model's decision on it, with the code precedence of the per-port
