@@ -229,9 +229,19 @@ Weaknesses:
   below it is argued from average rates. Bursts, such as the MAC sending one
   port's counts in consecutive cycles while other units count for the same
   port, wait in eight-entry queues, and no test drives the worst burst.
-- The two-step timestamp queue is one queue of 16 records shared by the
-  eight ports, where the architecture plans one per port, so timestamps of
-  one busy port can fill it for all.
+- Tests: the testbench knows when a transmit result entered its two-step
+  queue and when a record left it only within windows of time (up to 200 ns
+  after the frame's end, and between the record before it and its own first
+  beat on `m_axis`). Where a record of a port leaves while another result of
+  that port arrives, `TXTS_DROPS[p]` is checked only within a range. `make
+  top-host_backpressure` arranges every mid-run read to be exact.
+- Tests: the ports do not show when a frame record is ready, so `make
+  top-host_backpressure` checks only that no two frame records follow each
+  other while a timestamp record waits, not that a ready frame record goes
+  after one timestamp record. In its first run, up to five timestamp
+  records left in a row between frame records. A timestamp record held on
+  `m_axis`, which lets its port keep five timestamps, is not tested at the
+  top level.
 - `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
   cross into the XGMII clocks bit by bit through plain synchronizers. A
   write while frames flow can give one cycle of a value that was never
