@@ -217,6 +217,11 @@ settle count of the destination now runs to eight cycles, so the line changed, a
 was anchored on the same expression at line 73. The same run killed it with a FAIL line of
 ``unit-cdc_fifo``.
 
+m08 (``bf_time_regs``) inverts the reset of the held high words. The per-port two-step
+registers moved its line from 287 to 292 without changing it, and the file holds the same
+text six times, so the row was anchored at the new line. ``bash dv/mutants/run.sh m08``
+killed it again with a FAIL line of ``unit-time_phc``.
+
 m38 (``bf_ram_tiles``) inverted the read-pending test of the registered read. The output
 register now loads in every cycle and the flag is gone, so the row is line gone.
 

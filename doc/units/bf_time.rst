@@ -3,7 +3,7 @@ Time
 
 ``bf_time`` keeps the PTP hardware clock (PHC) of the bridge, the local tick,
 the mapping of captured ticks to PHC time for receive and transmit
-timestamps, the two-step timestamp queue and the PPS output. Everything runs
+timestamps, the two-step timestamp queues and the PPS output. Everything runs
 in the core clock domain. The MAC samples the Gray-coded tick in its own
 XGMII domains, so the only crossing is that sampler.
 
@@ -184,7 +184,7 @@ beyond any rate trim.
 
 ``make unit-time_map`` measured a worst error of 2.095 ns over about 62,000
 captures at rates within 500 ppm of nominal, with trims, steps and sets
-between capture and mapping, and 2.180 ns overall, which includes captures at
+between capture and mapping, and 2.100 ns overall, which includes captures at
 an increment of 3.9 ns.
 
 History depth
@@ -228,8 +228,8 @@ A capture outside the history gets a defined fallback and is counted in
 
 The quarter part and the latency are applied as usual.
 
-Two-step queue
---------------
+Two-step queues
+---------------
 
 Each port has its own two-step queue of 4 records, so a port that sends
 many event frames cannot take the room that another port's next Sync needs.
@@ -245,6 +245,21 @@ when the host stream takes a record. ``TXTS_LEVEL[p]`` shows the records
 waiting for port p. Results come at most one per frame end, so a queue fills
 only when the host stream stops taking records for a while or the host asks
 for more than four timestamps on one port before reading them.
+
+Each port queue is a ``bf_fifo`` of 4 entries holding the tag and the
+timestamp. The port number is stored once, in the order queue. Two register
+stages sit between the order queue and ``txts``: the head port number is
+registered first, and the record is then read from that port's queue into
+the output register. The wide record mux therefore starts at a flop, and a
+record is offered on ``txts`` three cycles after its result when the queues
+are empty. With ``ready`` held high one record leaves per cycle.
+
+A record counts in the level of its port until the host stream takes it,
+including while it waits in the output register. A result is judged against
+the level at the start of its cycle, so a record taken in the same cycle
+makes no room for it. For example, with port 3 holding 4 records and the
+host stream taking one of them in the cycle in which a new port 3 result
+arrives, the new result is dropped.
 
 PPS
 ---
@@ -308,16 +323,22 @@ Verification
        random commands. Look-ahead equal to the PHC four cycles later in
        every cycle, ``step`` exactly on steps and sets, PHC read (also with
        the low word carrying between the two reads) and snapshot, refused
-       writes. A core reset with a step in the pipeline,
+       writes (also to ``TXTS_LEVEL[p]`` and ``TXTS_DROPS[p]``) and refused
+       reads of unmapped offsets. A core reset with a step in the pipeline,
        and register accesses in the first cycle after a reset.
    * - ``time_map``
-     - about 31,000 receive and 31,000 transmit captures (both lanes and
+     - about 32,000 receive and 34,000 transmit captures (both lanes and
        every quarter) against the PHC model and a model of the MAC's
        samplers, within 3.2 ns, across trims, steps and sets. A sweep across
        a carry of the low nanosecond word, receive and transmit captures
        outside the history with their fallback (exact to rounding, at an
-       increment of 3.9 ns) and counts, the two-step queue under random
-       ready, and an overflow with its count and interrupt.
+       increment of 3.9 ns) and counts. The two-step queues against a model
+       of four records per port and one capture order, whose drop decisions
+       are read back as ``TXTS_LEVEL[p]`` and ``TXTS_DROPS[p]`` of every
+       port: random ready, port 2 overflowing while port 5 still accepts,
+       every port full (32 records) and drained in capture order, and two
+       busy ports against a ready of 40 %, where results meet a full queue
+       in the cycle of a take. Interrupt cause bit 0 and its clear.
    * - ``time_pps``
      - ``pps_out`` in every cycle against a model of the rules above, through
        trims, steps (forward, backward during a pulse, past three periods),
@@ -331,7 +352,12 @@ of their quarter-tick position, and ``time_lane_step`` covers the lane-4
 case of it. The bound checkers assert the look-ahead, the
 advance by the increment between commands, the single-cycle ``step``, the
 tick and its Gray code, the fixed mapping latency, the minimum PPS level and
-the register handshake.
+the register handshake. For the two-step queues they assert that no result
+is pushed into a full queue and every result is either queued or dropped as
+full, that the order queue never refuses, that the head port's queue holds
+a record, that each queue level equals the entries of its port in the order
+stages, that the levels add up to the records accepted and not taken, and
+that records leave in capture order and stay stable while not taken.
 
 Not built yet
 -------------

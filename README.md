@@ -229,9 +229,6 @@ Weaknesses:
   below it is argued from average rates. Bursts, such as the MAC sending one
   port's counts in consecutive cycles while other units count for the same
   port, wait in eight-entry queues, and no test drives the worst burst.
-- The two-step timestamp queue is one queue of 16 records shared by the
-  eight ports, where the architecture plans one per port, so timestamps of
-  one busy port can fill it for all.
 - `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
   cross into the XGMII clocks bit by bit through plain synchronizers. A
   write while frames flow can give one cycle of a value that was never
