@@ -966,11 +966,11 @@ port's clock crossing and a merge of the eight ports. When frame records and
 timestamp records both wait, the two kinds take turns, one record each.
 
 The first beat of the next record is held on ``m_axis`` while
-``m_axis_tready`` is low. A timestamp record held there has left its queue,
-so it no longer counts in ``TXTS_LEVEL[p]``, and its port can take one more
-timestamp while the host stream is stopped. For example, with
-``m_axis_tready`` low from reset, port 2 keeps five timestamps and drops
-its sixth when the first record that waits is one of its own.
+``m_axis_tready`` is low. A timestamp record leaves its queue only in the
+cycle in which its first beat is taken, so a record whose first beat is
+held still counts in ``TXTS_LEVEL[p]``. For example, with ``m_axis_tready``
+low from reset, port 2 keeps four timestamps and drops its fifth, whether
+the record that waits on ``m_axis`` is a frame record or one of its own.
 
 Timestamps
 ----------
