@@ -192,8 +192,8 @@ Failing tests:
   is never read.
 - `make top-host_backpressure`: levels, drops of every port, record order
   and timestamps agree with the model, but after the host stream is
-  released up to four timestamp records leave back to back while frame
-  records still wait (20 cases in the run). The host stream adapter
+  released several timestamp records leave back to back while frame
+  records still wait (23 errors at seed 7). The host stream adapter
   alternates only between records present at it at a record boundary, and
   the host egress context delivers the next frame's first word only after
   its dequeue and cell read, so with 31 timestamp records waiting several
