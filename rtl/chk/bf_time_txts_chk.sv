@@ -5,30 +5,30 @@ module bf_time_txts_chk
     parameter int DEPTH   = 4,
     parameter int LEVEL_W = 3
 ) (
-    input logic                                     clk,
-    input logic                                     rst,
-    input logic                                     in_valid,
-    input port_t                                    in_port,
-    input logic         [            15:0]          in_tag,
-    input logic         [      PhcNsW-1:0]          in_ts,
-    input logic                                     txts_valid,
-    input logic                                     txts_ready,
-    input txts_t                                    txts_record,
-    input logic         [NumPorts-1:0][LEVEL_W-1:0] level,
-    input logic         [NumPorts-1:0]              drop,
-    input logic         [NumPorts-1:0]              queue_push,
-    input logic         [NumPorts-1:0]              queue_wr_ready,
-    input logic         [NumPorts-1:0]              queue_valid,
-    input logic         [NumPorts-1:0]              queue_pop,
-    input logic         [NumPorts-1:0][LEVEL_W-1:0] queue_level,
-    input logic                                     accept,
-    input logic                                     order_wr_ready,
-    input logic                                     order_valid,
-    input logic                                     order_pop,
-    input port_t                                    order_port,
-    input logic         [$clog2(NumPorts*DEPTH+1)-1:0] order_level,
-    input logic                                     head_valid,
-    input port_t                                    head_port
+    input logic                                              clk,
+    input logic                                              rst,
+    input logic                                              in_valid,
+    input port_t                                             in_port,
+    input logic  [                        15:0]              in_tag,
+    input logic  [                  PhcNsW-1:0]              in_ts,
+    input logic                                              txts_valid,
+    input logic                                              txts_ready,
+    input txts_t                                             txts_record,
+    input logic  [                NumPorts-1:0][LEVEL_W-1:0] level,
+    input logic  [                NumPorts-1:0]              drop,
+    input logic  [                NumPorts-1:0]              queue_push,
+    input logic  [                NumPorts-1:0]              queue_wr_ready,
+    input logic  [                NumPorts-1:0]              queue_valid,
+    input logic  [                NumPorts-1:0]              queue_pop,
+    input logic  [                NumPorts-1:0][LEVEL_W-1:0] queue_level,
+    input logic                                              accept,
+    input logic                                              order_wr_ready,
+    input logic                                              order_valid,
+    input logic                                              order_pop,
+    input port_t                                             order_port,
+    input logic  [$clog2(NumPorts*DEPTH+1)-1:0]              order_level,
+    input logic                                              head_valid,
+    input port_t                                             head_port
 );
 
   localparam int OrderDepth = NumPorts * DEPTH;
@@ -99,8 +99,9 @@ module bf_time_txts_chk
   else $error("bf_time_txts: result on port %0d neither queued nor dropped as full", in_port);
 
   a_drop_on_own_port :
-  assert property (@(posedge clk) disable iff (rst)
-                   $onehot0(drop) && (drop == '0 || (in_valid && drop[in_port])))
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      drop
+  ) && (drop == '0 || (in_valid && drop[in_port])))
   else $error("bf_time_txts: drop flagged for a port without a result");
 
   // Levels
@@ -113,20 +114,33 @@ module bf_time_txts_chk
     assert property (@(posedge clk) disable iff (rst)
                      32'(queue_level[p]) ==
                      order_count[p] + ((head_valid && head_port == port_t'(p)) ? 1 : 0))
-    else $error("bf_time_txts: port %0d queue holds %0d records, order queue names it %0d times",
-                p, queue_level[p], order_count[p]);
+    else
+      $error(
+          "bf_time_txts: port %0d queue holds %0d records, order queue names it %0d times",
+          p,
+          queue_level[p],
+          order_count[p]
+      );
   end
 
   a_levels_agree :
   assert property (@(posedge clk) disable iff (rst)
                    level_sum == 32'(order_level) + (head_valid ? 1 : 0) + (txts_valid ? 1 : 0))
-  else $error("bf_time_txts: port levels add up to %0d, order stages hold %0d", level_sum,
-              32'(order_level) + (head_valid ? 1 : 0) + (txts_valid ? 1 : 0));
+  else
+    $error(
+        "bf_time_txts: port levels add up to %0d, order stages hold %0d",
+        level_sum,
+        32'(order_level) + (head_valid ? 1 : 0) + (txts_valid ? 1 : 0)
+    );
 
   a_levels_match_shadow :
   assert property (@(posedge clk) disable iff (rst) level_sum == int'(shadow_wr - shadow_rd))
-  else $error("bf_time_txts: levels add up to %0d, %0d records accepted and not taken", level_sum,
-              shadow_wr - shadow_rd);
+  else
+    $error(
+        "bf_time_txts: levels add up to %0d, %0d records accepted and not taken",
+        level_sum,
+        shadow_wr - shadow_rd
+    );
 
   // Head of the order
   a_head_has_record :
@@ -149,12 +163,18 @@ module bf_time_txts_chk
   assert property (@(posedge clk) disable iff (rst)
                    taken |-> shadow_wr != shadow_rd &&
                    txts_record == shadow[shadow_rd%ShadowDepth])
-  else $error("bf_time_txts: record port %0d tag %h out of capture order", txts_record.port,
-              txts_record.tag);
+  else
+    $error(
+        "bf_time_txts: record port %0d tag %h out of capture order",
+        txts_record.port,
+        txts_record.tag
+    );
 
   a_txts_stable :
   assert property (@(posedge clk) disable iff (rst)
-                   txts_valid && !txts_ready |=> txts_valid && $stable(txts_record))
+                   txts_valid && !txts_ready |=> txts_valid && $stable(
+      txts_record
+  ))
   else $error("bf_time_txts: record changed or withdrawn before it was taken");
 
   a_idle_in_reset :

@@ -1,24 +1,23 @@
 // Two-step timestamp queues, one per egress port, with the capture order
 // across ports kept in a queue of port numbers. A result that finds its
-// port's queue full is dropped and reported on drop. The head port number
-// and the outgoing record are both registered, so the wide record mux sits
-// between two flop stages. The record on txts still counts in its port's
-// level until the host stream takes it.
+// port's queue full is dropped and flagged on drop. We register the head port
+// number and then the outgoing record, so the wide record mux starts at a flop.
+// A record on txts still counts in its port's level until it is taken.
 module bf_time_txts
   import bf_pkg::*;
 #(
     parameter int DEPTH   = 4,
     parameter int LEVEL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                              clk,
-    input  logic                              rst,
-    input  logic                              in_valid,
-    input  port_t                             in_port,
-    input  logic         [            15:0]   in_tag,
-    input  logic         [      PhcNsW-1:0]   in_ts,
-           bf_txts_if.src                     txts,
-    output logic         [NumPorts-1:0][LEVEL_W-1:0] level,
-    output logic         [NumPorts-1:0]              drop
+    input  logic                                      clk,
+    input  logic                                      rst,
+    input  logic                                      in_valid,
+    input  port_t                                     in_port,
+    input  logic          [        15:0]              in_tag,
+    input  logic          [  PhcNsW-1:0]              in_ts,
+           bf_txts_if.src                             txts,
+    output logic          [NumPorts-1:0][LEVEL_W-1:0] level,
+    output logic          [NumPorts-1:0]              drop
 );
 
   localparam int TagW = 16;
@@ -27,30 +26,30 @@ module bf_time_txts
   localparam int OrderLevelW = $clog2(OrderDepth + 1);
 
   // Port queues
-  logic  [NumPorts-1:0]                  queue_push;
-  logic  [NumPorts-1:0]                  queue_pop;
-  logic  [NumPorts-1:0][     EntryW-1:0] queue_head;
-  logic  [NumPorts-1:0][    LEVEL_W-1:0] queue_level;
-  logic  [NumPorts-1:0]                  full;
+  logic  [   NumPorts-1:0]              queue_push;
+  logic  [   NumPorts-1:0]              queue_pop;
+  logic  [   NumPorts-1:0][ EntryW-1:0] queue_head;
+  logic  [   NumPorts-1:0][LEVEL_W-1:0] queue_level;
+  logic  [   NumPorts-1:0]              full;
 
   // Order queue and the two output stages
-  logic                                  accept;
-  logic                                  order_valid;
-  logic                                  order_pop;
-  port_t                                 order_port;
-  logic                                  head_valid;
-  port_t                                 head_port;
-  logic                                  head_load;
-  logic                                  out_valid;
-  txts_t                                 out_record;
-  logic                                  out_load;
+  logic                                 accept;
+  logic                                 order_valid;
+  logic                                 order_pop;
+  port_t                                order_port;
+  logic                                 head_valid;
+  port_t                                head_port;
+  logic                                 head_load;
+  logic                                 out_valid;
+  txts_t                                out_record;
+  logic                                 out_load;
 
   // Ready and level outputs of the queues are observed by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [NumPorts-1:0]                  queue_wr_ready;
-  logic  [NumPorts-1:0]                  queue_valid;
-  logic                                  order_wr_ready;
-  logic  [OrderLevelW-1:0]               order_level;
+  logic  [   NumPorts-1:0]              queue_wr_ready;
+  logic  [   NumPorts-1:0]              queue_valid;
+  logic                                 order_wr_ready;
+  logic  [OrderLevelW-1:0]              order_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Levels and admission

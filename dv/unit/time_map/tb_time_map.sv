@@ -297,10 +297,10 @@ module tb_time_map;
   // result is in flight and the levels cannot move
   task automatic check_txts_registers(input string when);
     for (int p = 0; p < NumPorts; p++) begin
-      check_counter(RegTxtsLevelBase + 16'(8 * p), txts_held[p],
-                    $sformatf("TXTS_LEVEL[%0d] %s", p, when));
-      check_counter(RegTxtsDropsBase + 16'(8 * p), txts_port_drops[p],
-                    $sformatf("TXTS_DROPS[%0d] %s", p, when));
+      check_counter(RegTxtsLevelBase + 16'(8 * p), txts_held[p], $sformatf(
+                    "TXTS_LEVEL[%0d] %s", p, when));
+      check_counter(RegTxtsDropsBase + 16'(8 * p), txts_port_drops[p], $sformatf(
+                    "TXTS_DROPS[%0d] %s", p, when));
     end
   endtask
 
@@ -491,7 +491,8 @@ module tb_time_map;
     send_tx(3'd2);
     txcap.valid <= 1'b0;
     repeat (10) @(posedge clk);
-    if (txts_held[5] != TxtsDepth || txts_port_drops[5] != 0) fail("port 5 did not take its fourth");
+    if (txts_held[5] != TxtsDepth || txts_port_drops[5] != 0)
+      fail("port 5 did not take its fourth");
     check_txts_registers("after port 5 took a record beside a full port 2");
 
     // Every port full, so the order queue holds one port number per record
