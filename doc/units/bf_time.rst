@@ -241,7 +241,7 @@ the other ports are not affected.
 Records leave on ``txts`` under ``valid`` and ``ready`` in the order of their
 captures across all ports. We keep that order in a queue of 32 port numbers,
 written with each record that is accepted, and read the head port's queue
-when the host stream takes a record. ``TXTS_LEVEL[p]`` shows the records
+whenever the output register can take the next record. ``TXTS_LEVEL[p]`` shows the records
 waiting for port p. Results come at most one per frame end, so a queue fills
 only when the host stream stops taking records for a while or the host asks
 for more than four timestamps on one port before reading them.
