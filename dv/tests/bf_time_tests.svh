@@ -672,8 +672,8 @@ task automatic test_host_backpressure();
   foreach (planned[p]) kept_total += planned[p] < TwoStepDepth ? planned[p] : TwoStepDepth;
 
   // Stretch one. A frame record is held on m_axis before the first
-  // timestamp is captured, so that no timestamp record can leave its queue
-  // into the held beat while m_axis_tready is low.
+  // timestamp is captured, so the release starts with a frame record and
+  // both kinds waiting.
   axis_sink_stall_percent = 100;
   for (int p = 0; p < NumPorts; p++) begin
     for (int i = 0; i < 2; i++) begin

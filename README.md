@@ -190,6 +190,16 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
+- `make top-host_backpressure`: levels, drops of every port, record order
+  and timestamps agree with the model, but after the host stream is
+  released several timestamp records leave back to back while frame
+  records still wait (23 errors at seed 7). The host stream adapter
+  alternates only between records present at it at a record boundary, and
+  the host egress context delivers the next frame's first word only after
+  its dequeue and cell read, so with 31 timestamp records waiting several
+  go in each gap between frames. Found by reading the adapter, not traced
+  in a waveform. The Interface document says the kinds take turns when
+  both wait, which the test reads as waiting anywhere in the bridge.
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
@@ -240,8 +250,8 @@ Weaknesses:
   other while a timestamp record waits, not that a ready frame record goes
   after one timestamp record. In its first run, up to five timestamp
   records left in a row between frame records. A timestamp record held on
-  `m_axis`, which lets its port keep five timestamps, is not tested at the
-  top level.
+  `m_axis`, which still counts in its queue, is not tested at the top
+  level.
 - `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
   cross into the XGMII clocks bit by bit through plain synchronizers. A
   write while frames flow can give one cycle of a value that was never
