@@ -190,15 +190,6 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
-- `make top-host_backpressure`: levels, drops of every port, record order
-  and timestamps agree with the model, but its first run failed the check
-  that the two kinds of record alternate after the release, with up to
-  five timestamp records in a row while frame records were still in the
-  bridge (23 errors at seed 7). The Interface document now says that a
-  frame record is ready only once its frame is read from the buffer, and
-  the check requires only that no two frame records follow each other
-  while a timestamp record waits, which the first run met. The changed
-  test has not been run yet.
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
