@@ -959,8 +959,23 @@ A transmit timestamp waits in the two-step queue of its egress port, which
 holds 4 records. A timestamp that finds that queue full is dropped and
 counted in the port's ``TXTS_DROPS[p]`` (time registers), and the queues of
 other ports go on accepting. Transmit timestamp records leave in the order
-of their transmit captures across all ports. When frame records and
-timestamp records both wait, the two kinds take turns, one record each.
+in which their frames ended on ``xgmii_txd``, across all ports. Two frames
+that ended on different ports less than 50 ns apart may have their records
+in either order, because the end of a frame reaches the queues through the
+port's clock crossing and a merge of the eight ports.
+
+The two kinds of record take turns. When a record ends, a waiting timestamp
+record goes next unless the record that ended was one, so two frame records
+never follow each other while a timestamp record waits. A frame record is
+ready only once the first word of its frame has been read from the buffer,
+and timestamp records may leave one after another while it is not.
+
+The first beat of the next record is held on ``m_axis`` while
+``m_axis_tready`` is low. A timestamp record leaves its queue only in the
+cycle in which its first beat is taken, so a record whose first beat is
+held still counts in ``TXTS_LEVEL[p]``. For example, with ``m_axis_tready``
+low from reset, port 2 keeps four timestamps and drops its fifth, whether
+the record that waits on ``m_axis`` is a frame record or one of its own.
 
 Timestamps
 ----------

@@ -254,6 +254,11 @@ got its registered row groups, the select became a signal that is either the hel
 or its registered copy, so the row was anchored again on the same compare at line 174.
 ``bash dv/mutants/run.sh --record m37`` killed it with a FAIL line of ``unit-ram_tiles``.
 
+m08 (``bf_time_regs``) inverts the reset of the held high words. The per-port two-step
+registers moved its line from 287 to 292 without changing it, and the file holds the same
+text six times, so the row was anchored at the new line. ``bash dv/mutants/run.sh m08``
+killed it again with a FAIL line of ``unit-time_phc``.
+
 m38 (``bf_ram_tiles``) inverted the read-pending test of the registered read. The output
 register now loads in every cycle and the flag is gone, so the row is line gone.
 

@@ -1,4 +1,4 @@
-// Time unit: PHC, local tick, capture mapping, two-step queue and PPS
+// Time unit: PHC, local tick, capture mapping, two-step queues and PPS
 module bf_time
   import bf_pkg::*;
 (
@@ -17,52 +17,51 @@ module bf_time
   localparam int LookAhead = 4;
   localparam int IncNsW = 4;
   localparam int History = 1024;
-  localparam int TxtsDepth = 16;
+  localparam int TxtsDepth = 4;
   localparam int TxtsLevelW = $clog2(TxtsDepth + 1);
 
   // Register window outputs
-  logic                         inc_write;
-  logic  [    IncNsW-1:0]       inc_ns;
-  logic  [  PhcFracW-1:0]       inc_frac;
-  logic                         step_write;
-  logic  [    PhcNsW-1:0]       step_delta;
-  logic                         set_write;
-  logic  [    PhcNsW-1:0]       set_ns;
-  logic  [  PhcFracW-1:0]       set_frac;
-  logic  [           7:0]       rx_delay;
-  logic  [           7:0]       tx_delay;
-  logic  [  NumPorts-1:0][31:0] rx_latency;
-  logic  [  NumPorts-1:0][31:0] tx_latency;
-  logic                         pps_enable;
-  logic  [          31:0]       pps_width;
-  logic  [          31:0]       pps_period;
-  logic                         pps_target_write;
-  logic  [    PhcNsW-1:0]       pps_target_value;
+  logic                                 inc_write;
+  logic  [  IncNsW-1:0]                 inc_ns;
+  logic  [PhcFracW-1:0]                 inc_frac;
+  logic                                 step_write;
+  logic  [  PhcNsW-1:0]                 step_delta;
+  logic                                 set_write;
+  logic  [  PhcNsW-1:0]                 set_ns;
+  logic  [PhcFracW-1:0]                 set_frac;
+  logic  [         7:0]                 rx_delay;
+  logic  [         7:0]                 tx_delay;
+  logic  [NumPorts-1:0][          31:0] rx_latency;
+  logic  [NumPorts-1:0][          31:0] tx_latency;
+  logic                                 pps_enable;
+  logic  [        31:0]                 pps_width;
+  logic  [        31:0]                 pps_period;
+  logic                                 pps_target_write;
+  logic  [  PhcNsW-1:0]                 pps_target_value;
 
   // Time base
-  logic                         busy;
-  logic  [    PhcNsW-1:0]       phc_ns;
-  logic  [  PhcFracW-1:0]       phc_frac;
-  logic  [    PhcNsW-1:0]       phc_ahead_ns;
-  tick_t                        tick;
-  tick_t                        tick_gray;
-  logic                         step;
-  logic  [    IncNsW-1:0]       inc_ns_used;
-  logic  [  PhcFracW-1:0]       inc_frac_used;
+  logic                                 busy;
+  logic  [  PhcNsW-1:0]                 phc_ns;
+  logic  [PhcFracW-1:0]                 phc_frac;
+  logic  [  PhcNsW-1:0]                 phc_ahead_ns;
+  tick_t                                tick;
+  tick_t                                tick_gray;
+  logic                                 step;
+  logic  [  IncNsW-1:0]                 inc_ns_used;
+  logic  [PhcFracW-1:0]                 inc_frac_used;
 
   // Mapping results
-  logic                         rx_clamped;
-  logic                         tx_valid;
-  logic  [    PhcNsW-1:0]       tx_ts;
-  logic                         tx_clamped;
-  port_t                        tx_port_line     [TsMapLatency];
-  logic  [          15:0]       tx_tag_line      [TsMapLatency];
-  logic                         txts_wr_ready;
-  logic  [TxtsLevelW-1:0]       txts_level;
-  logic                         txts_drop;
+  logic                                 rx_clamped;
+  logic                                 tx_valid;
+  logic  [  PhcNsW-1:0]                 tx_ts;
+  logic                                 tx_clamped;
+  port_t                                tx_port_line     [TsMapLatency];
+  logic  [        15:0]                 tx_tag_line      [TsMapLatency];
+  logic  [NumPorts-1:0][TxtsLevelW-1:0] txts_level;
+  logic  [NumPorts-1:0]                 txts_drop;
 
-  logic  [    PhcNsW-1:0]       pps_target;
-  logic                         pps_rise;
+  logic  [  PhcNsW-1:0]                 pps_target;
+  logic                                 pps_rise;
 
   bf_time_regs #(
       .INC_NS_W(IncNsW),
@@ -185,23 +184,21 @@ module bf_time
     end
   end
 
-  // Two-step queue, shared by the ports
-  bf_fifo #(
-      .WIDTH($bits(txts_t)),
-      .DEPTH(TxtsDepth)
-  ) u_txts_queue (
+  // Two-step queues
+  bf_time_txts #(
+      .DEPTH  (TxtsDepth),
+      .LEVEL_W(TxtsLevelW)
+  ) u_txts (
       .clk     (clk),
       .rst     (rst),
-      .wr_valid(tx_valid),
-      .wr_ready(txts_wr_ready),
-      .wr_data ({tx_port_line[TsMapLatency-1], tx_tag_line[TsMapLatency-1], tx_ts}),
-      .rd_valid(txts.valid),
-      .rd_ready(txts.ready),
-      .rd_data (txts.txts),
-      .level   (txts_level)
+      .in_valid(tx_valid),
+      .in_port (tx_port_line[TsMapLatency-1]),
+      .in_tag  (tx_tag_line[TsMapLatency-1]),
+      .in_ts   (tx_ts),
+      .txts    (txts),
+      .level   (txts_level),
+      .drop    (txts_drop)
   );
-
-  assign txts_drop = tx_valid && !txts_wr_ready;
 
   bf_time_pps #(
       .LOOK_AHEAD(LookAhead)
