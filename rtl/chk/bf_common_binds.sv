@@ -78,3 +78,18 @@ bind bf_arb_2level bf_arb_2level_chk #(
     .grant      (grant),
     .grant_valid(grant_valid)
 );
+
+bind bf_sync_word bf_sync_word_chk #(
+    .WIDTH(WIDTH)
+) u_chk (
+    .src_clk       (src_clk),
+    .src_rst       (src_rst),
+    .held          (held),
+    .request       (request),
+    .answer_at_src (answer_at_src),
+    .dst_clk       (dst_clk),
+    .dst_rst       (dst_rst),
+    .dst_ready     (dst_ready),
+    .request_at_dst(request_at_dst),
+    .answer        (answer)
+);

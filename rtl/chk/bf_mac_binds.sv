@@ -52,11 +52,24 @@ bind bf_mac_tx_core bf_mac_tx_core_chk #(
 );
 
 bind bf_mac_port bf_mac_port_chk u_chk (
-    .tx_clk         (tx_clk),
-    .tx_rst         (tx_rst),
-    .event_wr_valid (event_wr_valid),
-    .event_wr_ready (event_wr_ready),
-    .event_wr_active(event_wr_active)
+    .clk              (clk),
+    .rx_clk           (rx_clk),
+    .rx_rst           (rx_rst),
+    .tx_clk           (tx_clk),
+    .tx_rst           (tx_rst),
+    .event_wr_valid   (event_wr_valid),
+    .event_wr_ready   (event_wr_ready),
+    .event_wr_active  (event_wr_active),
+    .max_frame_len    (max_frame_len),
+    .preempt_enable   (preempt_enable),
+    .verify_enable    (verify_enable),
+    .add_frag_size    (add_frag_size),
+    .verify_time      (verify_time),
+    .rx_max_len       (rx_max_len),
+    .tx_preempt_enable(tx_preempt_enable),
+    .tx_verify_enable (tx_verify_enable),
+    .tx_add_frag_size (tx_add_frag_size),
+    .tx_verify_time   (tx_verify_time)
 );
 
 bind bf_mac_cnt bf_mac_cnt_chk u_chk (

@@ -2,6 +2,7 @@ rtl/common/bf_ram_1r1w.sv
 rtl/common/bf_ram_1p.sv
 rtl/common/bf_sync.sv
 rtl/common/bf_sync_pulse.sv
+rtl/common/bf_sync_word.sv
 rtl/common/bf_gray_sync.sv
 rtl/common/bf_cdc_fifo.sv
 rtl/common/bf_fifo.sv

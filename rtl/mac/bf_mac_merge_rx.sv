@@ -180,6 +180,7 @@ module bf_mac_merge_rx
   logic                    pending_valid;
   logic       [      63:0] pending;
   logic       [FrameW-1:0] frame_bytes;
+  logic       [    LenW:0] frame_limit;
   cap_t                    frame_cap;
   logic       [       1:0] tail_count;
   logic       [      63:0] tail_first;
@@ -239,7 +240,7 @@ module bf_mac_merge_rx
     end_status = '{
         fcs_bad: 1'b0,
         xgmii_error: 1'b0,
-        oversize: length > FrameW'(max_frame_len),
+        oversize: length > FrameW'(frame_limit),
         runt: length < FrameW'(MinFrameLen),
         truncated: 1'b0
     };
@@ -362,6 +363,7 @@ module bf_mac_merge_rx
       pending        <= '0;
       frame_bytes    <= '0;
       frame_cap      <= '0;
+      frame_limit    <= '0;
       tail_count     <= '0;
       tail_first     <= '0;
       tail_last      <= '0;
@@ -411,6 +413,7 @@ module bf_mac_merge_rx
           pending_valid  <= 1'b0;
           frame_bytes    <= '0;
           frame_cap      <= start_cap;
+          frame_limit    <= max_frame_len;
         end else if (smd_cont) begin
           // Each failed frame counts once, so the rest of one is ignored
           if (cont_ok) begin

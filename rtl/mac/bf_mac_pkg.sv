@@ -26,6 +26,8 @@ package bf_mac_pkg;
   localparam logic [31:0] McrcResidue = 32'h609D_321C;
   localparam int VerifyWords = 8;
   localparam int VerifyTimeW = 20;
+  // 10 ms in units of 64 transmit cycles (409.6 ns)
+  localparam logic [VerifyTimeW-1:0] VerifyTimeReset = VerifyTimeW'(24414);
 
   localparam int FcsBytes = 4;
   localparam int FrameCountW = LenW + 1;

@@ -85,14 +85,27 @@ module bf_mac_port
       .bin_out(rx_tick)
   );
 
-  // Configuration is quasi-static, so each bit crosses on its own.
-  bf_sync #(
-      .WIDTH(LenW + 2)
+  // The length limit crosses as a whole word, so that a write while frames
+  // arrive is never seen half old and half new. The enable is a single bit.
+  bf_sync_word #(
+      .WIDTH      (LenW + 1),
+      .RESET_VALUE((LenW + 1)'(MaxFrameLenReset))
   ) u_rx_cfg (
+      .src_clk (clk),
+      .src_rst (rst),
+      .src_data(max_frame_len),
+      .dst_clk (rx_clk),
+      .dst_rst (rx_rst),
+      .dst_data(rx_max_len)
+  );
+
+  bf_sync #(
+      .WIDTH(1)
+  ) u_rx_enable_sync (
       .clk(rx_clk),
       .rst(rx_rst),
-      .d  ({max_frame_len, rx_enable}),
-      .q  ({rx_max_len, rx_enable_sync})
+      .d  (rx_enable),
+      .q  (rx_enable_sync)
   );
 
   logic rx_wr_valid;
@@ -380,8 +393,9 @@ module bf_mac_port
       .bin_out(pre_released)
   );
 
-  // Merge configuration is quasi-static and crosses bit by bit. Hold is a
-  // level from the scheduler and needs no more than a synchronizer either.
+  // Merge configuration crosses as one word, because a torn word could
+  // enable preemption without verification for a cycle. Hold is a level
+  // from the scheduler and takes a plain synchronizer.
   logic tx_preempt_enable;
   logic tx_verify_enable;
   logic [1:0] tx_add_frag_size;
@@ -389,13 +403,25 @@ module bf_mac_port
   logic tx_hold;
   logic [FrameCountW-1:0] min_fragment;
 
-  bf_sync #(
-      .WIDTH(VerifyTimeW + 5)
+  bf_sync_word #(
+      .WIDTH      (VerifyTimeW + 4),
+      .RESET_VALUE({1'b0, 1'b0, 2'd0, VerifyTimeReset})
   ) u_tx_cfg (
+      .src_clk (clk),
+      .src_rst (rst),
+      .src_data({preempt_enable, verify_enable, add_frag_size, verify_time}),
+      .dst_clk (tx_clk),
+      .dst_rst (tx_rst),
+      .dst_data({tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time})
+  );
+
+  bf_sync #(
+      .WIDTH(1)
+  ) u_hold_sync (
       .clk(tx_clk),
       .rst(tx_rst),
-      .d  ({preempt_enable, verify_enable, add_frag_size, verify_time, hold}),
-      .q  ({tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time, tx_hold})
+      .d  (hold),
+      .q  (tx_hold)
   );
 
   assign min_fragment = FrameCountW'({tx_add_frag_size, 6'd0}) + FrameCountW'(60);

@@ -32,8 +32,6 @@ module bf_mac_regs
   localparam logic [15:0] HostStatus = 16'h0800;
   localparam logic [15:0] VerifyTime = 16'h0804;
   localparam logic [15:0] PreemptEvent = 16'h0808;
-  // 10 ms in units of 64 transmit cycles (409.6 ns)
-  localparam logic [VerifyTimeW-1:0] VerifyTimeReset = VerifyTimeW'(24414);
 
   logic [15:0] offset;
   logic [PortW-1:0] port;

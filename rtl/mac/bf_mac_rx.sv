@@ -87,7 +87,6 @@ module bf_mac_rx
   logic                    core_down;
 
   logic       [CountW-1:0] limit;
-  assign limit = CountW'(max_frame_len);
 
   // Input and realignment
   always_ff @(posedge clk) begin
@@ -350,11 +349,14 @@ module bf_mac_rx
       trunc_ended   <= 1'b0;
       event_valid   <= 1'b0;
       event_status  <= '0;
+      limit         <= '0;
     end else begin
       state <= state_next;
 
-      // New frame
+      // New frame. Its length limit holds to its end, whatever is written
+      // meanwhile.
       if (begin_frame) begin
+        limit         <= CountW'(max_frame_len);
         crc           <= '1;
         count         <= '0;
         pending_valid <= 1'b0;

@@ -86,6 +86,7 @@ module bf_mac_tx
   // Preemptable frame between fragments
   logic                        pre_open;
   logic                        pre_cuttable;
+  logic      [FrameCountW-1:0] pre_min_fragment;
   logic                        continuation;
   logic      [            1:0] frame_count;
   logic      [            1:0] current_frame;
@@ -222,7 +223,7 @@ module bf_mac_tx
   // A fragment may end before the next word once the minimum fragment is
   // sent and at least 60 bytes of the frame are left.
   assign cut = (state == TxData) && (source == SrcPreempt) && pre_cuttable && pre_cut_ok &&
-      (can_start || hold_active) && (fragment_bytes >= min_fragment);
+      (can_start || hold_active) && (fragment_bytes >= pre_min_fragment);
   assign underrun = (state == TxData) && !cut && !src_valid;
   assign frame_end = (state == TxData) && (cut || underrun || src_data.eop);
 
@@ -322,38 +323,39 @@ module bf_mac_tx
   // Frame state
   always_ff @(posedge clk) begin
     if (rst) begin
-      state          <= TxIdle;
-      source         <= SrcExpress;
-      started        <= '0;
-      pre_started    <= '0;
-      crc            <= '1;
-      bytes          <= '0;
-      fragment_bytes <= '0;
-      offset         <= 1'b0;
-      next_offset    <= 1'b0;
-      deficit        <= '0;
-      gap_left       <= '0;
-      late           <= 1'b0;
-      discarding     <= 1'b0;
-      pre_discarding <= 1'b0;
-      tail_valid     <= 1'b0;
-      tail_data      <= '0;
-      tail_ctrl      <= '0;
-      ts_valid       <= 1'b0;
-      ts_tag         <= '0;
-      ts_cap         <= '0;
-      mpacket_words  <= '0;
-      pre_open       <= 1'b0;
-      pre_cuttable   <= 1'b0;
-      continuation   <= 1'b0;
-      frame_count    <= '0;
-      current_frame  <= '0;
-      fragment_count <= '0;
-      pre_crc        <= '1;
-      pre_bytes      <= '0;
-      pre_ts_valid   <= 1'b0;
-      pre_ts_tag     <= '0;
-      pre_ts_cap     <= '0;
+      state            <= TxIdle;
+      source           <= SrcExpress;
+      started          <= '0;
+      pre_started      <= '0;
+      crc              <= '1;
+      bytes            <= '0;
+      fragment_bytes   <= '0;
+      offset           <= 1'b0;
+      next_offset      <= 1'b0;
+      deficit          <= '0;
+      gap_left         <= '0;
+      late             <= 1'b0;
+      discarding       <= 1'b0;
+      pre_discarding   <= 1'b0;
+      tail_valid       <= 1'b0;
+      tail_data        <= '0;
+      tail_ctrl        <= '0;
+      ts_valid         <= 1'b0;
+      ts_tag           <= '0;
+      ts_cap           <= '0;
+      mpacket_words    <= '0;
+      pre_open         <= 1'b0;
+      pre_cuttable     <= 1'b0;
+      pre_min_fragment <= '0;
+      continuation     <= 1'b0;
+      frame_count      <= '0;
+      current_frame    <= '0;
+      fragment_count   <= '0;
+      pre_crc          <= '1;
+      pre_bytes        <= '0;
+      pre_ts_valid     <= 1'b0;
+      pre_ts_tag       <= '0;
+      pre_ts_cap       <= '0;
     end else begin
       case (state)
         TxIdle: begin
@@ -386,14 +388,15 @@ module bf_mac_tx
             ts_cap   <= '{tick: tick, frac: '0, lane4: start_offset};
           end
           if (start_pre) begin
-            source       <= SrcPreempt;
-            pre_started  <= pre_started + 1'b1;
-            pre_cuttable <= preempt_active;
-            crc          <= '1;
-            bytes        <= FrameCountW'(FcsBytes);
-            ts_valid     <= pre_data.ts_request;
-            ts_tag       <= pre_data.ts_tag;
-            ts_cap       <= '{tick: tick, frac: '0, lane4: start_offset};
+            source           <= SrcPreempt;
+            pre_started      <= pre_started + 1'b1;
+            pre_cuttable     <= preempt_active;
+            pre_min_fragment <= min_fragment;
+            crc              <= '1;
+            bytes            <= FrameCountW'(FcsBytes);
+            ts_valid         <= pre_data.ts_request;
+            ts_tag           <= pre_data.ts_tag;
+            ts_cap           <= '{tick: tick, frac: '0, lane4: start_offset};
             if (preempt_active) begin
               current_frame  <= frame_count;
               frame_count    <= frame_count + 1'b1;

@@ -2,6 +2,7 @@ dv/unit/common/bf_unit_pkg.sv
 -f rtl/pkg/pkg.f
 rtl/common/bf_sync.sv
 rtl/common/bf_sync_pulse.sv
+rtl/common/bf_sync_word.sv
 rtl/common/bf_gray_sync.sv
 rtl/common/bf_cdc_fifo.sv
 rtl/common/bf_crc32_d64.sv

@@ -206,8 +206,56 @@ module tb_mac_preempt;
     end
   end
 
+  // Additional fragment size written under traffic. A frame keeps the value
+  // it started with: the one in force TakeEffect before its SMD-S is on the
+  // wire, or one written after that and before the SMD-S.
+  localparam realtime TakeEffect = 16 * 6.4;
+
+  typedef struct {
+    realtime at;
+    int value;
+  } write_t;
+
+  write_t frag_writes[$];
+  bit frag_writing = 0;
+  int frag_settled_initial;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (frag_writing) begin
+        int value;
+        repeat ($urandom_range(30, 400)) @(posedge clk);
+        // Mostly 1 and 2, which differ in both bits
+        value = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 3) : (add_frag_size == 2'd1 ? 2 : 1);
+        if (frag_writing) begin
+          add_frag_size <= 2'(value);
+          frag_writes.push_back('{at: $realtime, value: value});
+        end
+      end
+    end
+  end
+
+  // Smallest frame bytes allowed before an mCRC, over the values the frame
+  // may have started with
+  function automatic int frag_minimum(input realtime start);
+    int settled;
+    int smallest;
+    settled = frag_settled_initial;
+    smallest = 4;
+    foreach (frag_writes[i]) begin
+      if (frag_writes[i].at <= start - TakeEffect) settled = frag_writes[i].value;
+      else if (frag_writes[i].at <= start && frag_writes[i].value < smallest) begin
+        smallest = frag_writes[i].value;
+      end
+    end
+    if (settled < smallest) smallest = settled;
+    return 60 + 64 * smallest;
+  endfunction
+
   // Partner receiver on the transmit side of the port
   int min_fragment;
+  int frame_min_fragment;
   bit partner_responded = 0;
   realtime respond_done_time = 0;
   bit check_verified = 1;
@@ -313,6 +361,7 @@ module tb_mac_preempt;
       assembly_frame = count;
       next_fragment = 0;
       fragment_sizes = {data.size()};
+      frame_min_fragment = frag_writing ? frag_minimum(pkt_start) : min_fragment;
     end else begin
       count = -1;
       foreach (smd_c[k]) if (smd == smd_c[k]) count = k;
@@ -340,9 +389,9 @@ module tb_mac_preempt;
       assembling = 0;
       deliver(1, assembled);
     end else if (crc_matches(assembled, tail, 1)) begin
-      if (data.size() + 4 < min_fragment + 4) begin
+      if (data.size() < frame_min_fragment) begin
         fail($sformatf(
-             "fragment of %0d bytes below the minimum %0d", data.size() + 4, min_fragment + 4));
+             "fragment of %0d bytes below the minimum %0d", data.size() + 4, frame_min_fragment + 4));
       end
       assembling = 1;
       last_fragment_end = $realtime;
@@ -709,6 +758,32 @@ module tb_mac_preempt;
       queue_frame(0, 64);
     end
     wait_sent();
+
+    // Additional fragment size written while frames run. Every fragment
+    // must meet the minimum of a value the frame may have started with,
+    // and a word torn between 1 and 2 would allow 60-byte fragments.
+    begin
+      int split_start;
+      int fragments_start;
+      split_start = split_frames;
+      fragments_start = fragments_seen;
+      frag_settled_initial = 1;
+      frag_writing = 1;
+      for (int i = 0; i < 60; i++) queue_frame(1, 400 + $urandom_range(0, 1118));
+      for (int i = 0; i < 120; i++) begin
+        repeat ($urandom_range(20, 300)) @(posedge clk);
+        queue_frame(0, 64 + $urandom_range(0, 100));
+      end
+      wait_sent();
+      frag_writing = 0;
+      @(posedge clk);
+      add_frag_size <= 2'd0;
+      $display("fragment size writes: %0d writes, %0d fragments in %0d split frames",
+               frag_writes.size(), fragments_seen - fragments_start, split_frames - split_start);
+      if (frag_writes.size() < 20 || split_frames - split_start < 20) begin
+        fail("fragment size writes: too few writes or split frames");
+      end
+    end
     add_frag_size = 2'd0;
     min_fragment  = 60;
     repeat (20) @(posedge clk);

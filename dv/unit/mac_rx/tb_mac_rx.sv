@@ -20,6 +20,7 @@ module tb_mac_rx;
   logic rst = 1'b1;
   logic rx_rst = 1'b1;
   logic tx_rst = 1'b1;
+  logic [LenW:0] max_len = (LenW + 1)'(MaxLen);
   logic [63:0] rxd = {8{8'h07}};
   logic [7:0] rxc = 8'hFF;
   tick_t tick = '0;
@@ -57,7 +58,7 @@ module tb_mac_rx;
       .txd           (txd),
       .txc           (txc),
       .tick_gray     (tick_gray),
-      .max_frame_len (12'(MaxLen)),
+      .max_frame_len (max_len),
       .rx_enable     (1'b1),
       .preempt_enable(1'b0),
       .verify_enable (1'b0),
@@ -283,6 +284,144 @@ module tb_mac_rx;
     end
   endfunction
 
+  // Limit changes under traffic. A frame is checked against one value of the
+  // limit for its whole length: the value in force TakeEffect before its
+  // start character is driven, or one written after that and before the MAC
+  // decodes the start character a few cycles later.
+  localparam realtime TakeEffect = 16 * 6.4;
+  localparam realtime DecodeLate = 4 * 6.4;
+
+  typedef struct {
+    realtime at;
+    int value;
+  } write_t;
+
+  write_t limit_writes[$];
+  bit limit_writing = 0;
+  int limit_pool[8] = '{1535, 1536, 1023, 1024, 767, 768, 2000, 1200};
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (limit_writing) begin
+        int value;
+        repeat ($urandom_range(40, 300)) @(posedge clk);
+        value = limit_pool[$urandom_range(0, 7)];
+        max_len <= (LenW + 1)'(value);
+        limit_writes.push_back('{at: $realtime, value: value});
+      end
+    end
+  end
+
+  function automatic void limit_candidates(input realtime start, output int values[$]);
+    int settled;
+    settled = MaxLen;
+    values = {};
+    foreach (limit_writes[i]) begin
+      if (limit_writes[i].at <= start - TakeEffect) settled = limit_writes[i].value;
+      else if (limit_writes[i].at <= start + DecodeLate) values.push_back(limit_writes[i].value);
+    end
+    values.push_back(settled);
+  endfunction
+
+  typedef struct {
+    expect_t entry;
+    realtime start;
+  } timed_t;
+
+  task automatic limit_phase();
+    timed_t sent[$];
+    expect_t entry;
+    int frames_good;
+    int frames_cut;
+    int frames_either;
+    rx_status_t only_oversize;
+
+    only_oversize = '0;
+    only_oversize.oversize = 1'b1;
+    received = {};
+    limit_writing = 1;
+    for (int i = 0; i < 160; i++) begin
+      int length;
+      timed_t item;
+      // Around a limit of the pool, or anywhere
+      if ($urandom_range(0, 3) == 0) length = $urandom_range(64, 2000);
+      else length = limit_pool[$urandom_range(0, 7)] + $urandom_range(0, 4) - 2;
+      if (length > 2000) length = 2000;
+      queue_frame(KindGood, length, ($urandom_range(0, 1) == 1) ? 4 : 0, $urandom_range(5, 16),
+                  entry);
+      // The gap goes out first, so the start time is that of the start word
+      foreach (lanes[k]) begin
+        if (lanes[k] == 9'h1FB) begin
+          repeat (k / 8) send_word();
+          break;
+        end
+      end
+      item.start = $realtime;
+      drain(entry, -1);
+      item.entry = entry;
+      sent.push_back(item);
+
+      // Receive reset between frames, with writes going on
+      if (i == 80) begin
+        repeat (40) @(posedge rx_clk);
+        rx_rst <= 1'b1;
+        repeat (3) @(posedge rx_clk);
+        rx_rst <= 1'b0;
+        repeat (100) @(posedge rx_clk);
+        while (!rx_active[0]) @(posedge rx_clk);
+      end
+    end
+    limit_writing = 0;
+    repeat (600) @(posedge rx_clk);
+
+    if (received.size() != sent.size()) begin
+      fail($sformatf("limit phase: %0d frames received, %0d sent", received.size(), sent.size()));
+    end
+    frames_good = 0;
+    frames_cut = 0;
+    frames_either = 0;
+    foreach (sent[i]) begin
+      int values[$];
+      bit may_pass;
+      bit may_cut;
+      got_t g;
+      expect_t e;
+      e = sent[i].entry;
+      g = received[i];
+      limit_candidates(sent[i].start, values);
+      may_pass = 0;
+      may_cut  = 0;
+      foreach (values[k]) begin
+        if (e.wire_len > values[k]) may_cut = 1;
+        else may_pass = 1;
+      end
+      if (may_pass && may_cut) frames_either++;
+      if (g.status == '0 && may_pass) begin
+        if (g.payload != e.payload) fail($sformatf("limit phase frame %0d differs", i));
+        count(CNT_RX_FRAMES, 1);
+        count(CNT_RX_BYTES, longint'(e.wire_len));
+        frames_good++;
+      end else if (g.status == only_oversize && may_cut) begin
+        count(CNT_RX_OVERSIZE, 1);
+        frames_cut++;
+      end else begin
+        fail($sformatf(
+             "limit phase frame %0d of %0d bytes has status %b, limit candidates %p",
+             i,
+             e.wire_len,
+             g.status,
+             values
+             ));
+      end
+    end
+    $display("limit phase: %0d writes, %0d frames passed, %0d oversize, %0d with two outcomes",
+             limit_writes.size(), frames_good, frames_cut, frames_either);
+    if (limit_writes.size() < 20 || frames_good < 20 || frames_cut < 20) begin
+      fail("limit phase: too few writes or outcomes");
+    end
+  endtask
+
   initial begin
     expect_t entry;
     int gaps[4] = '{5, 8, 12, 16};
@@ -422,6 +561,7 @@ module tb_mac_rx;
       end
       if (g != received.size()) fail("extra frames received");
     end
+    limit_phase();
     repeat (300) @(posedge clk);
     for (int k = 0; k < MacCntCodes; k++) begin
       if (model_count[k] != dut_count[k]) begin
