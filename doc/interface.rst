@@ -192,6 +192,53 @@ dequeued before the FIFO handshake ends.
        every received frame is dropped (``CNT_DROP_INIT``) and a table command
        is refused with SLVERR. The init status register shows the sweep.
 
+Port configuration
+------------------
+
+The port registers of the global window and ``VERIFY_TIME`` may be written
+while the port runs. The core side uses a new value from the cycle after the
+write. The MAC keeps copies of the values below in the XGMII clock domains.
+Each copy is loaded as a whole word, so the MAC never sees a mix of an old
+and a new value, and it only ever holds a value that the register has held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - copy in
+     - a frame in progress
+   * - ``PORT_MAX_FRAME[p]``
+     - ``xgmii_rx_clk[p]``
+     - keeps the limit it started with. An express frame takes it at its
+       start character, a preemptable frame at its SMD-S.
+   * - ``PORT_CTRL[p]`` bits 3, 4 and 6:5, ``VERIFY_TIME``
+     - ``xgmii_tx_clk[p]``
+     - a preemptable frame keeps the ``addFragSize`` it started with for all
+       of its fragments. The verify time is taken when a verify is sent.
+
+A value takes effect at the XGMII side within 16 cycles of that side's clock
+(102.4 ns) after the write response. A frame whose start character (or SMD-S)
+is on the XGMII pins 16 cycles or more after the write response is handled
+with the new value. A receive frame whose start character came 4 receive
+cycles or more before the write response, and a transmit frame that started
+on ``xgmii_txd`` before it, is handled with the old value. A frame between
+these bounds gets one of the two. Several writes within the bound may skip
+the values in between, but the copy always ends with the last value
+written. Changes of preemption enable and verify enable take effect within
+the same bound and then follow the rules of Frame preemption.
+
+A reset of one side leaves the other side's copy untouched:
+
+* A receive or transmit reset of port p keeps that side's copies. A value
+  written during the reset, or not yet loaded when it began, is loaded
+  within 32 cycles after the reset ends.
+* A core reset returns the registers to their reset values. The XGMII copies
+  keep the values from before the reset until the reset values are loaded,
+  within 24 XGMII cycles (153.6 ns) after the core reset ends.
+
+``PORT_CTRL[p]`` bit 0 (receive enable) and the ``hold`` input are single
+bits and cross through a two-flop synchronizer.
+
 XGMII
 -----
 

@@ -27,7 +27,8 @@
      - 0x5F5E
      - verify time of the merge sublayer for every port, bits 19 to 0, in
        units of 64 transmit clock cycles (409.6 ns), 1 to 0xFFFFF. The reset
-       value is 10.0 ms. It must only be changed while no verification runs.
+       value is 10.0 ms. A verify that is already waiting keeps the time it
+       was sent with.
    * - 0x808
      - ``PREEMPT_EVENT``
      - W1C

@@ -113,10 +113,12 @@ An oversize frame is ended at the first full word that takes its count past
 the limit. The word before it is written as the eop, so the frame delivered
 is at most ``max_frame_len`` bytes long, and the rest up to the terminate is
 dropped. A frame with no payload byte left after the FCS is not delivered and
-is counted as a runt. ``max_frame_len`` and ``rx_enable`` cross into the
-receive domain bit by bit through ``bf_sync``, so they must only change while
-the port is idle. A port with ``rx_enable`` low takes no new frame, and a
-frame in progress when it falls is ended as truncated.
+is counted as a runt. ``max_frame_len`` reaches the receive domain as a
+whole word (see Configuration crossing), and the receive MAC takes it at the
+start of each frame, so a write while the frame arrives does not affect it.
+``rx_enable`` is a single bit and crosses through ``bf_sync``. A port with
+``rx_enable`` low takes no new frame, and a frame in progress when it falls
+is ended as truncated.
 
 The core side reads the FIFO whenever it has a word and presents it on
 ``bf_rx_if`` one cycle later. Because the core clock is twice the receive
@@ -304,6 +306,79 @@ the first cycle after a receive reset is dropped, which ``make unit-mac_rx``
 shows. The test accepts either outcome for that frame, but a frame that
 arrives must be whole and correct.
 
+Configuration crossing
+----------------------
+
+The port configuration lives in ``bf_csr`` in the core domain, but the
+length limit and the merge configuration are used in the XGMII domains. A
+plain ``bf_sync`` per bit would let a write while the port runs arrive with
+some bits new and some old for one cycle. Going from 1,536 (0x600) to 1,535
+(0x5FF), for example, the receive MAC could see 1,024 and cut a good frame
+as oversize, and a write of ``PORT_CTRL`` that sets preemption and
+verification together could enable preemption without verification for a
+cycle. We therefore carry each word whole with ``bf_sync_word``, one for the
+receive side and one for the transmit side of each port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - destination
+     - taken by
+   * - ``max_frame_len``
+     - 12
+     - ``xgmii_rx_clk``
+     - ``bf_mac_rx`` at the start character, ``bf_mac_merge_rx`` at SMD-S
+   * - ``preempt_enable``, ``verify_enable``, ``add_frag_size``,
+       ``verify_time``
+     - 24
+     - ``xgmii_tx_clk``
+     - ``bf_mac_verify`` continuously (the timer at each verify sent),
+       ``bf_mac_tx`` at the start of each preemptable frame for the minimum
+       fragment
+
+``bf_sync_word`` copies its input into a holding register and flips a
+request toggle. The toggle crosses through ``bf_sync``, and the destination
+then loads the holding register, which has been stable for at least the two
+synchronizer cycles, and answers with its own toggle. Until the answer is
+back the holding register does not move. A write that comes meanwhile is
+not lost: the source compares its input with the holding register and sends
+again as soon as the answer arrives, so the copy skips intermediate values
+but always ends with the last one. The worst case is a write just after a
+request went out. One round trip plus one more request then takes about 64
+ns (10 XGMII cycles), inside the 16 cycles that the Interface document gives
+for a new value to take effect.
+
+Resets need care because the two toggles live in different domains. A
+reset of one side alone keeps the toggles, the holding register and the
+copy. The synchronizers of the toggles have no reset, so a request or
+answer in flight is still seen after the reset and the handshake simply
+completes. The side in reset neither sends nor loads, and after its reset
+it waits 16 cycles before it does. A core reset therefore leaves the XGMII
+copies as they were until ``bf_csr`` presents its reset values, which are
+then sent like any write. Only a reset of both sides (the power-up reset)
+clears the toggles and sets both registers to the reset values
+(``MaxFrameLenReset``, and ``VERIFY_TIME`` reset with every enable clear).
+Each side sees the other's reset through a synchronizer of its own, so
+they clear at slightly different times. The 16 settle cycles cover a round
+trip of the synchronizers for clocks up to three times apart, so a
+toggle cleared on the other side is never taken for a fresh request or
+answer while the holding register moves.
+
+The checker of ``bf_mac_port`` records every value that the core side
+presents and asserts at every XGMII clock that each copy is one of them or
+the reset value. ``bf_sync_word_chk`` asserts that the holding register is
+stable while a request is open. ``make unit-mac_rx`` writes the limit about
+280 times while 160 frames arrive, with lengths around the limits and a
+receive reset in the middle, and checks each frame against the values that
+its start time allows. ``make unit-mac_preempt`` writes ``add_frag_size``
+between 1 and 2 about 90 times under preemptable traffic and checks every
+fragment against the minimum of the frame's own value. Both tests run with
+``BF_SYNC_RANDOM_DELAY``. With the former bit-by-bit crossing both fail
+(a 1,022-byte frame cut as oversize under a limit of 1,535, and a 132-byte
+fragment of a frame that started with ``add_frag_size`` 2).
+
 Merge sublayer
 --------------
 
@@ -315,7 +390,8 @@ preemption is active gets SMD-S with the frame count, which rotates 0 to 3
 over such frames, and it may be cut. Otherwise it goes with the express SFD
 and is never cut. A cut is made before a word, only while an express frame
 is ready or ``hold`` is high, only when the fragment already holds at least
-``(1 + add_frag_size) * 64 - 4`` frame bytes, and only when at least 60
+``(1 + add_frag_size) * 64 - 4`` frame bytes (with the ``add_frag_size`` in
+force when the frame started), and only when at least 60
 frame bytes are left. The fragment then ends with the mCRC and a terminate
 and no data byte. We keep its CRC register, byte count and capture, and the
 continuation starts with five preamble bytes, SMD-C with the same frame count

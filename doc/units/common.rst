@@ -114,6 +114,17 @@ long enough to be sampled twice. It is also the way a reset status crosses:
 synchronize the other domain's reset level with ``RESET_VALUE`` set to the
 value that is safe while the own domain is in reset.
 
+``bf_sync_word #(WIDTH = 8, RESET_VALUE = '0)`` carries a whole word, such
+as a configuration register, from ``src_clk`` to ``dst_clk`` with a toggle
+handshake through ``bf_sync``. Its ports are ``src_clk``, ``src_rst``,
+``src_data``, ``dst_clk``, ``dst_rst`` and ``dst_data``. ``dst_data`` only
+ever holds ``RESET_VALUE`` or a value that ``src_data`` presented, and it
+follows a change of ``src_data`` after at most two handshakes. A reset of one
+side keeps both copies and the handshake state, and only a reset of both
+sides returns ``dst_data`` to ``RESET_VALUE``. Each side waits 16 of its own
+cycles after its reset, which covers clocks up to three times apart. The
+MAC document describes its use and timing.
+
 Defining ``BF_SYNC_RANDOM_DELAY`` in simulation makes every bit that changed
 within 1 ns before a clock edge arrive new or old at random, as after
 metastability. Bits of one word then arrive up to one cycle apart. The
