@@ -88,10 +88,13 @@ against the edges of the two clocks as if they were related. Every intended
 crossing then gets an exception:
 
 - the first stage of every ``bf_sync`` (which carries the Gray pointers of
-  ``bf_cdc_fifo``, the Gray tick of ``bf_gray_sync``, the pulse toggles and
-  the quasi-static configuration bits), and
+  ``bf_cdc_fifo``, the Gray tick of ``bf_gray_sync``, the pulse toggles, the
+  toggles of ``bf_sync_word`` and single configuration bits),
 - the paths from the storage of each ``bf_cdc_fifo``, which is written on the
-  write clock and read without a register on the read clock.
+  write clock and read without a register on the read clock, and
+- the paths from the holding register of each ``bf_sync_word``
+  (``crossing_word``), which is loaded on the other clock once its request
+  toggle has passed the synchronizer.
 
 These paths get a maximum data-path delay of 3,200 ps, one core period, so
 that the bits of a Gray pointer arrive within one period of the faster clock

@@ -59,15 +59,19 @@ for {set port 0} {$port < $ports} {incr port} {
 }
 
 # Clock crossings. Every bf_sync first stage samples another domain, and the
-# storage of each bf_cdc_fifo is read without a register on the read clock.
-# These paths have no clock relation, so they get a data-path limit of one
-# core period instead: the bits of a Gray pointer then land within one period
-# of the faster clock, and FIFO data settles before the pointer covering it
-# has passed its two synchronizer stages. Hold has no meaning on them.
+# storage of each bf_cdc_fifo and the holding register of each bf_sync_word
+# are read without a register on the other clock. These paths have no clock
+# relation, so they get a data-path limit of one core period instead: the
+# bits of a Gray pointer then land within one period of the faster clock, and
+# FIFO data or a held word settles before the toggle covering it has passed
+# its two synchronizer stages. Hold has no meaning on them.
 set crossing_limit $core_period
 set sync_inputs [get_cells -hierarchical -filter "is_sequential == 1" *stage\[0\]*]
 set fifo_storage [get_cells -hierarchical -filter "is_sequential == 1" *fifo*storage*]
+set word_storage [get_cells -hierarchical -filter "is_sequential == 1" *crossing_word*]
 set_max_delay $crossing_limit -to $sync_inputs
 set_max_delay $crossing_limit -from $fifo_storage
+set_max_delay $crossing_limit -from $word_storage
 set_false_path -hold -to $sync_inputs
 set_false_path -hold -from $fifo_storage
+set_false_path -hold -from $word_storage

@@ -84,7 +84,7 @@ bind bf_sync_word bf_sync_word_chk #(
 ) u_chk (
     .src_clk       (src_clk),
     .src_rst       (src_rst),
-    .held          (held),
+    .crossing_word (crossing_word),
     .request       (request),
     .answer_at_src (answer_at_src),
     .dst_clk       (dst_clk),

@@ -4,7 +4,7 @@ module bf_sync_word_chk #(
 ) (
     input logic             src_clk,
     input logic             src_rst,
-    input logic [WIDTH-1:0] held,
+    input logic [WIDTH-1:0] crossing_word,
     input logic             request,
     input logic             answer_at_src,
     input logic             dst_clk,
@@ -17,7 +17,7 @@ module bf_sync_word_chk #(
   // The holding register moves only with a new request, after the answer
   a_held_stable :
   assert property (@(posedge src_clk) disable iff (src_rst) (request != answer_at_src) |=> $stable(
-      held
+      crossing_word
   ) || $past(
       src_rst
   ))

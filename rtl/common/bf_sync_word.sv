@@ -52,7 +52,7 @@ module bf_sync_word #(
   );
 
   // Source side
-  logic [WIDTH-1:0] held;
+  logic [WIDTH-1:0] crossing_word;
   logic request;
   logic answer;
   logic answer_at_src;
@@ -74,7 +74,7 @@ module bf_sync_word #(
   );
 
   assign src_ready = src_settle == SettleWidth'(SettleCycles);
-  assign send = !src_rst && src_ready && (request == answer_at_src) && (src_data != held);
+  assign send = !src_rst && src_ready && (request == answer_at_src) && (src_data != crossing_word);
 
   always_ff @(posedge src_clk) begin
     if (src_rst) begin
@@ -86,10 +86,10 @@ module bf_sync_word #(
 
   always_ff @(posedge src_clk) begin
     if (src_rst && dst_rst_at_src) begin
-      held    <= RESET_VALUE;
+      crossing_word    <= RESET_VALUE;
       request <= 1'b0;
     end else if (send) begin
-      held    <= src_data;
+      crossing_word    <= src_data;
       request <= ~request;
     end
   end
@@ -127,7 +127,7 @@ module bf_sync_word #(
       dst_data <= RESET_VALUE;
       answer   <= 1'b0;
     end else if (!dst_rst && dst_ready && (request_at_dst != answer)) begin
-      dst_data <= held;
+      dst_data <= crossing_word;
       answer   <= request_at_dst;
     end
   end

@@ -232,12 +232,15 @@ Weaknesses:
 - The two-step timestamp queue is one queue of 16 records shared by the
   eight ports, where the architecture plans one per port, so timestamps of
   one busy port can fill it for all.
-- `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
-  cross into the XGMII clocks bit by bit through plain synchronizers. A
-  write while frames flow can give one cycle of a value that was never
-  written (1,522 to 2,000 may show as 1,488), so software must change them
-  only while the port's receive or preemption enable is off. The Interface
-  document does not say so yet and no load handshake exists.
+- `PORT_MAX_FRAME` and the merge configuration now cross into the XGMII
+  clocks as whole words (`bf_sync_word`). The time bounds of the Interface
+  document (16 cycles after a write, 24 and 32 cycles after a reset) were
+  derived by hand from the synchronizer delays. The unit tests check the
+  16-cycle bound for the length limit and `addFragSize` only, and no test
+  writes the configuration during a core reset or a transmit reset. The
+  settle time after a reset of both sides assumes clocks at most three
+  times apart, and the new SDC exception on the holding register has not
+  run in a timing flow.
 - Timing risks seen by reading, not measured (no full-size timing exists):
   the cell RAM is read in one cycle through a 256-row tile mux into all 17
   readers, and the frame status RAMs feed the buffer stage's SDU compare and
