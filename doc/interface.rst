@@ -763,7 +763,9 @@ IPV or octet budget. After that a frame is judged by the state of its gate
 at its arrival, even when the gate has changed since. The gate keeps only
 the state before its last change, so this holds when the gate changed at
 most once between the frame's arrival and its check, which is the case for
-entries of at least 2,048 ns. A frame that meets a closed gate is dropped and
+entries of at least 2,048 ns. After two or more changes in that time the
+frame is judged by the state shown between the last two changes, and it
+takes nothing from any octet budget. A frame that meets a closed gate is dropped and
 counted twice, per stream (``CNT_STREAM_GATE``) and per gate
 (``SGATE_DROPS``).
 

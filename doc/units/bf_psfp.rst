@@ -71,6 +71,27 @@ needed beside the change tick because a one-entry list, or a cycle shorter
 than entry 0, restarts its entry without any change of state or index. A
 frame captured before the entry tick is not charged.
 
+The history is one change deep. The engine keeps the 37 state bits it
+shows, the state shown before its last change, and the change tick (the
+first tick that showed the present state). A change is any change of the
+37 bits, so an entry that differs from the one before only in its IPV or
+budget counts as one, and an entry that repeats the states of the one
+before does not. A frame captured before the change tick sees the earlier
+state, any other frame the present one. When the gate changes twice or more
+between a frame's capture and its check, the frame therefore sees the state
+shown between the last two changes, not the state at its arrival. For
+example, with a gate that closes at t1 and opens again at t2, a frame
+captured open before t1 and checked after t2 sees closed. It is dropped,
+counted in ``CNT_STREAM_GATE`` and ``SGATE_DROPS``, and it sets the invalid
+receive latch where that is enabled, although the gate was open both at its
+arrival and at its check. The mirror case (closed, then open, then closed)
+passes a frame that arrived while the gate was closed, with the IPV of the
+open entry. The octet budget is not touched in either case, because the
+entry tick has moved past the frame's capture and such a frame is neither
+checked against a budget nor charged. The comparisons are differences of
+32-bit ticks, which stay correct while a frame waits less than 2\ :sup:`31`
+ticks (about 6.9 s).
+
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the
 engine's planner and sequencer read its RAM only once in several cycles, and
