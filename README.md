@@ -254,7 +254,9 @@ Weaknesses:
 - A stream gate remembers only the state before its last change, so a frame
   that waits through two changes of its gate before the check (an entry
   shorter than about 2 µs and a long store-and-forward frame) is judged by
-  the state after its arrival. The 32 stream gates use 32 full gate list
+  the state shown between the last two changes, which may drop a frame
+  that arrived and is checked while the gate is open (stream filters
+  document). No test drives this case. The 32 stream gates use 32 full gate list
   engines, so their area is large.
 - A longer `FRER_HISTORY_LENGTH` written while frames flow lets numbers that
   had left the shorter window pass again. The Interface document asks
