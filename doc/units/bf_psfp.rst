@@ -90,7 +90,8 @@ open entry. The octet budget is not touched in either case, because the
 entry tick has moved past the frame's capture and such a frame is neither
 checked against a budget nor charged. The comparisons are differences of
 32-bit ticks, which stay correct while a frame waits less than 2\ :sup:`31`
-ticks (about 6.9 s).
+ticks (about 6.9 s). ``make unit-psfp_gate`` sends 100 frames of each of
+the two cases above.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the

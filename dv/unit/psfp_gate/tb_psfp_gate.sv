@@ -82,6 +82,8 @@ module tb_psfp_gate;
   int stat_before;
   int stat_restart_pass;
   int stat_restart_octets;
+  int stat_two_closed = 0;
+  int stat_two_open = 0;
 
   beat_t expected_beat[$];
   longint expected_cycle[$];
@@ -577,6 +579,49 @@ module tb_psfp_gate;
       drive(1'b1, beat, model_frame(beat, arrival));
       if (n % 2 == 0) stat_before++;
     end
+
+    // Frames captured before two changes of gate 0 and checked after both
+    // are judged by the state between the two changes. Captured open in
+    // entry 0 and checked in entry 2, they meet the closed entry 1 and are
+    // dropped. Captured closed in entry 1 and checked in the next entry 0,
+    // they meet entry 2 and pass without IPV and without octet charge.
+    for (int n = 0; n < 200; n++) begin
+      beat_t  beat;
+      beat_t  want;
+      longint arrival;
+      longint offset;
+      longint target;
+      target = (n % 2 == 0) ? 1450 : 140;
+      do begin
+        idle(1);
+        offset = (phc_of(cycle + 1) - gates[0].base) % gates[0].cycle;
+      end while (!(offset >= target && offset < target + 20));
+      if (n % 2 == 0) arrival = cycle + 1 - ((offset - 700) * 5) / 16;
+      else arrival = cycle + 1 - ((gates[0].cycle - 1000 + offset) * 5) / 16;
+      beat = '0;
+      beat.frame.sid_valid = 1'b1;
+      beat.frame.sid = stream_t'(7);
+      beat.frame.dest = dest_t'(2);
+      beat.frame.len_valid = 1'b1;
+      beat.frame.at_eof = 1'b1;
+      beat.frame.good = 1'b1;
+      beat.frame.len = len_t'(200);
+      beat.frame.cap.tick = 32'(arrival);
+      want = beat;
+      if (n % 2 == 0) begin
+        want.frame.drop = DROP_GATE;
+        want.frame.dest = '0;
+        expect_count(CNT_STREAM_GATE, 7);
+        gates[0].drops++;
+        stat_two_closed++;
+      end else begin
+        expect_count(CNT_STREAM_PASS, 7);
+        stat_two_open++;
+      end
+      drive(1'b1, beat, want);
+    end
+    $display("two changes before the check: %0d dropped, %0d passed", stat_two_closed,
+             stat_two_open);
 
     idle(20);
     for (int g = 0; g < Used; g++) begin

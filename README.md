@@ -256,7 +256,8 @@ Weaknesses:
   shorter than about 2 µs and a long store-and-forward frame) is judged by
   the state shown between the last two changes, which may drop a frame
   that arrived and is checked while the gate is open (`bf_psfp` unit
-  document, Stream gates). No test drives this case. The 32 stream gates use 32 full gate list
+  document, Stream gates), as `make unit-psfp_gate` shows for both
+  directions. The 32 stream gates use 32 full gate list
   engines, so their area is large.
 - A longer `FRER_HISTORY_LENGTH` written while frames flow lets numbers that
   had left the shorter window pass again. The Interface document asks
