@@ -14,21 +14,19 @@ module bf_sync_word_chk #(
     input logic             answer
 );
 
+  logic request_open;
+  logic load_due;
+
+  assign request_open = request != answer_at_src;
+  assign load_due = dst_ready && (request_at_dst != answer);
+
   // The holding register moves only with a new request, after the answer
   a_held_stable :
-  assert property (@(posedge src_clk) disable iff (src_rst) (request != answer_at_src) |=> $stable(
-      crossing_word
-  ) || $past(
-      src_rst
-  ))
+  assert property (@(posedge src_clk) disable iff (src_rst) request_open |=> $stable(crossing_word))
   else $error("bf_sync_word: holding register changed while a request was open");
 
   a_one_request :
-  assert property (@(posedge src_clk) disable iff (src_rst) (request != answer_at_src) |=> $stable(
-      request
-  ) || $past(
-      src_rst
-  ))
+  assert property (@(posedge src_clk) disable iff (src_rst) request_open |=> $stable(request))
   else $error("bf_sync_word: second request before the answer");
 
   // The destination loads only from a settled side
@@ -37,10 +35,7 @@ module bf_sync_word_chk #(
   else $error("bf_sync_word: destination ready in reset");
 
   a_answer_follows :
-  assert property (@(posedge dst_clk) disable iff (dst_rst)
-      (dst_ready && request_at_dst != answer) |=> answer == $past(
-      request_at_dst
-  ))
+  assert property (@(posedge dst_clk) disable iff (dst_rst) load_due |=> $changed(answer))
   else $error("bf_sync_word: request not answered");
 
 endmodule

@@ -86,11 +86,11 @@ module bf_sync_word #(
 
   always_ff @(posedge src_clk) begin
     if (src_rst && dst_rst_at_src) begin
-      crossing_word    <= RESET_VALUE;
-      request <= 1'b0;
+      crossing_word <= RESET_VALUE;
+      request       <= 1'b0;
     end else if (send) begin
-      crossing_word    <= src_data;
-      request <= ~request;
+      crossing_word <= src_data;
+      request       <= ~request;
     end
   end
 
