@@ -374,7 +374,11 @@ stable while a request is open. ``make unit-mac_rx`` writes the limit about
 receive reset in the middle, and checks each frame against the values that
 its start time allows. ``make unit-mac_preempt`` writes ``add_frag_size``
 between 1 and 2 about 90 times under preemptable traffic and checks every
-fragment against the minimum of the frame's own value. Both tests run with
+fragment against the minimum of the frame's own value. ``make
+unit-mac_tx_core_reset`` writes both words about 180 times across its 15
+core resets and 15 transmit resets, with values whose bits all differ
+(0x7FFFF and 0x80000 for the verify time), and checks at the end that both
+copies hold the last value written. The three tests run with
 ``BF_SYNC_RANDOM_DELAY``. With the former bit-by-bit crossing both fail
 (a 1,022-byte frame cut as oversize under a limit of 1,535, and a 132-byte
 fragment of a frame that started with ``add_frag_size`` 2).

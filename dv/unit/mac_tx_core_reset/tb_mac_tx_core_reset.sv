@@ -28,6 +28,8 @@ module tb_mac_tx_core_reset;
   logic rst = 1'b1;
   logic rx_rst = 1'b1;
   logic tx_rst = 1'b1;
+  logic [11:0] max_len = 12'd1522;
+  logic [19:0] verify_time = 20'd1;
   logic [63:0] rxd = {8{8'h07}};
   logic [7:0] rxc = 8'hFF;
   tick_t tick = '0;
@@ -70,12 +72,12 @@ module tb_mac_tx_core_reset;
       .txd           (txd),
       .txc           (txc),
       .tick_gray     (tick_gray),
-      .max_frame_len (12'd1522),
+      .max_frame_len (max_len),
       .rx_enable     (1'b1),
       .preempt_enable(1'b0),
       .verify_enable (1'b0),
       .add_frag_size (2'd0),
-      .verify_time   (20'd1),
+      .verify_time   (verify_time),
       .hold          (1'b0),
       .preempt_active(),
       .verify_status (),
@@ -470,6 +472,25 @@ module tb_mac_tx_core_reset;
     if (whole_after < Rounds) fail("too few frames sent after the resets");
   endtask
 
+  // Configuration written throughout, also during the resets. The limits are
+  // all above the longest receive frame and preemption stays off, so the
+  // traffic does not depend on them, while the port checker asserts that
+  // the XGMII-side copies never hold a torn word.
+  bit cfg_writing = 1;
+  int cfg_writes = 0;
+  int limit_pool[6] = '{1522, 2000, 1023, 1024, 767, 768};
+
+  initial begin
+    forever begin
+      repeat ($urandom_range(30, 300)) @(posedge clk);
+      if (cfg_writing) begin
+        max_len <= 12'(limit_pool[$urandom_range(0, 5)]);
+        verify_time <= ($urandom_range(0, 1) == 1) ? 20'h7FFFF : 20'(20'h80000 + $urandom_range(0, 7));
+        cfg_writes++;
+      end
+    end
+  end
+
   initial begin
     realtime t0;
     void'($urandom(32'd17));
@@ -570,7 +591,13 @@ module tb_mac_tx_core_reset;
     end
 
     rx_run = 0;
+    cfg_writing = 0;
     repeat (2000) @(posedge clk);
+    if (dut.rx_max_len != max_len || dut.tx_verify_time != verify_time) begin
+      fail($sformatf("XGMII copies %0d and %h after the last writes of %0d and %h", dut.rx_max_len,
+                     dut.tx_verify_time, max_len, verify_time));
+    end
+    $display("%0d configuration writes across the resets", cfg_writes);
 
     check_tx_wire();
 

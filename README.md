@@ -236,11 +236,12 @@ Weaknesses:
   clocks as whole words (`bf_sync_word`). The time bounds of the Interface
   document (16 cycles after a write, 24 and 32 cycles after a reset) were
   derived by hand from the synchronizer delays. The unit tests check the
-  16-cycle bound for the length limit and `addFragSize` only, and no test
-  writes the configuration during a core reset or a transmit reset. The
-  settle time after a reset of both sides assumes clocks at most three
-  times apart, and the new SDC exception on the holding register has not
-  run in a timing flow.
+  16-cycle bound for the length limit and `addFragSize` only. Writes during
+  core and transmit resets are checked by the port checker's assertion and
+  a final comparison in `make unit-mac_tx_core_reset`, not against the 24
+  and 32-cycle bounds. The settle time after a reset of both sides assumes
+  clocks at most three times apart, and the new SDC exception on the
+  holding register has not run in a timing flow.
 - Timing risks seen by reading, not measured (no full-size timing exists):
   the cell RAM is read in one cycle through a 256-row tile mux into all 17
   readers, and the frame status RAMs feed the buffer stage's SDU compare and
