@@ -196,10 +196,10 @@ Port configuration
 ------------------
 
 The port registers of the global window and ``VERIFY_TIME`` may be written
-while the port runs. The core side uses a new value from the cycle after the
-write. The MAC keeps copies of the values below in the XGMII clock domains.
-Each copy is loaded as a whole word, so the MAC never sees a mix of an old
-and a new value, and it only ever holds a value that the register has held.
+while the port runs. The MAC keeps copies of the values below in the XGMII
+clock domains. Each copy is loaded as a whole word, so the MAC never sees a
+mix of an old and a new value, and it only ever holds a value that the
+register has held.
 
 .. list-table::
    :header-rows: 1
@@ -236,8 +236,8 @@ A reset of one side leaves the other side's copy untouched:
   keep the values from before the reset until the reset values are loaded,
   within 24 XGMII cycles (153.6 ns) after the core reset ends.
 
-``PORT_CTRL[p]`` bit 0 (receive enable) and the ``hold`` input are single
-bits and cross through a two-flop synchronizer.
+``PORT_CTRL[p]`` bit 0 (receive enable) is a single bit and crosses to
+``xgmii_rx_clk[p]`` through a two-flop synchronizer on its own.
 
 XGMII
 -----
