@@ -281,7 +281,11 @@ margin of 2 µs, so a wrong choice made faster than that is not seen there.
 The scheduled traffic tests below use the time-annotated scheduler of the
 model instead. The line-rate check
 compares each egress with an ideal port. The reset windows in which frames may be lost are the
-testbench's reading of the Interface document, not numbers from it.
+testbench's reading of the Interface document, not numbers from it. No
+top-level test writes the port configuration while frames run. Those writes
+are checked in the MAC unit tests (``make unit-mac_rx``, ``make
+unit-mac_preempt`` and ``make unit-mac_tx_core_reset``, described in the
+MAC unit document).
 
 Design-review tests
 -------------------
