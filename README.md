@@ -241,7 +241,11 @@ Weaknesses:
   a final comparison in `make unit-mac_tx_core_reset`, not against the 24
   and 32-cycle bounds. The settle time after a reset of both sides assumes
   clocks at most three times apart, and the new SDC exception on the
-  holding register has not run in a timing flow.
+  holding register has not run in a timing flow. The copies are cleared
+  only by a reset of both sides together, so an XGMII clock that starts
+  after the power-up reset has ended would leave a copy undefined until
+  the next write. The Interface document's power-up rule (all resets
+  together for four cycles of the slowest clock) excludes this.
 - Timing risks seen by reading, not measured (no full-size timing exists):
   the cell RAM is read in one cycle through a 256-row tile mux into all 17
   readers, and the frame status RAMs feed the buffer stage's SDU compare and
