@@ -265,12 +265,20 @@ Weaknesses:
   records left in a row between frame records. A timestamp record held on
   `m_axis`, which still counts in its queue, is not tested at the top
   level.
-- `PORT_MAX_FRAME` and the preemption settings (`addFragSize`, verify time)
-  cross into the XGMII clocks bit by bit through plain synchronizers. A
-  write while frames flow can give one cycle of a value that was never
-  written (1,522 to 2,000 may show as 1,488), so software must change them
-  only while the port's receive or preemption enable is off. The Interface
-  document does not say so yet and no load handshake exists.
+- `PORT_MAX_FRAME` and the merge configuration now cross into the XGMII
+  clocks as whole words (`bf_sync_word`). The time bounds of the Interface
+  document (16 cycles after a write, 24 and 32 cycles after a reset) were
+  derived by hand from the synchronizer delays. The unit tests check the
+  16-cycle bound for the length limit and `addFragSize` only. Writes during
+  core and transmit resets are checked by the port checker's assertion and
+  a final comparison in `make unit-mac_tx_core_reset`, not against the 24
+  and 32-cycle bounds. The settle time after a reset of both sides assumes
+  clocks at most three times apart, and the new SDC exception on the
+  holding register has not run in a timing flow. The copies are cleared
+  only by a reset of both sides together, so an XGMII clock that starts
+  after the power-up reset has ended would leave a copy undefined until
+  the next write. The Interface document's power-up rule (all resets
+  together for four cycles of the slowest clock) excludes this.
 - Timing risks seen by reading, not measured (no full-size timing exists):
   the cell RAM read address and write data reach all 2,304 tiles without a
   register, and the readers' frame status copy has no output register. The
@@ -289,7 +297,10 @@ Weaknesses:
 - A stream gate remembers only the state before its last change, so a frame
   that waits through two changes of its gate before the check (an entry
   shorter than about 2 µs and a long store-and-forward frame) is judged by
-  the state after its arrival. The 32 stream gates use 32 full gate list
+  the state shown between the last two changes, which may drop a frame
+  that arrived and is checked while the gate is open (`bf_psfp` unit
+  document, Stream gates), as `make unit-psfp_gate` shows for both
+  directions. The 32 stream gates use 32 full gate list
   engines, so their area is large.
 - A longer `FRER_HISTORY_LENGTH` written while frames flow lets numbers that
   had left the shorter window pass again. The Interface document asks
