@@ -2,6 +2,7 @@
 `timescale 1ps / 1fs
 package bf_tb_link_pkg;
   import bf_tb_pkg::*;
+  import bf_ref_pkg::is_vlan_tpid;
 
   class bf_tb_link;
     int from_port;
@@ -10,6 +11,13 @@ package bf_tb_link_pkg;
     int carried = 0;
     int duplicated = 0;
     int dropped = 0;
+
+    // Held numbers
+    int hold_first = -1;
+    int hold_count = 0;
+    int hold_behind = 0;
+    bf_frame held[$];
+    int released = 0;
   endclass
 
   // Every link of a fabric puts its frames on one shared grid of slots, one
@@ -18,10 +26,16 @@ package bf_tb_link_pkg;
   // in the same order as the reference model does. A frame waits a random
   // number of slots up to the reorder depth, and a duplicate waits its own
   // random number, so frames overtake each other by a bounded amount.
+  //
+  // A link can also hold back the frames of a few R-TAG numbers until it has
+  // carried a frame numbered far enough past them, and then send them right
+  // behind that frame. This makes a given late arrival certain, such as an
+  // old copy after the sequence number has wrapped, whatever the draws give.
   class bf_tb_link_fabric;
     real slot_ps = 400_000.0;
     int reorder_depth = 0;
     int duplicate_percent = 0;
+    bit [15:0] rtag_ethertype = 16'hF1C1;
     bf_tb_link links[int];
     bit slot_used[longint];
     longint last_slot = 0;
@@ -51,10 +65,39 @@ package bf_tb_link_pkg;
       links[from_port].cut = value;
     endfunction
 
-    // Called with every frame seen leaving a bridge port
+    // Frames numbered first to first + count - 1 wait until the link carries
+    // a number at least behind past theirs
+    function automatic void hold_numbers(int from_port, bit [15:0] first, int count, int behind);
+      links[from_port].hold_first = int'(first);
+      links[from_port].hold_count = count;
+      links[from_port].hold_behind = behind;
+    endfunction
+
+    // R-TAG number behind the VLAN tags, or -1
+    function automatic int rtag_number(bf_frame frame);
+      int offset = 12;
+      while (offset + 2 <= frame.data.size() && is_vlan_tpid(frame.ethertype_at(offset))) begin
+        offset += 4;
+      end
+      if (offset + 6 > frame.data.size() || frame.ethertype_at(offset) != rtag_ethertype) return -1;
+      return int'(frame.ethertype_at(offset + 4));
+    endfunction
+
+    function automatic bit held_number(bf_tb_link link, int number);
+      if (number < 0 || link.hold_first < 0) return 0;
+      return int'(16'(number - link.hold_first)) < link.hold_count;
+    endfunction
+
+    // Called with every frame seen leaving a bridge port. A held frame takes
+    // the same draws as any other, so holding one frame changes no other
+    // frame's delay.
     function automatic void carry(bf_frame seen);
       bf_tb_link link;
       longint first;
+      longint offset;
+      longint duplicate_offset = -1;
+      longint slot;
+      int number;
       if (!links.exists(seen.port)) return;
       link = links[seen.port];
       if (link.cut) begin
@@ -62,15 +105,40 @@ package bf_tb_link_pkg;
         return;
       end
       first = longint'($ceil(seen.end_ps / slot_ps)) + 1;
-      place(link, seen, first + longint'(draw(reorder_depth)));
+      offset = longint'(draw(reorder_depth));
       link.carried++;
       if (duplicate_percent > 0 && draw(99) < duplicate_percent) begin
-        place(link, seen, first + longint'(draw(reorder_depth)));
+        duplicate_offset = longint'(draw(reorder_depth));
         link.duplicated++;
       end
+
+      number = rtag_number(seen);
+      if (held_number(link, number)) begin
+        link.held.push_back(seen);
+        if (duplicate_offset >= 0) link.held.push_back(seen);
+        return;
+      end
+      slot = place(link, seen, first + offset);
+      if (duplicate_offset >= 0) void'(place(link, seen, first + duplicate_offset));
+      release_held(link, number, slot);
     endfunction
 
-    function automatic void place(bf_tb_link link, bf_frame seen, longint slot);
+    function automatic void release_held(bf_tb_link link, int number, longint slot);
+      bf_frame waiting[$];
+      if (number < 0) return;
+      foreach (link.held[i]) begin
+        int behind = int'($signed(16'(number - rtag_number(link.held[i]))));
+        if (behind >= link.hold_behind) begin
+          slot = place(link, link.held[i], slot + 1);
+          link.released++;
+        end else begin
+          waiting.push_back(link.held[i]);
+        end
+      end
+      link.held = waiting;
+    endfunction
+
+    function automatic longint place(bf_tb_link link, bf_frame seen, longint slot);
       bf_frame frame = new;
       int at;
       while (slot_used.exists(slot)) slot++;
@@ -84,6 +152,7 @@ package bf_tb_link_pkg;
       at = xgmii_send[link.to_port].size();
       while (at > 0 && xgmii_send[link.to_port][at-1].release_ps > frame.release_ps) at--;
       xgmii_send[link.to_port].insert(at, frame);
+      return slot;
     endfunction
 
     function automatic string report();
@@ -92,12 +161,13 @@ package bf_tb_link_pkg;
         text = {
           text,
           $sformatf(
-              "link %0d->%0d: %0d carried, %0d duplicated, %0d dropped%s; ",
+              "link %0d->%0d: %0d carried, %0d duplicated, %0d dropped, %0d held back%s; ",
               links[p].from_port,
               links[p].to_port,
               links[p].carried,
               links[p].duplicated,
               links[p].dropped,
+              links[p].released,
               links[p].cut ? " (cut)" : ""
           )
         };

@@ -323,6 +323,45 @@ task automatic check_recovery_counters(int handle);
   check_stream_counter("CNT_FRER_TAGLESS", CounterFrerTagless, handle, instance_model.tagless);
 endtask
 
+// SGATE_DROPS of a stream gate against the model
+task automatic check_gate_drops(int gate);
+  bit [31:0] value;
+  reg_read(RegSgateDrops + 20'(SgateStride * gate), value);
+  if (value != 32'(model.gates[gate].drops))
+    tb_error($sformatf("SGATE_DROPS of gate %0d is %0d, the model dropped %0d", gate, value,
+                       model.gates[gate].drops));
+endtask
+
+// End of a stream test: every counter against the model, then the next
+// number of each generating handle and the latent error counts, which no
+// test other than frer_latent can raise. A negative latent_errors leaves
+// FRER_LATENT_ERRORS to the test.
+task automatic check_stream_end(int latent_errors = 0);
+  bit [383:0] entry;
+  bit [31:0] value;
+  check_end_counters();
+
+  foreach (model.sequence_next[h]) begin
+    table_read(TableFrerGen, h, entry);
+    if (!entry[0] || entry[31:16] != model.sequence_next[h])
+      tb_error($sformatf("generation entry of handle %0d reads enable %0d, next number %0d; the model has %0d",
+                         h, entry[0], entry[31:16], model.sequence_next[h]));
+  end
+
+  foreach (model.recovery[h]) begin
+    if (model.recovery[h].latent_enable) continue;
+    table_read(TableFrerRec, h, entry);
+    if (entry[95:80] != 0)
+      tb_error($sformatf("instance %0d counts %0d latent errors without latent error detection", h,
+                         entry[95:80]));
+  end
+  if (latent_errors >= 0) begin
+    reg_read(RegFrerLatentErrors, value);
+    if (value != 32'(latent_errors))
+      tb_error($sformatf("FRER_LATENT_ERRORS is %0d, %0d expected", value, latent_errors));
+  end
+endtask
+
 // The model must have decided every frame with certainty
 function automatic void check_model_certain();
   int timer_ambiguous = 0;
@@ -426,6 +465,13 @@ task automatic test_uc4_frer();
   links.duplicate_percent = 20;
   links.attach(1, 3);
   links.attach(2, 4);
+
+  // Old numbers after the wrap on both paths: 65,534 and 65,535 through
+  // port 3 behind 1 and 2, 65,535 through port 4 behind 1. The first copy
+  // of 65,535 to arrive passes out of order and the other is a duplicate.
+  links.rtag_ethertype = model.rtag_ethertype;
+  links.hold_numbers(1, 16'd65534, 2, 3);
+  links.hold_numbers(2, 16'd65535, 1, 2);
   record_free_cells();
 
   // The talker sends one frame every three slots
@@ -462,6 +508,13 @@ task automatic test_uc4_frer();
     tb_error($sformatf("links reordered by %0d, beyond the history", displacement));
   if (displacement < 2) tb_error("links never reordered by two numbers or more");
   if (wrap_late == 0) tb_error("no copy from before the wrap arrived after one from after it");
+  if (links.links[1].held.size() != 0 || links.links[2].held.size() != 0 ||
+      links.links[1].released < 2 || links.links[2].released < 1)
+    tb_error($sformatf("held copies: %0d and %0d released, %0d and %0d never sent",
+                       links.links[1].released, links.links[2].released,
+                       links.links[1].held.size(), links.links[2].held.size()));
+  if (model.recovery[81].wrap_discards == 0 || model.recovery[81].wrap_passes == 0)
+    tb_error("no duplicate or out-of-order copy across the wrap in the model");
   if (links.links[1].duplicated == 0 || links.links[2].duplicated == 0)
     tb_error("a link never duplicated a frame");
   if (links.links[2].dropped == 0) tb_error("the cut path dropped nothing");
@@ -472,15 +525,18 @@ task automatic test_uc4_frer();
                        model.stream_match, 81));
   check_model_certain();
   tb_note($sformatf(
-          "uc4_frer: %s reordered by up to %0d, %0d late copies across the wrap, recovery passed %0d, discarded %0d, out of order %0d, lost %0d",
+          "uc4_frer: %s reordered by up to %0d, %0d late copies across the wrap (model: %0d passed, %0d discarded), recovery passed %0d, discarded %0d, out of order %0d, lost %0d",
           links.report(),
           displacement,
           wrap_late,
+          model.recovery[81].wrap_passes,
+          model.recovery[81].wrap_discards,
           model.recovery[81].passed,
           model.recovery[81].discarded,
           model.recovery[81].out_of_order,
           model.recovery[81].lost
           ));
+  check_stream_end();
 endtask
 
 // Injects frames with R-TAGs into ports 3 and 4, one every two
@@ -544,6 +600,7 @@ task automatic test_frer_wrap_dup();
           model.recovery[84].out_of_order,
           model.recovery[84].lost
           ));
+  check_stream_end();
 endtask
 
 // A reset timeout between the two copies of one number, then a silent
@@ -594,6 +651,11 @@ task automatic test_frer_timeout();
           model.recovery[85].discarded,
           model.recovery[85].resets
           ));
+
+  // The instance falls silent again. The end check takes longer than the
+  // timeout, so the scan reset is awaited here, and none may follow it.
+  wait_scan_reset(85, timeout);
+  check_stream_end();
 endtask
 
 // Polls CNT_FRER_RESETS of a silent instance until the scan resets it, and
@@ -657,6 +719,7 @@ task automatic test_frer_vector_match();
           pattern.size(),
           model.recovery[87].passed
           ));
+  check_stream_end();
 endtask
 
 // Rogue numbers on both sides of the window, with the stream going on
@@ -687,6 +750,7 @@ task automatic test_frer_rogue();
   if (model.recovery[88].rogue < 3) tb_error("fewer than three rogue numbers in the model");
   tb_note($sformatf("frer_rogue: rogue %0d, passed %0d", model.recovery[88].rogue,
                     model.recovery[88].passed));
+  check_stream_end();
 endtask
 
 // Waits until CNT_FRER_LATENT_RESET of a handle has counted more rounds
@@ -792,6 +856,9 @@ task automatic test_frer_latent();
   check_model_certain();
   tb_note($sformatf("frer_latent: passed %0d, discarded %0d", model.recovery[89].passed,
                     model.recovery[89].discarded));
+  counter_not_predicted(CounterFrerLatentReset, 89,
+                        "latent reset rounds follow the timer scan, which the model does not time; the test waits for them on the counter");
+  check_stream_end(-1);
 endtask
 
 `BF_TEST(uc4_frer)
@@ -988,6 +1055,7 @@ task automatic run_babbler(bit cut_through, bit with_gate = 1);
               model.stream_yellow, 90
           )
           ));
+  check_stream_end();
 endtask
 
 task automatic test_uc5_babbler();
@@ -1066,6 +1134,7 @@ task automatic test_psfp_meter_limits();
   check_model_certain();
   tb_note($sformatf("psfp_meter_limits: second fill green %0d yellow %0d red %0d",
                     model.meters[10].green, model.meters[10].yellow, model.meters[10].red));
+  check_stream_end();
 endtask
 
 // Color-aware meter with yellow input, drop on yellow and mark all red
@@ -1113,6 +1182,7 @@ task automatic test_psfp_meter_color();
   tb_note($sformatf("psfp_meter_color: yellow %0d, dropped yellow %0d, red after the latch %0d",
                     model_count(model.stream_yellow, 104), model_count(model.stream_meter, 105),
                     model_count(model.stream_meter, 106)));
+  check_stream_end();
 endtask
 
 // A cut-through frame is charged the maximum SDU, a store-and-forward one
@@ -1139,6 +1209,7 @@ task automatic test_psfp_meter_ct();
   check_model_certain();
   tb_note($sformatf("psfp_meter_ct: 3 green of 5 cut-through, then %0d of 16 store-and-forward",
                     model.meters[16].green));
+  check_stream_end();
 endtask
 
 // Frames of one meter from seven ports at once, so that their beats follow
@@ -1169,6 +1240,7 @@ task automatic test_psfp_meter_b2b();
   if (model_count(model.stream_pass, 110) != 21) tb_error("the model passed other than 21 frames");
   tb_note($sformatf("psfp_meter_b2b: %0d passed, %0d red", model_count(model.stream_pass, 110),
                     model_count(model.stream_meter, 110)));
+  check_stream_end();
 endtask
 
 // Octet budget of a gate entry with and without the latch
@@ -1226,6 +1298,9 @@ task automatic test_psfp_gate_octets();
   check_model_certain();
   tb_note($sformatf("psfp_gate_octets: gate drops %0d with the latch, %0d without",
                     model_count(model.stream_gate, 112), model_count(model.stream_gate, 113)));
+  check_gate_drops(8);
+  check_gate_drops(9);
+  check_stream_end();
 endtask
 
 // An IPV moves a stream's frames to class 7 past a class 0 backlog, while
@@ -1282,6 +1357,8 @@ task automatic test_psfp_gate_ipv();
   check_policing_counters(115);
   check_model_certain();
   tb_note($sformatf("psfp_gate_ipv: IPV frames overtook %0d earlier class 0 frames", overtaken));
+  check_gate_drops(10);
+  check_stream_end();
 endtask
 
 // Waits until the latest eligibility time of the copies still expected has
@@ -1371,6 +1448,7 @@ task automatic test_ats_order();
   for (int h = 116; h <= 117; h++) check_policing_counters(h);
   check_model_certain();
   tb_note($sformatf("ats_order: %0d frames held, %0d switches between the streams", held, switches));
+  check_stream_end();
 endtask
 
 // The worked example of the Interface document: three 1,000-byte frames at
@@ -1401,6 +1479,7 @@ task automatic test_ats_residence();
   check_model_certain();
   tb_note($sformatf("ats_residence: %0d discarded, %0d held", model_count(model.ats_discard, 118),
                     held));
+  check_stream_end();
 endtask
 
 `BF_TEST(uc5_babbler)
@@ -1467,6 +1546,8 @@ task automatic test_psfp_gate_step();
   tb_note($sformatf("psfp_gate_step: %0d passed, %0d gate drops, restart at PHC %0d ns",
                     model_count(model.stream_pass, 120), model_count(model.stream_gate, 120),
                     model.gates[11].hold_until_ns));
+  check_gate_drops(11);
+  check_stream_end();
 endtask
 
 `BF_TEST(psfp_gate_step)
