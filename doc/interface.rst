@@ -837,7 +837,9 @@ because 65,533 to 65,535 were all seen) and 65,000 rogue (d = -539).
 
 Reset timeout. An instance that has passed no frame for ``FRER_RESET_TIMEOUT``
 timer units is reset: take any is set and ``CNT_FRER_RESETS`` counts one, so
-the next frame with an R-TAG is taken as new. Time is kept in timer units of
+the next frame with an R-TAG is taken as new. An instance with take any set
+is never reset by the timeout, so a silent instance counts one reset and no
+more until it passes a frame. Time is kept in timer units of
 4,096 core cycles (bits 31:12 of the local tick), and the instance times out
 when the unit of the present moment minus the unit of its last passed frame
 (or of the last write of its entry) is at least the timeout. A frame checks
@@ -864,8 +866,10 @@ that round tests every instance: a difference above
 ``FRER_LATENT_DIFFERENCE`` or below its negative is a latent error. It adds
 one to the instance's latent error count and to ``FRER_LATENT_ERRORS``, puts
 the instance into ``FRER_LATENT_HANDLE`` and sets ``FRER_IRQ_STATUS`` bit 0.
-In the same way ``FRER_LATENT_RESET_PERIOD`` starts a round that clears every
-difference and counts ``CNT_FRER_LATENT_RESET``. A round that both tests and
+In the same way ``FRER_LATENT_RESET_PERIOD`` starts a round that clears the
+difference of every such instance and counts its ``CNT_FRER_LATENT_RESET``.
+Instances without latent error detection, and disabled ones, take no part
+and count nothing. A round that both tests and
 resets tests first. A test or a reset therefore reaches an instance between
 one period and one period plus two rounds after the previous one.
 
