@@ -1030,8 +1030,14 @@ These tests cover use cases 4 and 5 of the requirements and the corner cases
 of stream policing and sequence recovery that show at the ports. They are in
 ``dv/tests/bf_stream_tests.svh`` and listed in ``dv/tests/stream.mk``, and
 run like the other top-level tests (``make top-uc4_frer`` and so on, seed 7).
-Every test ends with the per-stream counters it touches compared with the
-model and with the free-cell check of every test.
+Every test ends with the end-of-test counter check (Counters at the end of a
+test), which compares every per-port counter and the 16 per-stream codes of
+every handle the test used with the model. After it the test reads the next
+sequence number of every generating handle in ``TBL_FRER_GEN``, the latent
+error count of every recovery instance without latent error detection, and
+``FRER_LATENT_ERRORS``, which must be 0 outside ``frer_latent``. The gate
+tests also compare ``SGATE_DROPS`` of each gate with the model, and every
+test ends with the free-cell check.
 
 The reference model gains the rules of the Interface document, sections
 Stream policing and Frame replication and elimination, written without the
@@ -1065,6 +1071,12 @@ grid of 400 ns slots with one frame per slot. A frame waits a random number
 of slots up to the reorder depth, a duplicate waits its own random number,
 and a cut link drops everything. Because frames into different ports end at
 least a slot apart, the bridge takes them in the same order as the model.
+The delays come from the fabric's own generator (a 64-bit linear
+congruential generator with a fixed start), so they stay the same when the
+design changes. A link can also hold back the copies of given R-TAG numbers
+until it has carried a number a given distance past them, and then send them
+in the next free slot behind that frame. The held copies take the same draws
+as the others, so no other frame's delay changes.
 
 In ``uc5_babbler`` the babbler's frames are placed by a copy of the model's
 meter: a slot is used only when the frame's color is the same over 8 ticks
@@ -1086,13 +1098,18 @@ the same rank without it.
      - Use case 4. Port 0 sends 240 frames of one stream, which generation
        numbers from 65,436 and splits to ports 1 and 2. Links carry them into
        ports 3 and 4 with a reorder depth of 15 slots and 20 % duplicates,
-       and the link from port 2 is cut after 120 frames. Recovery (vector,
-       history 16, R-TAG stripped) sends the stream to port 5. Every number
-       leaves port 5 exactly once, every copy on ports 1, 2 and 5 equals the
-       model's, and the recovery counters equal the model's.
+       and the link from port 2 is cut after 120 frames. Around the wrap the
+       link into port 3 holds 65,534 and 65,535 back until 1 and 2 have
+       gone by, and the link into port 4 holds 65,535 until 1, so the first
+       copy of 65,535 passes out of order and the others are duplicates.
+       Recovery (vector, history 16, R-TAG stripped) sends the stream to
+       port 5. Every number leaves port 5 exactly once, every copy on ports
+       1, 2 and 5 equals the model's, the recovery counters equal the
+       model's, and generation's next number is 140.
      - reordering of at least two numbers and below the history, a copy from
-       before the wrap arriving after one from after it, duplicates on both
-       links, drops on the cut link
+       before the wrap arriving after one from after it, every held copy
+       sent, a duplicate and an out-of-order pass decided across the wrap
+       in the model, duplicates on both links, drops on the cut link
    * - ``make top-frer_wrap_dup``
      - 20 frames with numbers 65,530 to 8 on two ports, reordered, duplicated,
        65,534 missing on both. History 8.
@@ -1102,7 +1119,10 @@ the same rank without it.
      - Reset timeout of 4 units. The second copy of 12 comes 6 units after
        the first and is passed as new. Then the silent instance must be
        reset by the scan within its documented window (polled), and a
-       number far away is taken as new.
+       number far away is taken as new. After that the instance falls
+       silent once more and its scan reset is awaited in the same way. The
+       end check comes about one more timeout later, and
+       ``CNT_FRER_RESETS`` must not have counted again.
      - a timeout between two copies of one number, a scan reset
    * - ``make top-frer_vector_match``
      - The same 15 numbers, with duplicates and older numbers, into a vector
@@ -1359,8 +1379,8 @@ than one capture in ten is left out.
 Counters at the end of a test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of the top, pipeline, design-review and time groups ends with
-``check_end_counters``, once its traffic has drained. It reads every
+Every test of the top, pipeline, design-review, time and stream groups ends
+with ``check_end_counters``, once its traffic has drained. It reads every
 per-port code of every index, the 16 per-stream codes of every handle the
 model knows (identified, filtered, recovered or numbered, and handle 0),
 ``SCHED_CHANGE_ERRORS`` and ``SCHED_OVERRUN`` of every port,
@@ -1410,6 +1430,12 @@ such counter. The lists are:
        handles 5 and 6
      - the streams are written to the bridge only, and the test compares
        ``CNT_STREAM_SDU`` with the oversize frames it sent
+   * - ``frer_latent``
+     - ``CNT_FRER_LATENT_RESET`` of handle 89
+     - latent reset rounds follow the timer scan, whose round times the
+       model does not follow. The test waits for each round on this counter
+       and leaves the reset period at one unit, so rounds go on counting up
+       to the end.
 
 The model predicts zero for ``CNT_TX_UNDERRUN``, ``CNT_DROP_ADMISSION``,
 ``CNT_DROP_TX_RESET``, ``CNT_LEARN_DROP``, ``CNT_DROP_NO_CELL``, the merge
@@ -1417,7 +1443,7 @@ sublayer codes and ``CNT_HOST_DROP`` outside the lists above, and for a
 bad frame of a cut-through port it accepts ``CNT_DROP_BAD_FRAME`` with or
 without a count, because whether such a frame had ended before its header
 was complete depends on its length against the header point. The
-scheduler, preemption and stream tests do not call the check yet.
+scheduler and preemption tests do not call the check yet.
 
 What the counter tests do not cover:
 
@@ -1427,8 +1453,10 @@ What the counter tests do not cover:
   provoked, because no test fills the buffer of 32,768 cells.
 * ``CNT_LEARN_DROP`` for a full bucket is not provoked.
 * The per-stream meter, gate, ATS and FRER codes are nonzero only in the
-  stream tests, which compare them in their own checks, not in the
+  stream tests, which compare them in their own checks and again in the
   end-of-test check.
+* No per-stream counter counts sequence generation. The stream tests compare
+  the next number of the generation entry with the model instead.
 * No test runs sustained one-bank counter traffic against a loss bound,
   because the Interface document gives none.
 * The cycle in which a time command takes effect is not tested, because the

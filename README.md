@@ -297,15 +297,17 @@ Weaknesses:
   that margin is not seen. Meter behaviour at the 32-bit tick wrap and the
   elapsed-time limit is out of reach of a top-level simulation. The latent
   error count is checked against a range.
-- Tests: every test of the top, pipeline, design-review and time groups
-  ends with a check of every per-port counter, the per-stream counters of
-  the handles the model knows, and the scheduler, learning and time
-  counters against the model. Next to a reset it accepts a range, and it
+- Tests: every test of the top, pipeline, design-review, time and stream
+  groups ends with a check of every per-port counter, the per-stream
+  counters of the handles the model knows, and the scheduler, learning and
+  time counters against the model. Next to a reset it accepts a range, and it
   takes the transmit counts from the copies the scoreboard matched. Each
   counter a test cannot predict is left out by name with its reason (in
   `make top-pipe_stream_1024` the learn counters, which are checked there as
-  learnt plus dropped). The scheduler, preemption and stream tests do not
-  call it.
+  learnt plus dropped, and in `make top-frer_latent` the latent reset count,
+  which follows the timer scan). The scheduler and preemption tests do not
+  call it. No per-stream counter counts sequence generation, so the stream
+  tests read the generation entry's next number instead.
 - Tests: no test provokes `CNT_DROP_NO_CELL`, a truncation for a missing
   cell, a full MAC bucket or an underrun, and no top-level test runs one-bank counter
   traffic against the loss bound of the Interface document (`make
