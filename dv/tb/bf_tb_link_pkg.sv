@@ -83,9 +83,11 @@ package bf_tb_link_pkg;
       return int'(frame.ethertype_at(offset + 4));
     endfunction
 
+    // The distance is masked, not cast, because a size cast of a signed int
+    // stays signed and would hold every number below the first
     function automatic bit held_number(bf_tb_link link, int number);
       if (number < 0 || link.hold_first < 0) return 0;
-      return int'(16'(number - link.hold_first)) < link.hold_count;
+      return ((number - link.hold_first) & 'hFFFF) < link.hold_count;
     endfunction
 
     // Called with every frame seen leaving a bridge port. A held frame takes
