@@ -612,6 +612,7 @@ task automatic test_frer_timeout();
   int marker = 0;
   int timeout = 4;
   real quiet_ps = real'(timeout + 2) * TimerUnitPs;
+  real silent_until_ps;
   watchdog_cycles = 2_000_000;
   setup_streams();
   add_stream(mac_table, 1, talker, 200, 85, 9'h020);
@@ -652,9 +653,12 @@ task automatic test_frer_timeout();
           model.recovery[85].resets
           ));
 
-  // The instance falls silent again. The end check takes longer than the
-  // timeout, so the scan reset is awaited here, and none may follow it.
+  // The instance falls silent again. Its scan reset is awaited here, and
+  // none may follow while take any is set, which a later scan visit would
+  // show within a unit and a round.
   wait_scan_reset(85, timeout);
+  silent_until_ps = $realtime + TimerUnitPs + ScanRoundMaxPs;
+  while ($realtime < silent_until_ps) @(posedge clk_core);
   check_stream_end();
 endtask
 
