@@ -1121,8 +1121,9 @@ the same rank without it.
        reset by the scan within its documented window (polled), and a
        number far away is taken as new. After that the instance falls
        silent once more and its scan reset is awaited in the same way. The
-       end check comes about one more timeout later, and
-       ``CNT_FRER_RESETS`` must not have counted again.
+       test then waits one unit and one scan round, in which a second reset
+       would be counted, and ``CNT_FRER_RESETS`` must not have counted
+       again.
      - a timeout between two copies of one number, a scan reset
    * - ``make top-frer_vector_match``
      - The same 15 numbers, with duplicates and older numbers, into a vector
@@ -1202,8 +1203,10 @@ the same rank without it.
        at once with a maximum residence time of 20,000 ticks, then two more.
      - residence-time discards
 
-The results below come from one run of each target with seed 7, four at a
-time on a shared machine (wall times include that load).
+The results below come from one run of each target with seed 7, three at a
+time on a shared machine, with the end-of-test counter check. In every run
+that passed, the end check compared 343 to 376 counters with the model and
+all were equal.
 
 .. list-table::
    :header-rows: 1
@@ -1212,18 +1215,21 @@ time on a shared machine (wall times include that load).
      - result
      - main figure
    * - ``make top-uc4_frer``
-     - passes
-     - 240 numbers each delivered once, links reordered by up to 4 numbers,
-       78 duplicates, 121 frames dropped on the cut path, 2 copies from
-       before the wrap after ones from after it. Recovery passed 240,
-       discarded 197, 69 out of order, none lost. 109 s.
+     - fails (README, Known issues)
+     - The run used a hold with a testbench fault: it held every number
+       below the wrap, so all 100 of them arrived after it and 86 numbers
+       never passed recovery, in the model and in the bridge alike. Every
+       copy on ports 1, 2 and 5 matched the model (634) and all 360 counters
+       of the end check were equal. The corrected hold has not been run.
    * - ``make top-frer_wrap_dup``
      - passes
      - 14 passed, 6 discarded, 6 out of order, 65,534 lost
    * - ``make top-frer_timeout``
      - passes
-     - 2 resets, the scan reset 67.9 µs after the last pass (window 39 µs to
-       446 µs)
+     - 3 resets: one between the copies of 12, and scan resets 68.0 µs and
+       99.0 µs after the last pass (window 39 µs to 446 µs). This run ended
+       about 25 µs after the last reset. The wait of a unit and a scan
+       round after it has not been run.
    * - ``make top-frer_vector_match``
      - passes
      - vector passed 11 of 15 frames, match 12
@@ -1233,15 +1239,25 @@ time on a shared machine (wall times include that load).
    * - ``make top-frer_latent``
      - passes
      - no error with both paths, error count, handle, status and ``irq`` after
-       20 frames on one path, difference cleared by the latent reset
-   * - ``make top-uc5_babbler``, ``make top-uc5_babbler_ct``
-     - pass
-     - gated and metered drops equal the model's counters
+       20 frames on one path, difference cleared by the latent reset.
+       ``CNT_FRER_LATENT_RESET`` left out of the end check.
+   * - ``make top-uc5_babbler``
+     - passes
+     - 186 babbler frames: 94 gate drops, 13 SDU drops, 61 meter drops, 18
+       passed (6 yellow). Minimum, median and maximum latency of the two
+       streams within 1.0 ns of the run without the babbler.
+   * - ``make top-uc5_babbler_ct``
+     - passes
+     - 186 babbler frames: 95 gate drops, 3 SDU drops, 78 meter drops, 13
+       passed (4 yellow), 3 oversize frames that passed stomped on port 2.
+       Minimum, median and maximum latency within 1.8 ns of the run without
+       the babbler.
    * - ``make top-dr_babbler_ct``
      - passes
      - 186 babbler frames: 173 meter drops, 13 passed (4 yellow), 2 oversize
-       frames that passed the meter ended bad and counted twice. Latencies of
-       the two streams within 1 ns of the run without the babbler.
+       frames that passed the meter ended bad and counted twice. Minimum,
+       median and maximum latency of the two streams within 2.6 ns of the
+       run without the babbler.
    * - ``make top-psfp_meter_limits``
      - passes
      - green, yellow and red exactly at the bucket limits
@@ -1255,13 +1271,18 @@ time on a shared machine (wall times include that load).
    * - ``make top-psfp_meter_b2b``
      - passes
      - 21 passed and 21 red over six bursts of seven
-   * - ``make top-psfp_gate_ipv``, ``make top-psfp_gate_step``
-     - pass
-     - as planned above
    * - ``make top-psfp_gate_octets``
      - passes
      - 7 gate drops with the latch and 2 without, the budget reloaded in
-       every cycle of the one-entry list
+       every cycle of the one-entry list, ``SGATE_DROPS`` of both gates equal
+       to the model's
+   * - ``make top-psfp_gate_ipv``
+     - passes
+     - IPV frames overtook 24 earlier class 0 frames
+   * - ``make top-psfp_gate_step``
+     - passes
+     - 5 passed and 2 gate drops across the step, the list restarted at
+       PHC 200 µs
    * - ``make top-ats_order``
      - passes
      - 4 frames held by ATS, the streams interleaved six times, every frame
