@@ -1114,8 +1114,14 @@ These tests cover use cases 4 and 5 of the requirements and the corner cases
 of stream policing and sequence recovery that show at the ports. They are in
 ``dv/tests/bf_stream_tests.svh`` and listed in ``dv/tests/stream.mk``, and
 run like the other top-level tests (``make top-uc4_frer`` and so on, seed 7).
-Every test ends with the per-stream counters it touches compared with the
-model and with the free-cell check of every test.
+Every test ends with the end-of-test counter check (Counters at the end of a
+test), which compares every per-port counter and the 16 per-stream codes of
+every handle the test used with the model. After it the test reads the next
+sequence number of every generating handle in ``TBL_FRER_GEN``, the latent
+error count of every recovery instance without latent error detection, and
+``FRER_LATENT_ERRORS``, which must be 0 outside ``frer_latent``. The gate
+tests also compare ``SGATE_DROPS`` of each gate with the model, and every
+test ends with the free-cell check.
 
 The reference model gains the rules of the Interface document, sections
 Stream policing and Frame replication and elimination, written without the
@@ -1149,6 +1155,12 @@ grid of 400 ns slots with one frame per slot. A frame waits a random number
 of slots up to the reorder depth, a duplicate waits its own random number,
 and a cut link drops everything. Because frames into different ports end at
 least a slot apart, the bridge takes them in the same order as the model.
+The delays come from the fabric's own generator (a 64-bit linear
+congruential generator with a fixed start), so they stay the same when the
+design changes. A link can also hold back the copies of given R-TAG numbers
+until it has carried a number a given distance past them, and then send them
+in the next free slot behind that frame. The held copies take the same draws
+as the others, so no other frame's delay changes.
 
 In ``uc5_babbler`` the babbler's frames are placed by a copy of the model's
 meter: a slot is used only when the frame's color is the same over 8 ticks
@@ -1170,13 +1182,18 @@ the same rank without it.
      - Use case 4. Port 0 sends 240 frames of one stream, which generation
        numbers from 65,436 and splits to ports 1 and 2. Links carry them into
        ports 3 and 4 with a reorder depth of 15 slots and 20 % duplicates,
-       and the link from port 2 is cut after 120 frames. Recovery (vector,
-       history 16, R-TAG stripped) sends the stream to port 5. Every number
-       leaves port 5 exactly once, every copy on ports 1, 2 and 5 equals the
-       model's, and the recovery counters equal the model's.
+       and the link from port 2 is cut after 120 frames. Around the wrap the
+       link into port 3 holds 65,534 and 65,535 back until 1 and 2 have
+       gone by, and the link into port 4 holds 65,535 until 1, so the first
+       copy of 65,535 passes out of order and the others are duplicates.
+       Recovery (vector, history 16, R-TAG stripped) sends the stream to
+       port 5. Every number leaves port 5 exactly once, every copy on ports
+       1, 2 and 5 equals the model's, the recovery counters equal the
+       model's, and generation's next number is 140.
      - reordering of at least two numbers and below the history, a copy from
-       before the wrap arriving after one from after it, duplicates on both
-       links, drops on the cut link
+       before the wrap arriving after one from after it, every held copy
+       sent, a duplicate and an out-of-order pass decided across the wrap
+       in the model, duplicates on both links, drops on the cut link
    * - ``make top-frer_wrap_dup``
      - 20 frames with numbers 65,530 to 8 on two ports, reordered, duplicated,
        65,534 missing on both. History 8.
@@ -1186,7 +1203,11 @@ the same rank without it.
      - Reset timeout of 4 units. The second copy of 12 comes 6 units after
        the first and is passed as new. Then the silent instance must be
        reset by the scan within its documented window (polled), and a
-       number far away is taken as new.
+       number far away is taken as new. After that the instance falls
+       silent once more and its scan reset is awaited in the same way. The
+       test then waits one unit and one scan round, in which a second reset
+       would be counted, and ``CNT_FRER_RESETS`` must not have counted
+       again.
      - a timeout between two copies of one number, a scan reset
    * - ``make top-frer_vector_match``
      - The same 15 numbers, with duplicates and older numbers, into a vector
@@ -1266,8 +1287,10 @@ the same rank without it.
        at once with a maximum residence time of 20,000 ticks, then two more.
      - residence-time discards
 
-The results below come from one run of each target with seed 7, four at a
-time on a shared machine (wall times include that load).
+The results below come from one run of each target with seed 7, three at a
+time on a shared machine, with the end-of-test counter check. In every run
+that passed, the end check compared 343 to 376 counters with the model and
+all were equal.
 
 .. list-table::
    :header-rows: 1
@@ -1276,18 +1299,21 @@ time on a shared machine (wall times include that load).
      - result
      - main figure
    * - ``make top-uc4_frer``
-     - passes
-     - 240 numbers each delivered once, links reordered by up to 4 numbers,
-       78 duplicates, 121 frames dropped on the cut path, 2 copies from
-       before the wrap after ones from after it. Recovery passed 240,
-       discarded 197, 69 out of order, none lost. 109 s.
+     - fails (README, Known issues)
+     - The run used a hold with a testbench fault: it held every number
+       below the wrap, so all 100 of them arrived after it and 86 numbers
+       never passed recovery, in the model and in the bridge alike. Every
+       copy on ports 1, 2 and 5 matched the model (634) and all 360 counters
+       of the end check were equal. The corrected hold has not been run.
    * - ``make top-frer_wrap_dup``
      - passes
      - 14 passed, 6 discarded, 6 out of order, 65,534 lost
    * - ``make top-frer_timeout``
      - passes
-     - 2 resets, the scan reset 67.9 µs after the last pass (window 39 µs to
-       446 µs)
+     - 3 resets: one between the copies of 12, and scan resets 68.0 µs and
+       99.0 µs after the last pass (window 39 µs to 446 µs). This run ended
+       about 25 µs after the last reset. The wait of a unit and a scan
+       round after it has not been run.
    * - ``make top-frer_vector_match``
      - passes
      - vector passed 11 of 15 frames, match 12
@@ -1297,15 +1323,25 @@ time on a shared machine (wall times include that load).
    * - ``make top-frer_latent``
      - passes
      - no error with both paths, error count, handle, status and ``irq`` after
-       20 frames on one path, difference cleared by the latent reset
-   * - ``make top-uc5_babbler``, ``make top-uc5_babbler_ct``
-     - pass
-     - gated and metered drops equal the model's counters
+       20 frames on one path, difference cleared by the latent reset.
+       ``CNT_FRER_LATENT_RESET`` left out of the end check.
+   * - ``make top-uc5_babbler``
+     - passes
+     - 186 babbler frames: 94 gate drops, 13 SDU drops, 61 meter drops, 18
+       passed (6 yellow). Minimum, median and maximum latency of the two
+       streams within 1.0 ns of the run without the babbler.
+   * - ``make top-uc5_babbler_ct``
+     - passes
+     - 186 babbler frames: 95 gate drops, 3 SDU drops, 78 meter drops, 13
+       passed (4 yellow), 3 oversize frames that passed stomped on port 2.
+       Minimum, median and maximum latency within 1.8 ns of the run without
+       the babbler.
    * - ``make top-dr_babbler_ct``
      - passes
      - 186 babbler frames: 173 meter drops, 13 passed (4 yellow), 2 oversize
-       frames that passed the meter ended bad and counted twice. Latencies of
-       the two streams within 1 ns of the run without the babbler.
+       frames that passed the meter ended bad and counted twice. Minimum,
+       median and maximum latency of the two streams within 2.6 ns of the
+       run without the babbler.
    * - ``make top-psfp_meter_limits``
      - passes
      - green, yellow and red exactly at the bucket limits
@@ -1319,13 +1355,18 @@ time on a shared machine (wall times include that load).
    * - ``make top-psfp_meter_b2b``
      - passes
      - 21 passed and 21 red over six bursts of seven
-   * - ``make top-psfp_gate_ipv``, ``make top-psfp_gate_step``
-     - pass
-     - as planned above
    * - ``make top-psfp_gate_octets``
      - passes
      - 7 gate drops with the latch and 2 without, the budget reloaded in
-       every cycle of the one-entry list
+       every cycle of the one-entry list, ``SGATE_DROPS`` of both gates equal
+       to the model's
+   * - ``make top-psfp_gate_ipv``
+     - passes
+     - IPV frames overtook 24 earlier class 0 frames
+   * - ``make top-psfp_gate_step``
+     - passes
+     - 5 passed and 2 gate drops across the step, the list restarted at
+       PHC 200 µs
    * - ``make top-ats_order``
      - passes
      - 4 frames held by ATS, the streams interleaved six times, every frame
@@ -1467,8 +1508,8 @@ than one capture in ten is left out.
 Counters at the end of a test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of the top, pipeline, design-review, scheduled traffic, time
-and preemption groups ends with ``check_end_counters``, once its traffic has drained. It
+Every test of the top, pipeline, design-review, scheduled traffic, time,
+preemption and stream groups ends with ``check_end_counters``, once its traffic has drained. It
 reads every per-port code of every index, the 16 per-stream codes of every
 handle the model knows (identified, filtered, recovered or numbered, and
 handle 0), ``SCHED_CHANGE_ERRORS`` of every port, ``SCHED_OVERRUN`` and
@@ -1560,14 +1601,19 @@ such counter. The lists are:
        the model predicts an overrun
      - the test compares ``SCHED_OVERRUN`` of class 0 with the model's start
        decisions
+   * - ``frer_latent``
+     - ``CNT_FRER_LATENT_RESET`` of handle 89
+     - latent reset rounds follow the timer scan, whose round times the
+       model does not follow. The test waits for each round on this counter
+       and leaves the reset period at one unit, so rounds go on counting up
+       to the end.
 
 The model predicts zero for ``CNT_TX_UNDERRUN``, ``CNT_DROP_ADMISSION``,
 ``CNT_DROP_TX_RESET``, ``CNT_LEARN_DROP``, ``CNT_DROP_NO_CELL`` and
 ``CNT_HOST_DROP`` outside the lists above, and for a
 bad frame of a cut-through port it accepts ``CNT_DROP_BAD_FRAME`` with or
 without a count, because whether such a frame had ended before its header
-was complete depends on its length against the header point. The
-stream tests do not call the check yet.
+was complete depends on its length against the header point.
 
 What the counter tests do not cover:
 
@@ -1577,8 +1623,10 @@ What the counter tests do not cover:
   provoked, because no test fills the buffer of 32,768 cells.
 * ``CNT_LEARN_DROP`` for a full bucket is not provoked.
 * The per-stream meter, gate, ATS and FRER codes are nonzero only in the
-  stream tests, which compare them in their own checks, not in the
+  stream tests, which compare them in their own checks and again in the
   end-of-test check.
+* No per-stream counter counts sequence generation. The stream tests compare
+  the next number of the generation entry with the model instead.
 * No test runs sustained one-bank counter traffic against a loss bound,
   because the Interface document gives none.
 * The cycle in which a time command takes effect is not tested, because the
