@@ -1206,7 +1206,9 @@ the same rank without it.
 The results below come from one run of each target with seed 7, three at a
 time on a shared machine, with the end-of-test counter check. In every run
 that passed, the end check compared 343 to 376 counters with the model and
-all were equal.
+all were equal. ``uc4_frer`` and ``frer_timeout`` were run again
+after the last change to the link fabric and to ``frer_timeout``, and their
+rows give that run.
 
 .. list-table::
    :header-rows: 1
@@ -1215,21 +1217,20 @@ all were equal.
      - result
      - main figure
    * - ``make top-uc4_frer``
-     - fails (README, Known issues)
-     - The run used a hold with a testbench fault: it held every number
-       below the wrap, so all 100 of them arrived after it and 86 numbers
-       never passed recovery, in the model and in the bridge alike. Every
-       copy on ports 1, 2 and 5 matched the model (634) and all 360 counters
-       of the end check were equal. The corrected hold has not been run.
+     - passes
+     - 240 numbers each delivered once, links reordered by up to 5 numbers,
+       87 duplicates, 121 frames dropped on the cut path, 4 copies held back
+       and 4 copies from before the wrap after ones from after it (1 passed
+       out of order, 3 discarded). Recovery passed 240, discarded 206, 64
+       out of order, none lost. Next generation number 140.
    * - ``make top-frer_wrap_dup``
      - passes
      - 14 passed, 6 discarded, 6 out of order, 65,534 lost
    * - ``make top-frer_timeout``
      - passes
      - 3 resets: one between the copies of 12, and scan resets 68.0 µs and
-       99.0 µs after the last pass (window 39 µs to 446 µs). This run ended
-       about 25 µs after the last reset. The wait of a unit and a scan
-       round after it has not been run.
+       99.0 µs after the last pass (window 39 µs to 446 µs). No further
+       reset in the 418 µs up to the end check.
    * - ``make top-frer_vector_match``
      - passes
      - vector passed 11 of 15 frames, match 12

@@ -133,7 +133,7 @@ on a machine shared with other builds.
 | gate states at transmission selection against the model, random lists, list changes | within one core clock | 64,014 cycles compared, 1,767 changes all in their exact cycle, 16 at list changes, no frame outside its window | `make top-sched_uc3_gates` |
 | CQF, one frame per window | leaves in the cycle after it arrived | 99 of 99, also across a backward step | `make top-sched_cqf`, `make top-sched_dr_step_cqf` |
 | CBS, two shaped classes under strict-priority traffic | idle slope | 3.044 Gb/s (model 3.047) and 2.020 Gb/s (model 2.021) | `make top-sched_cbs` |
-| redundant stream through two reordering, duplicating links, one path cut | every sequence number exactly once, none in the window lost | no passing run of the present test (Known issues) | `make top-uc4_frer` |
+| redundant stream through two reordering, duplicating links, one path cut | every sequence number exactly once, none in the window lost | 240 of 240 once, 4 copies from before the wrap after ones from after it, recovery and all 360 end-of-test counters equal the model's | `make top-uc4_frer` |
 | babbling talker with gate, meter and maximum SDU, store-and-forward and cut-through | drops equal the model's counters, latency of the other streams unchanged | every counter equal, latencies within the test plan's tolerance of the run without the babbler | `make top-uc5_babbler`, `make top-uc5_babbler_ct` |
 | receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.927 ns worst over 206 timestamps (18 next to a step or set not compared), both lanes on every port | `make top-time_uc6` |
 | counter bank under load, one and two sources on one bank | no event lost at the rates of the Interface document | none lost at 15 events in 16 cycles with host reads, nor at one per cycle from two sources; loss at one per cycle with host reads (first after 170 cycles) and at 1.5 per cycle | `make unit-csr_counters` |
@@ -190,13 +190,6 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
-- `make top-uc4_frer`: the links now hold copies of 65,534 and 65,535 back
-  until numbers after the wrap have gone by, so that old copies arrive after
-  the wrap on both paths. The last run had a testbench fault in that hold
-  (it held every number below the wrap), so 86 numbers never passed
-  recovery and the test failed. In that run the bridge agreed with the model
-  on every copy and on all 360 counters of the end check. The corrected
-  hold has not been run.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
