@@ -190,16 +190,6 @@ Failing tests:
   bridge's own assertion `a_no_overrun` stops the run at the first close
   where the Interface document lets `SCHED_OVERRUN` count, so the counter
   is never read.
-- `make top-host_backpressure`: levels, drops of every port, record order
-  and timestamps agree with the model, but after the host stream is
-  released several timestamp records leave back to back while frame
-  records still wait (23 errors at seed 7). The host stream adapter
-  alternates only between records present at it at a record boundary, and
-  the host egress context delivers the next frame's first word only after
-  its dequeue and cell read, so with 31 timestamp records waiting several
-  go in each gap between frames. Found by reading the adapter, not traced
-  in a waveform. The Interface document says the kinds take turns when
-  both wait, which the test reads as waiting anywhere in the bridge.
 - `make top-uc4_frer`: every sequence number leaves the listener port once
   and the recovery counters equal the model, but no copy numbered before the
   sequence wrap reaches the recovering ports after one numbered after it,
