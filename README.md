@@ -40,7 +40,8 @@ and each port's XGMII side at 156.25 MHz.
 
 - Eight XGMII MACs: start on lane 0 or 4, FCS check and strip, runt and
   maximum-length checks, error characters, deficit idle count, stomped FCS,
-  underrun handling, and clock-crossing FIFOs with a reset handshake.
+  underrun handling, clock-crossing FIFOs with a reset handshake, and port
+  configuration that crosses into the XGMII clocks as whole words.
 - 802.3br frame preemption in each MAC: verify and respond with retries and a
   status interrupt, SMD-S and SMD-C framing with frame and fragment counts,
   the 64-byte minimum fragment and additional fragment size, hold, reassembly
@@ -77,8 +78,8 @@ and each port's XGMII side at 156.25 MHz.
   insert and strip.
 - 1588 clock: 64-bit nanosecond PHC with a 32-bit fraction, rate trim, phase
   step, set and snapshot, a look-ahead copy for gate timing, receive and
-  transmit capture mapped through a PHC history, two-step timestamp queues,
-  PPS.
+  transmit capture mapped through a PHC history, a two-step timestamp
+  queue of four records per port with per-port drop counts, PPS.
 - Registers over AXI4-Lite with shadowed table commands through the
   pipeline, 64-bit per-port and per-stream counters, interrupts. The C header
   is `sw/bf_regs.h`.
@@ -127,7 +128,7 @@ on a machine shared with other builds.
 | cut-through, XGMII start to start, every length 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 210 bytes) | `make top-cut_through_latency` |
 | line rate, all eight ports loaded, 64, 69, 1,518 bytes and mixed | 10 Gb/s per port, no loss | no loss, every port within 54.6 ns of an ideal line-rate port | `make top-line_rate` |
 | transmit rate of one port, back-to-back 64 to 1,518 bytes | 10 Gb/s | 100.005 % of line rate, gaps 9 to 15 bytes | `make unit-mac_tx` |
-| express wait, two bridges back to back, every other class saturated by preemptable frames | the model's bound from the 64-byte minimum fragment (114.4 ns) plus 20 core cycles, 178.4 ns | 64.1 ns worst (1,493-byte express frame), every frame byte for byte | `make top-uc2_preempt` |
+| express wait, two bridges back to back, every other class saturated by preemptable frames | the model's bound from the 64-byte minimum fragment (114.4 ns) plus 20 core cycles, 178.4 ns | 64.0 ns worst (1,024-byte express frame), every frame byte for byte, but the back direction cut no frame with seed 7 (Known issues) | `make top-uc2_preempt` |
 | express wait at every transmit word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.7 ns worst over 347 cases, smallest fragments 68 bytes (non-final) and 64 bytes (final) | `make top-pre_sweep` |
 | gate change at transmission selection | within one core clock of its time | first cycle at or after its time in every cycle of 556,289, with 54 list changes, 25 steps and rate trims | `make unit-sched_gate` |
 | gate states at transmission selection against the model, random lists, list changes | within one core clock | 64,014 cycles compared, 1,767 changes all in their exact cycle, 16 at list changes, no frame outside its window | `make top-sched_uc3_gates` |
@@ -137,6 +138,7 @@ on a machine shared with other builds.
 | babbling talker with gate, meter and maximum SDU, store-and-forward and cut-through | drops equal the model's counters, latency of the other streams unchanged | every counter equal, latencies within the test plan's tolerance of the run without the babbler | `make top-uc5_babbler`, `make top-uc5_babbler_ct` |
 | receive and transmit timestamps, all eight ports, lanes 0 and 4, through trims, steps both ways and a set | 3.2 ns | 1.927 ns worst over 206 timestamps (18 next to a step or set not compared), both lanes on every port | `make top-time_uc6` |
 | counter bank under load, one and two sources on one bank | no event lost at the rates of the Interface document | none lost at 15 events in 16 cycles with host reads, nor at one per cycle from two sources; loss at one per cycle with host reads (first after 170 cycles) and at 1.5 per cycle | `make unit-csr_counters` |
+| two-step queues with the host stream stopped | four records kept per port, drops counted per port, records in capture order | every port at level 4 with its own drop count equal to the model, one port overflowing alone while another fills, 56 timestamps within 1.773 ns | `make top-host_backpressure` |
 | PPS edges through a rate trim and steps | edge in the cycle the model gives | every edge of 10 pulses in the model's cycle | `make top-time_pps` |
 | 1,024 streams by null identification at full table size | 1,024 streams | all 1,024 placed and identified, none in the stash | `make top-pipe_stream_1024` |
 | cell ownership protocol | no double free, no leak, no deadlock | 1.9 M states at two frames, no error; the three-frame run gave no result within its 300 s limit (Known issues) | `make model` |
@@ -166,7 +168,9 @@ Not finished:
   attempt, before the learn path changed). `bf_mac`, `bf_sched`,
   `bf_qm`, `bf_parse`, `bf_psfp`, `bf_csr`, `bf_time` and the top glue have
   no figure. The timing script, the clock-crossing exceptions of the SDC and
-  the report reader have not run on the full netlist.
+  the report reader have not run on the full netlist. A third start on
+  the present design was stopped after 20 minutes, before any partition had
+  finished, to free memory for the test builds.
 - `make coverage` and `make pnr` do not exist yet, and `make formal` is not
   part of CI.
 - The gate list engine has only the two mutant rows m43 and m44, one per
@@ -174,10 +178,6 @@ Not finished:
   lost their lines. The whole table last ran in `make mutants` before the
   guard band backlog of `bf_sched_port` changed. Since then only m41 to
   m44 have run.
-- The preemption tests now end with the shared counter check, and the
-  merged scheduler change of the guard band backlog is in this tree, but no
-  top-level preemption test has been run since. Their last results are
-  those of the Verification document.
 - `make formal` on the merged design was stopped before its last three SVA
   runs (`buf_path`, `frer_recovery`, `sched_gate`) had finished building.
   Every proof task in it passed and every planted bug was caught.
@@ -188,13 +188,20 @@ Failing tests:
   the eight-thread machine, so the target fails. The model files have not
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
-- `make top-pre_guard_band` (design review case 15): the start decisions
-  follow the guard band rows of the Interface document, but with hold at
-  each close no frame was cut by hold, so a cover point was not reached.
-  Hold now rises 128 ns after each close (Verification document, Frame
-  preemption tests), and the test has not been run since.
 - `make top-pre_guard_hold`: new directed test of the guard band backlog
-  under hold, for the scheduler change merged with it. Not run yet.
+  under hold. It stops on a null object in the test itself, so the
+  bridge's behaviour in it is not yet judged.
+- `make top-pre_resets`: the end-of-test counter check added to it finds
+  port 0's receive counts off the model after the receive reset in the
+  middle of a preempted frame (6 frames where the model allows 7 to 8, 6
+  fragments against 8 to 9, 3 SMD errors against at most 1), the same with
+  seeds 1, 3 and 7. Not yet decided whether the model or the bridge is
+  wrong. Every check the test had before passes.
+- `make top-uc2_preempt`: with seed 7 the second bridge cut no frame in
+  the back direction, so a cover point is missed. Express waits (64.0 ns
+  worst against 178.4 ns) and every frame byte for byte pass. Seeds 1 and 3
+  pass with 3 and 5 cuts. The back-direction traffic draws from the
+  simulator's random stream, which other testbench changes have shifted.
 - `make top-sched_overrun_trim`: the bound checker now allows the counts
   that the Interface document allows, so the run reaches its end, and
   `SCHED_OVERRUN` of every class equals the test's expectation (one count
