@@ -196,3 +196,33 @@ the top level. They are kept in the same form.
        above one operation per bank and cycle, which the Interface document
        states.
      - ``make unit-csr_counters``, ``make unit-csr_axil``
+   * - 19
+     - Hold cuts a preemptable frame at a gate close, and its rest waits in
+       the MAC until hold is released at the next opening. The guard band
+       backlog had drained during the hold, so a preemptable frame selected
+       at the release passed its test, went on the wire behind the rest and
+       ran past its own close without an overrun count.
+     - medium
+     - The backlog keeps an express and a preemptable part. The preemptable
+       part stands still while hold is high and for 8 cycles after it falls,
+       and a rising hold adds the 24 bytes of the cut.
+     - ``make unit-sched_port`` (hold case, which failed before the fix).
+       ``make top-pre_guard_hold`` does not reach its checks yet (README).
+   * - 20
+     - Software writes ``PORT_MAX_FRAME`` or the preemption settings while
+       frames flow. Each bit crossed into the XGMII clock on its own, so a
+       frame could be checked against a limit that was never written (a
+       1,535-byte limit seen as 272).
+     - medium
+     - Each configuration word crosses whole with a request and answer
+       handshake, and a frame keeps the values it started with.
+     - ``make unit-mac_rx``, ``make unit-mac_preempt`` (both failed before
+       the fix), ``make unit-mac_tx_core_reset``
+   * - 21
+     - One port sends many event frames while the host stream is slow. Its
+       transmit timestamps filled the shared two-step queue of 16, so the
+       next Sync timestamp of every other port was dropped.
+     - low
+     - Each port has its own two-step queue of four records and its own
+       drop count, and records leave in capture order across ports.
+     - ``make unit-time_map``, ``make top-host_backpressure``
