@@ -542,10 +542,16 @@ the two runs (widened by the slack), and no head of a higher class, or of a
 lower class while the chosen one may not yet have been complete, may have
 been complete and passed inside that window. The starts from a firm
 selection on, up to the next one that is not firm, must lie between the two
-predictions, widened by the slack. A selection that is not firm leaves the
-rest of the port's busy period open, and so does any selection in the
-cycles after an arm, a list change or a step in which the scheduler may not
-know its horizon yet (128, 16 and 128 cycles). Frames of one class from two
+predictions, widened by the slack. A selection is also not firm when it is
+made in the cycles after an arm, a list change or a step in which the
+scheduler may not know its horizon yet (128, 16 and 128 cycles), or is the
+first selection after them, because the bridge may have started that frame
+inside them. After a selection that is not firm, comparison resumes at the
+first selection where both runs are in one state again (the port empty, or
+the wire free and the same selection time in both, such as a gate opening)
+and the bridge had sent exactly the frames of the runs before it, its last
+one ended by then. A step therefore no longer leaves every start open
+until the port runs empty. Frames of one class from two
 receive contexts that reach the queue within the latency spread of each
 other may be queued either way and are not compared either. Every test
 reports how many starts were compared and how many were left open, and
@@ -695,7 +701,11 @@ Tests
        1,266, 1,420 and 1,300 ns of PHC time, 4 µs apart, for six frames of
        about 1,500 bytes from port 0.
      - The window of every start as the model gives it from the guard band
-       in PHC time, and ``SCHED_OVERRUN`` of class 5 equal to the model's
+       in PHC time. Copies that left before the list began (the learning
+       frames) are in no window. A window must take exactly one frame, so
+       the test fails if the guard band test with the first frame's wire
+       bytes as ``B``, from two cycles after the opening on, could pass a
+       second. ``SCHED_OVERRUN`` of class 5 equal to the model's
        count of frames whose bytes were not all taken off at their close
        (four), every other class 0. Window lengths at selection against the
        list. At the end, every counter against the model, with the same
@@ -764,18 +774,17 @@ merged since, and these tests have not been run on that design yet.
    * - ``make top-sched_uc3_gates``
      - passes
      - 77,613 cycles compared, 5,059 gate changes all in their exact cycle,
-       16 at list changes, no mismatch, 92 of 188 starts compared, 216
-       frames matched
+       16 at list changes, no mismatch, 112 of 188 starts compared
    * - ``make top-sched_change_in_guard``
      - passes
      - 6 of 47 starts compared, the guard band cover point reached
    * - ``make top-sched_step_back``
      - passes
-     - 78 of 97 starts compared, gates held until the restart
+     - 23 of 97 starts compared, gates held until the restart
    * - ``make top-sched_step_forward``
-     - fails
-     - no start compared (0 of 97), see below. Gates held until the restart,
-       every counter equal to the model at the end.
+     - passes
+     - 71 of 97 starts compared, none outside its interval, gates held
+       until the restart, every counter equal to the model at the end
    * - ``make top-sched_base_past``
      - passes
      - 41 of 134 starts compared, change times as the rule gives
@@ -784,9 +793,10 @@ merged since, and these tests have not been run on that design yet.
      - port 4 extended its last cycle, port 5 ran a short one, 4 of 114
        starts compared
    * - ``make top-sched_overrun_trim``
-     - fails
-     - the bridge's assertion ``a_no_overrun`` stops the run at the first
-       overrun the model expects, so ``SCHED_OVERRUN`` is not read
+     - passes
+     - 6 of 6 starts in the window the model gives, ``SCHED_OVERRUN`` of
+       class 5 equal to the model's 4. The 7 learning copies left before the
+       list began.
    * - ``make top-sched_cbs``
      - passes
      - class 6 at 3.043 Gb/s against 3.047 Gb/s in the model (idle slope
@@ -807,17 +817,13 @@ merged since, and these tests have not been run on that design yet.
 Each of these runs takes 24 to 41 s of wall time on a loaded machine
 (``sched_uc3_gates`` 21 s when run alone).
 
-``sched_step_forward`` with seed 7 sends class 7 and class 3 frames just
-before the step of +23 µs. They wait behind closed gates while the gates
-are held, so the port's queues never run empty again in the run. The model
-leaves every selection open from the step until the port is empty (the
-scheduler may not know its horizon after a step), so no start is compared
-and the test fails its own requirement of at least one comparison. The
-same binary passes with seeds 1 and 3 (83 and 86 of 97 compared). The end
-check runs after that failure and does not change the stimulus, but the
-test was not run on the tree without it. From 60 µs on, every class 7 frame
-left one window later than both model runs place it (copy 72 first), which
-the rules above do not decide.
+The step tests draw their frame lengths from a generator of their own, so
+their traffic does not move with the design's random initial values, which
+use the simulator's random stream. In ``sched_step_forward`` class 7 and
+class 3 frames queued before the step of +23 µs wait through the held
+gates, and the port's queues do not run empty again. Comparison resumes at
+the first gate opening after the restart where both runs and the bridge
+meet.
 
 Known issues and weaknesses of these tests:
 

@@ -797,6 +797,10 @@ package bf_ref_sched_pkg;
             cbs[pick].sending_until = backlog_free;
           end
           sent++;
+          // The first selection after the unknown cycles still carries the
+          // taint, because the bridge may have started a frame inside them
+          // that this run takes only now
+          if (taint && !gates.in_unknown(t)) taint = 0;
         end
 
         // Next event: a selection, an arrival, a head that becomes ready or
@@ -958,10 +962,14 @@ package bf_ref_sched_pkg;
           end
           if (same_prefix) firm_since_idle = 1;
         end
-        if (runs[0][k].uncertain || !firm(runs[0][k], k, latency.slack_ps)) firm_since_idle = 0;
-        if (firm_since_idle && !runs[0][k].tainted[0] && !runs[0][k].tainted[1]) begin
-          runs[0][k].decided = 1;
+        // A selection made while the horizon may not have been known is
+        // not firm, so comparison resumes only where the runs and the
+        // port meet again as above
+        if (runs[0][k].uncertain || runs[0][k].tainted[0] || runs[0][k].tainted[1] ||
+            !firm(runs[0][k], k, latency.slack_ps)) begin
+          firm_since_idle = 0;
         end
+        if (firm_since_idle) runs[0][k].decided = 1;
       end
 
       foreach (items[k]) begin

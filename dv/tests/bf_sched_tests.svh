@@ -441,11 +441,22 @@ task automatic sched_step(longint delta_ns);
   u_gate_monitor.own_step(delta_ns);
 endtask
 
+// The step runs draw their frame lengths from a generator of their own,
+// because the simulator's random stream also seeds the design's initial
+// values and moved the traffic against the step with every design change
+longint unsigned step_draw_state;
+
+function automatic int unsigned step_draw(int unsigned limit);
+  step_draw_state = step_draw_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+  return 32'(step_draw_state >> 33) % (limit + 1);
+endfunction
+
 task automatic sched_step_run(string name, longint delta_ns, longint cycle_ns);
   bf_frame templates[$];
   bf_gate_list list = new;
   longint change_at;
   bit [31:0] errors;
+  step_draw_state = 64'h5DEE_CE66_D1CE_4E5B ^ 64'(delta_ns);
   watchdog_cycles = 800_000;
   sched_setup();
   load_frames("lengths.pcap", templates);
@@ -460,7 +471,7 @@ task automatic sched_step_run(string name, longint delta_ns, longint cycle_ns);
 
   for (int i = 0; i < 90; i++) begin
     int ingress = i % 3;
-    int length = ingress == 0 ? 64 + $urandom_range(192) : 64 + $urandom_range(1450);
+    int length = ingress == 0 ? 64 + step_draw(192) : 64 + step_draw(1450);
     bit [2:0] pcp = ingress == 0 ? 3'd7 : ingress == 1 ? 3'd0 : 3'd3;
     bf_frame frame = sched_frame(template_of_length(templates, length), 4, ingress, pcp);
     frame.idle_before = 3 * frame.data.size();
@@ -1002,11 +1013,21 @@ task automatic predict_windows(string name, bf_sched_item items[$], real opens[$
     window_of[head] = w;
     overrun_of[head] = overrun_all;
     if (overrun_all) overruns++;
-    // The next head would need room behind this one's wire bytes
+    // A second head is tested two cycles after this one's selection at the
+    // earliest, with this frame's wire bytes as B less 4 a cycle from the
+    // cycle after the selection. Its earliest selection is at the opening,
+    // and every later cycle is tried until B is gone.
     if (head + 1 < items.size()) begin
       int next_bytes = guard_band_bytes(items[head+1].length, 1, preemptable, add_frag_size, max_frame);
-      if (guard_fits(item.length + 20 + next_bytes, 0.0, length_ns)) begin
-        tb_error($sformatf("%s: window %0d could take a second frame, which the test does not decide", name, w));
+      int wire_bytes = item.length + 20;
+      for (int d = 2; d <= wire_bytes / 4 + 2; d++) begin
+        int backlog = wire_bytes - 4 * (d - 1);
+        if (backlog < 0) backlog = 0;
+        if (guard_fits(backlog + next_bytes, real'(d) * increment_ns, length_ns)) begin
+          tb_error($sformatf("%s: window %0d could take a second frame (copy %0d), which the test does not decide",
+                             name, w, items[head+1].copy.serial));
+          break;
+        end
       end
     end
     head++;
@@ -1082,6 +1103,7 @@ task automatic test_sched_overrun_trim();
   int overruns;
   int compared;
   bf_sched_item items[$];
+  int before_list = 0;
   watchdog_cycles = 3_000_000;
   sched_setup();
   load_frames("lengths.pcap", templates);
@@ -1116,8 +1138,13 @@ task automatic test_sched_overrun_trim();
   while (u_gate_monitor.phc_now < change_at + 2 * list.cycle_time + TrimGapNs) @(posedge clk_core);
   wait_egress_quiet(1_000_000.0);
 
+  // Copies that left before the list began (the learning frames) are in no
+  // window of the list
   sched_collect(4);
-  items = sched_ports[4].items;
+  foreach (sched_ports[4].items[k]) begin
+    if (sched_ports[4].items[k].seen_start_ps < u_gate_monitor.record[4].change_ps[0]) before_list++;
+    else items.push_back(sched_ports[4].items[k]);
+  end
   items.sort() with (item.copy.ingress_start_ps);
   class_windows(4, 5, u_gate_monitor.record[4].change_ps[0], opens, closes);
   foreach (opens[w]) begin
@@ -1139,7 +1166,8 @@ task automatic test_sched_overrun_trim();
     check_count($sformatf("sched_overrun_trim: SCHED_OVERRUN of port 4 class %0d", c), int'(count),
                 c == 5 ? overruns : 0);
   end
-  tb_note($sformatf("sched_overrun_trim: %0d starts compared, %0d overruns expected", compared, overruns));
+  tb_note($sformatf("sched_overrun_trim: %0d starts compared, %0d overruns expected, %0d copies before the list",
+                    compared, overruns, before_list));
   check_count("sched_overrun_trim: starts compared", compared, TrimFrames);
   if (overruns == 0) tb_error("sched_overrun_trim: cover: the model expects no overrun");
   sched_check_monitor("sched_overrun_trim");

@@ -195,20 +195,6 @@ Failing tests:
   preemption tests), and the test has not been run since.
 - `make top-pre_guard_hold`: new directed test of the guard band backlog
   under hold, for the scheduler change merged with it. Not run yet.
-- `make top-sched_overrun_trim`: the bound checker now allows the counts
-  that the Interface document allows, so the run reaches its end, and
-  `SCHED_OVERRUN` of every class equals the test's expectation (one count
-  on class 5 of port 4). The test still fails on its own window model. It
-  finds seven 64-byte copies that left port 4 at about 16 µs, before the
-  list began, in class 5 windows of the list, and reports that each window
-  could take a second frame, which it does not decide (22 errors).
-- `make top-sched_step_forward`: with seed 7 the class 7 and class 3 frames
-  queued before the step wait through the held gates, the port's queues
-  never empty again, and the model leaves every start open after a step
-  until they do, so no start is compared and the test fails its own
-  requirement of one. Every check that ran agrees with the model, and seeds
-  1 and 3 compare 83 and 86 of 97 starts. A test limit, not a design fault
-  found.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -313,6 +299,17 @@ Weaknesses:
   XGMII, the reader's lead) are the testbench's reading of the budgets. The
   gate monitor accepts a change one cycle late, which use case 3 allows.
   `make unit-sched_port` runs the guard band with `addFragSize` 0 only.
+- Tests: the step tests (`make top-sched_step_back`, `make
+  top-sched_step_forward`) draw their frame lengths from their own
+  generator, so the seed changes what else draws from the simulator's
+  random stream (the design's initial values among them) but not the
+  traffic. With that traffic
+  `sched_step_back` compares 23 of 97 starts (78 with the traffic it had
+  before). A borderline guard band decision is left open and the model then
+  follows one branch, so after it starts are compared again only where the
+  bridge has sent the same frames as the model.
+- Tests: the second-frame rule of the window model is shared with `make
+  top-pre_guard_band`, which has not been run since it changed.
 - Tests: the hold tests take the cut as the first allowed point after hold
   reached the MAC between -4 ns and +64 ns from the scheduler's hold on
   XGMII, and a selection up to eight cycles after a gate opens. Neither
