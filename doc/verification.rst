@@ -755,12 +755,11 @@ top-pre_guard_band`` among the preemption tests.
 Results
 ~~~~~~~
 
-One run of each target with seed 7, in one make invocation, before the
-bound checker of the overrun counter was changed. The end-of-test check
-compared 392 values in every test that reached it (391 in
-``sched_dr_gate_trim``, which leaves one out), and all of them equalled the
-model. The changed checker and the split guard band backlog have been
-merged since, and these tests have not been run on that design yet.
+One run of each target with seed 7 on the merged design with the changed
+overrun checker and the split guard band backlog, after the egress model
+was changed to resume comparison after an unknown horizon. The end-of-test
+check compared 399 values in every test (398 in ``sched_dr_gate_trim``,
+which leaves one out), and all of them equalled the model.
 
 .. list-table::
    :header-rows: 1
@@ -770,14 +769,14 @@ merged since, and these tests have not been run on that design yet.
      - figures
    * - ``make top-sched_priority``
      - passes
-     - 11 of 127 starts compared, none outside its interval
+     - 18 of 127 starts compared, none outside its interval
    * - ``make top-sched_uc3_gates``
      - passes
      - 77,613 cycles compared, 5,059 gate changes all in their exact cycle,
        16 at list changes, no mismatch, 112 of 188 starts compared
    * - ``make top-sched_change_in_guard``
      - passes
-     - 6 of 47 starts compared, the guard band cover point reached
+     - 35 of 47 starts compared, the guard band cover point reached
    * - ``make top-sched_step_back``
      - passes
      - 23 of 97 starts compared, gates held until the restart
@@ -787,11 +786,15 @@ merged since, and these tests have not been run on that design yet.
        until the restart, every counter equal to the model at the end
    * - ``make top-sched_base_past``
      - passes
-     - 41 of 134 starts compared, change times as the rule gives
+     - 81 of 134 starts compared, change times as the rule gives
    * - ``make top-sched_extension``, ``make top-sched_extension_armed``
-     - pass
-     - port 4 extended its last cycle, port 5 ran a short one, 4 of 114
-       starts compared
+     - fail
+     - port 4 extended its last cycle, port 5 ran a short one, 46 of 114
+       starts compared. On port 4 class 3 copy 70 (1,518 bytes) fits 1,220.8
+       ns before the change time at 73,719 ns PHC in the extended cycle, and
+       the model starts it at about 72,270 ns of simulation time. The bridge
+       starts it 14 µs later, after the change, as if the extended cycle end
+       at 72,719 ns closed class 3 (see below).
    * - ``make top-sched_overrun_trim``
      - passes
      - 6 of 6 starts in the window the model gives, ``SCHED_OVERRUN`` of
@@ -799,16 +802,18 @@ merged since, and these tests have not been run on that design yet.
        list began.
    * - ``make top-sched_cbs``
      - passes
-     - class 6 at 3.043 Gb/s against 3.047 Gb/s in the model (idle slope
-       3.0 Gb/s), class 5 at 2.019 against 2.021 Gb/s. Credits read within
+     - class 6 at 3.044 Gb/s against 3.047 Gb/s in the model (idle slope
+       3.0 Gb/s), class 5 at 2.020 against 2.021 Gb/s. Credits read within
        the model's range while frames wait and zero at the end. No start
        compared (shaped classes compete).
    * - ``make top-sched_cqf``
      - passes
-     - 99 frames judged against the next window, both classes used
+     - 99 frames judged against the next window, both classes used, 99 of
+       107 starts compared
    * - ``make top-sched_dr_step_cqf``
      - passes
-     - 100 frames judged across the step of -5 µs, both classes used
+     - 100 frames judged across the step of -5 µs, both classes used, 100
+       of 107 starts compared
    * - ``make top-sched_dr_gate_trim``
      - passes
      - ``QM_CLASS_USED`` 100 behind the closed gate, 100 of 160 delivered,
@@ -824,6 +829,14 @@ class 3 frames queued before the step of +23 µs wait through the held
 gates, and the port's queues do not run empty again. Comparison resumes at
 the first gate opening after the restart where both runs and the bridge
 meet.
+
+Section Guard band of the Interface document says that a cycle end
+counts as a change, also one that is then extended. The model takes an
+extended cycle end as a change that keeps the last entry's states, so it
+closes no gate that entry holds open, and the horizon of such a class is
+the change time. The bridge treats it as closing before it is reached and
+as the change time only after it. Until the rule is settled,
+``sched_extension`` and ``sched_extension_armed`` are listed as failing.
 
 Known issues and weaknesses of these tests:
 

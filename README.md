@@ -195,6 +195,15 @@ Failing tests:
   preemption tests), and the test has not been run since.
 - `make top-pre_guard_hold`: new directed test of the guard band backlog
   under hold, for the scheduler change merged with it. Not run yet.
+- `make top-sched_extension` and `make top-sched_extension_armed`: the
+  egress model now compares starts again after an arm once its runs and the
+  port meet, where before it left them open until the port was empty. On
+  port 4 a class 3 frame of 1,518 bytes would fit before the change time of
+  a cycle that is extended to it, and the model starts it there. The bridge
+  does not start it until after the change, as if the extended cycle end
+  closed the gate. The Interface document (Guard band) can be read either
+  way, and the question is with the scheduler's designers. Port 5 and every
+  other check of both tests agree with the model.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
