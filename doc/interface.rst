@@ -1424,7 +1424,10 @@ that have not yet been shown in cycle ``n``:
 
 * If the next change closes the gate, ``H`` is its time. Otherwise ``H`` is
   the time of the change after it, whether or not that one closes the gate.
-  A cycle end counts as a change here, also one that is then extended.
+  A cycle end counts as a change to the gate states of entry 0 here, also
+  one that is then extended. For example, a frame that would end after a
+  cycle end that is extended to ``C`` waits while entry 0 closes its gate,
+  even though the extended entry keeps the gate open until ``C``.
 * While a configuration change is pending, ``H`` is at most ``C``. This
   holds from the second cycle after the arm. Until ``C`` is known (up to
   128 cycles after the arm or a step), ``H`` is zero. When the running

@@ -202,20 +202,17 @@ Failing tests:
   worst against 178.4 ns) and every frame byte for byte pass. Seeds 1 and 3
   pass with 3 and 5 cuts. The back-direction traffic draws from the
   simulator's random stream, which other testbench changes have shifted.
-- `make top-sched_overrun_trim`: the bound checker now allows the counts
-  that the Interface document allows, so the run reaches its end, and
-  `SCHED_OVERRUN` of every class equals the test's expectation (one count
-  on class 5 of port 4). The test still fails on its own window model. It
-  finds seven 64-byte copies that left port 4 at about 16 µs, before the
-  list began, in class 5 windows of the list, and reports that each window
-  could take a second frame, which it does not decide (22 errors).
-- `make top-sched_step_forward`: with seed 7 the class 7 and class 3 frames
-  queued before the step wait through the held gates, the port's queues
-  never empty again, and the model leaves every start open after a step
-  until they do, so no start is compared and the test fails its own
-  requirement of one. Every check that ran agrees with the model, and seeds
-  1 and 3 compare 83 and 86 of 97 starts. A test limit, not a design fault
-  found.
+- `make top-sched_extension` and `make top-sched_extension_armed`: the
+  egress model now compares starts again after an arm once its runs and the
+  port meet, where before it left them open until the port was empty. On
+  port 4 a class 3 frame of 1,518 bytes would fit before the change time of
+  a cycle that is extended to it, and the model starts it there. The bridge
+  waits until after the change. It counts the extended cycle end as a
+  change to the gate states of entry 0 (Interface document, Guard band, now
+  stated so), a reading taken from the gate engine's horizon logic. The model does not yet follow that
+  rule, so both tests fail on the model. Port 5 and every other check of
+  both tests agree with the model. Both passed before the model compared
+  these starts.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -320,6 +317,17 @@ Weaknesses:
   XGMII, the reader's lead) are the testbench's reading of the budgets. The
   gate monitor accepts a change one cycle late, which use case 3 allows.
   `make unit-sched_port` runs the guard band with `addFragSize` 0 only.
+- Tests: the step tests (`make top-sched_step_back`, `make
+  top-sched_step_forward`) draw their frame lengths from their own
+  generator, so the seed changes what else draws from the simulator's
+  random stream (the design's initial values among them) but not the
+  traffic. With that traffic
+  `sched_step_back` compares 23 of 97 starts (78 with the traffic it had
+  before). A borderline guard band decision is left open and the model then
+  follows one branch, so after it starts are compared again only where the
+  bridge has sent the same frames as the model.
+- Tests: the second-frame rule of the window model is shared with `make
+  top-pre_guard_band`, which has not been run since it changed.
 - Tests: the hold tests take the cut as the first allowed point after hold
   reached the MAC between -4 ns and +64 ns from the scheduler's hold on
   XGMII, and a selection up to eight cycles after a gate opens. Neither
