@@ -934,7 +934,10 @@ Tests
        send preemptable frames of random length and ports 4 to 6 minimum
        frames at line rate into port 7 (classes 0 to 6, each class queue of
        port 7 capped at 48 cells). The second bridge sends preemptable and
-       express frames back over the link.
+       express frames back over the link. Because those leave gaps, the test
+       ends with a 1,500-byte preemptable frame sent back over the idle link
+       and a 200-byte express frame that reaches the second bridge 600 ns
+       after it, while it is still on the link.
      - Every express frame's wait within the bound plus 20 core cycles.
        Every frame byte for byte on the link and at the far end, no stomped
        copy (review case 4). Class 7 on SMD-E, the others on SMD-S. No SMD-S
@@ -1530,7 +1533,7 @@ table (Interface document, Register map, Counters). Transmit frames, bytes
 and stomped frames come from the copies that the scoreboard matched to the
 model's expected copies. The host index counts every host frame the source
 sent. A frame within 2 µs of a core reset (up to the end of the
-initialization sweep) or inside the window of a receive reset of its port
+initialization sweep) or inside the window of any receive reset of its port
 may be counted, cut or dropped for initialization, so it widens the
 expected value to a range instead of an exact count. Counts from before the
 last core reset are cleared, and per-stream counters are not compared after

@@ -142,10 +142,15 @@ function automatic bit near_core_reset(real start_ps, real end_ps);
                   core_window_end_ps());
 endfunction
 
+// A test may reset a port more than once, so every window counts
 function automatic bit near_rx_reset(int port, real start_ps, real end_ps);
-  if (rx_reset_end_ps[port] <= 0.0) return 0;
-  return overlaps(start_ps, end_ps, rx_reset_start_ps[port] - RxResetBeforePs,
-                  rx_reset_end_ps[port] + RxResetAfterPs);
+  foreach (rx_reset_ends_ps[port][i]) begin
+    if (overlaps(start_ps, end_ps, rx_reset_starts_ps[port][i] - RxResetBeforePs,
+                 rx_reset_ends_ps[port][i] + RxResetAfterPs)) begin
+      return 1;
+    end
+  end
+  return 0;
 endfunction
 
 function automatic void add_count(ref counter_range_t range, input longint amount, bit certain);

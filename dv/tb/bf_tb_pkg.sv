@@ -310,6 +310,9 @@ package bf_tb_pkg;
   bit tx_reset_active[NumLinks];
   real rx_reset_start_ps[NumLinks];
   real rx_reset_end_ps[NumLinks];
+  // Every receive reset of a link, for the end-of-test counter check
+  real rx_reset_starts_ps[NumLinks][$];
+  real rx_reset_ends_ps[NumLinks][$];
   real tx_reset_start_ps[NumLinks];
   real tx_reset_end_ps[NumLinks];
 

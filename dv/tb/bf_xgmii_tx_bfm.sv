@@ -333,6 +333,8 @@ module bf_xgmii_tx_bfm (
       if (reset_cycles == 0) begin
         rst <= 0;
         rx_reset_end_ps[index] = $realtime;
+        rx_reset_starts_ps[index].push_back(rx_reset_start_ps[index]);
+        rx_reset_ends_ps[index].push_back($realtime);
         rx_reset_active[index] = 0;
         // The start character goes out with the edge that ends the reset,
         // so the bridge sees it in its first cycle out of reset

@@ -374,6 +374,20 @@ task automatic test_uc2_preempt();
   end
   wait_egress_quiet(5_000_000.0);
 
+  // Reverse cut on an idle link. The express frame from port 0 of the
+  // second bridge reaches its port 7 while the 1,500-byte preemptable frame
+  // from port 1 is still on the link, so that bridge must cut it. The
+  // loaded phase leaves this to chance, because its reverse traffic has gaps.
+  begin
+    real reverse_ps = $realtime + 1_000_000.0;
+    send_at(NumPorts + 1, frame_with_pcp(template_of_length(templates, 1500), station(5),
+                                         pair_station(1, 1000), 3'd3), reverse_ps);
+    send_at(NumPorts + 0, frame_with_pcp(template_of_length(templates, 200), station(6),
+                                         pair_station(0, 1000), 3'd7), reverse_ps + 600_000.0);
+    wait_sent_and_received();
+    wait_egress_quiet(2_000_000.0);
+  end
+
   // Express waits against the model's bound plus the implementation's share
   bound_ps = express_wait_bound_ps(0);
   allowed_ps = bound_ps + ExpressAllowanceCycles * CorePeriodPs;
@@ -1332,7 +1346,7 @@ task automatic test_pre_guard_hold();
   real closes[$];
   real rises[$];
   real falls[$];
-  real delay_ps = real'(sched_latency.select_delay_cycles) * CorePeriodPs;
+  real delay_ps;
   real cut_open_ps;
   real express_open_ps;
   real first_release_ps;
@@ -1353,6 +1367,7 @@ task automatic test_pre_guard_hold();
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
   sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  delay_ps = real'(sched_latency.select_delay_cycles) * CorePeriodPs;
   load_frames("lengths.pcap", templates);
 
   list.add(8'h80, GuardHoldExpressNs, OpSetHold);

@@ -188,13 +188,19 @@ Failing tests:
   the eight-thread machine, so the target fails. The model files have not
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
-- `make top-pre_guard_band` (design review case 15): the start decisions
-  follow the guard band rows of the Interface document, but with hold at
-  each close no frame was cut by hold, so a cover point was not reached.
-  Hold now rises 128 ns after each close (Verification document, Frame
-  preemption tests), and the test has not been run since.
-- `make top-pre_guard_hold`: new directed test of the guard band backlog
-  under hold, for the scheduler change merged with it. Not run yet.
+- `make top-uc2_preempt`: on the merged tree the second bridge cut no
+  frame, so a cover point was missed. Its express frames reached the link
+  in gaps of the reverse traffic (the captures show none waiting for a
+  preemptable frame), which the stimulus left to chance. The test now ends
+  with a directed reverse cut on the idle link, which has not been run yet.
+- `make top-pre_resets`: on the merged tree the end-of-test counter check
+  treated only the last of the two receive resets of port 0 as uncertain
+  and failed on seven receive and merge sublayer counters, while the test's
+  own counter checks passed. Every receive reset window now counts. Not run
+  since.
+- `make top-pre_guard_hold`: on the merged tree the test stopped at its
+  start on a testbench null handle (the latency bounds were read before the
+  setup created them). Fixed, and not run past that point yet.
 - `make top-sched_overrun_trim`: the bound checker now allows the counts
   that the Interface document allows, so the run reaches its end, and
   `SCHED_OVERRUN` of every class equals the test's expectation (one count
@@ -318,9 +324,9 @@ Weaknesses:
   XGMII, and a selection up to eight cycles after a gate opens. Neither
   figure is in the documents, so a cut is pinned to one point only where
   hold arrives before the frame's 64th byte within that bound. No run has
-  done so yet: the one frame cut by hold in `make top-pre_guard_band` had a
-  68-byte first fragment, which the bound allowed but did not force, and
-  `make top-pre_hold_release` saw two cuts by hold. With an idle port the
+  done so yet: `make top-pre_guard_band` saw four cuts by hold (smallest
+  first fragment 132 bytes) and `make top-pre_hold_release` two, each
+  allowed by the bound but not forced to one point. With an idle port the
   64-ns minimum entry interval cannot tell a first fragment of 72 from one of
   76 bytes, and no test loads the backlog to do so.
 - The preemptable part of the guard band backlog stands still while `hold`
