@@ -188,20 +188,19 @@ Failing tests:
   the eight-thread machine, so the target fails. The model files have not
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
-- `make top-pre_guard_hold`: new directed test of the guard band backlog
-  under hold. It stops on a null object in the test itself, so the
-  bridge's behaviour in it is not yet judged.
-- `make top-pre_resets`: the end-of-test counter check added to it finds
-  port 0's receive counts off the model after the receive reset in the
-  middle of a preempted frame (6 frames where the model allows 7 to 8, 6
-  fragments against 8 to 9, 3 SMD errors against at most 1), the same with
-  seeds 1, 3 and 7. Not yet decided whether the model or the bridge is
-  wrong. Every check the test had before passes.
-- `make top-uc2_preempt`: with seed 7 the second bridge cut no frame in
-  the back direction, so a cover point is missed. Express waits (64.0 ns
-  worst against 178.4 ns) and every frame byte for byte pass. Seeds 1 and 3
-  pass with 3 and 5 cuts. The back-direction traffic draws from the
-  simulator's random stream, which other testbench changes have shifted.
+- `make top-uc2_preempt`: on the merged tree the second bridge cut no
+  frame, so a cover point was missed. Its express frames reached the link
+  in gaps of the reverse traffic (the captures show none waiting for a
+  preemptable frame), which the stimulus left to chance. The test now ends
+  with a directed reverse cut on the idle link, which has not been run yet.
+- `make top-pre_resets`: on the merged tree the end-of-test counter check
+  treated only the last of the two receive resets of port 0 as uncertain
+  and failed on seven receive and merge sublayer counters, while the test's
+  own counter checks passed. Every receive reset window now counts. Not run
+  since.
+- `make top-pre_guard_hold`: on the merged tree the test stopped at its
+  start on a testbench null handle (the latency bounds were read before the
+  setup created them). Fixed, and not run past that point yet.
 - `make top-sched_extension` and `make top-sched_extension_armed`: the
   egress model now compares starts again after an arm once its runs and the
   port meet, where before it left them open until the port was empty. On
@@ -209,8 +208,8 @@ Failing tests:
   a cycle that is extended to it, and the model starts it there. The bridge
   waits until after the change. It counts the extended cycle end as a
   change to the gate states of entry 0 (Interface document, Guard band, now
-  stated so), a reading taken from the gate engine's horizon logic. The model does not yet follow that
-  rule, so both tests fail on the model. Port 5 and every other check of
+  stated so), a reading taken from the gate engine's horizon logic. The
+  model does not yet follow that rule, so both tests fail on the model. Port 5 and every other check of
   both tests agree with the model. Both passed before the model compared
   these starts.
 
@@ -333,9 +332,9 @@ Weaknesses:
   XGMII, and a selection up to eight cycles after a gate opens. Neither
   figure is in the documents, so a cut is pinned to one point only where
   hold arrives before the frame's 64th byte within that bound. No run has
-  done so yet: the one frame cut by hold in `make top-pre_guard_band` had a
-  68-byte first fragment, which the bound allowed but did not force, and
-  `make top-pre_hold_release` saw two cuts by hold. With an idle port the
+  done so yet: `make top-pre_guard_band` saw four cuts by hold (smallest
+  first fragment 132 bytes) and `make top-pre_hold_release` two, each
+  allowed by the bound but not forced to one point. With an idle port the
   64-ns minimum entry interval cannot tell a first fragment of 72 from one of
   76 bytes, and no test loads the backlog to do so.
 - The preemptable part of the guard band backlog stands still while `hold`
