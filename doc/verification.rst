@@ -830,13 +830,16 @@ gates, and the port's queues do not run empty again. Comparison resumes at
 the first gate opening after the restart where both runs and the bridge
 meet.
 
-Section Guard band of the Interface document says that a cycle end
-counts as a change, also one that is then extended. The model takes an
-extended cycle end as a change that keeps the last entry's states, so it
-closes no gate that entry holds open, and the horizon of such a class is
-the change time. The bridge treats it as closing before it is reached and
-as the change time only after it. Until the rule is settled,
-``sched_extension`` and ``sched_extension_armed`` are listed as failing.
+Section Guard band of the Interface document counts a cycle end as a
+change to the gate states of entry 0, also one that is then extended. The
+gate monitor records an extended cycle end in the first core cycle whose
+PHC reaches it, as every shown change is recorded, with the shown states
+for the gate checks and with the states of entry 0 of the running list for
+the horizon. Before that cycle end the horizon of a class that entry 0
+closes is the cycle end itself, although the extended entry keeps the gate
+open. Once it has passed, the next change is the change time ``C``. A class
+that entry 0 keeps open has the change after the cycle end as its horizon,
+and a pending change still limits it to ``C``.
 
 Known issues and weaknesses of these tests:
 

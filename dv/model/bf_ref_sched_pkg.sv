@@ -279,6 +279,13 @@ package bf_ref_sched_pkg;
       if (cycle_end > era.end_time) cycle_end = era.end_time;
     endfunction
 
+    // States of entry 0 of the list that runs at t
+    function automatic bit [7:0] first_states_at(longint t);
+      int e = era_at(t);
+      if (e < 0) return idle_states;
+      return eras[e].list.states[0];
+    endfunction
+
     function automatic void note_extended_end(longint at_time);
       foreach (extended_ends[k]) if (extended_ends[k] == at_time) return;
       extended_ends.push_back(at_time);
@@ -408,6 +415,8 @@ package bf_ref_sched_pkg;
   typedef struct {
     real at_ps;
     bit [7:0] states;
+    // States the guard band sees, entry 0 at an extended cycle end
+    bit [7:0] guard_states;
   } gate_change_t;
 
   class bf_gate_record;
@@ -425,6 +434,17 @@ package bf_ref_sched_pkg;
       gate_change_t change;
       change.at_ps = at_ps;
       change.states = states;
+      change.guard_states = states;
+      changes.push_back(change);
+    endfunction
+
+    // A cycle end that was extended keeps the shown states, but the guard
+    // band takes it as a change to the states of entry 0.
+    function automatic void note_extended(real at_ps, bit [7:0] states, bit [7:0] first_states);
+      gate_change_t change;
+      change.at_ps = at_ps;
+      change.states = states;
+      change.guard_states = first_states;
       changes.push_back(change);
     endfunction
 
@@ -444,7 +464,7 @@ package bf_ref_sched_pkg;
       int k = index_at(t);
       real limit = 1.0e18;
       if (k + 1 < changes.size()) begin
-        if (!changes[k+1].states[traffic_class]) limit = changes[k+1].at_ps;
+        if (!changes[k+1].guard_states[traffic_class]) limit = changes[k+1].at_ps;
         else if (k + 2 < changes.size()) limit = changes[k+2].at_ps;
       end
       foreach (change_ps[j]) begin

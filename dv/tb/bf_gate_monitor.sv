@@ -200,7 +200,11 @@ module bf_gate_monitor #(
 
       foreach (timeline[p]) begin
         bit [7:0] expected;
+        bit [7:0] first_states;
         bit new_entry = 0;
+        bit extended_end;
+
+        extended_end = 0;
 
         // Configuration changes that take effect in this cycle
         while (armed_change[p].size() != 0 && phc >= armed_change[p][0]) begin
@@ -223,13 +227,15 @@ module bf_gate_monitor #(
           new_entry = timeline[p].entry_start != last_entry[p];
           last_entry[p] = timeline[p].entry_start;
         end
-        // An extended cycle end is a change for the guard band only
+        // An extended cycle end is a change to entry 0 for the guard band only
         while (extended_seen[p] < timeline[p].extended_ends.size() &&
                timeline[p].extended_ends[extended_seen[p]] <= phc) begin
+          extended_end = 1;
+          first_states = timeline[p].first_states_at(timeline[p].extended_ends[extended_seen[p]]);
           extended_seen[p]++;
-          new_entry = 1;
         end
-        if (new_entry || !have_last) record[p].note(cycle_ps, expected);
+        if (extended_end) record[p].note_extended(cycle_ps, expected, first_states);
+        else if (new_entry || !have_last) record[p].note(cycle_ps, expected);
 
         if (have_last && expected != expected_last[p]) begin
           changes_seen[p]++;

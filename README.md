@@ -202,17 +202,13 @@ Failing tests:
   worst against 178.4 ns) and every frame byte for byte pass. Seeds 1 and 3
   pass with 3 and 5 cuts. The back-direction traffic draws from the
   simulator's random stream, which other testbench changes have shifted.
-- `make top-sched_extension` and `make top-sched_extension_armed`: the
-  egress model now compares starts again after an arm once its runs and the
-  port meet, where before it left them open until the port was empty. On
+- `make top-sched_extension` and `make top-sched_extension_armed`: on
   port 4 a class 3 frame of 1,518 bytes would fit before the change time of
-  a cycle that is extended to it, and the model starts it there. The bridge
-  waits until after the change. It counts the extended cycle end as a
-  change to the gate states of entry 0 (Interface document, Guard band, now
-  stated so), a reading taken from the gate engine's horizon logic. The model does not yet follow that
-  rule, so both tests fail on the model. Port 5 and every other check of
-  both tests agree with the model. Both passed before the model compared
-  these starts.
+  a cycle that is extended to it, and the bridge waits until after the
+  change. The egress model now counts the extended cycle end as a change to
+  the gate states of entry 0 (Interface document, Guard band), which holds
+  that frame. Both tests have not yet been run with this model, so they stay
+  listed as failing.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
