@@ -128,7 +128,7 @@ on a machine shared with other builds.
 | cut-through, XGMII start to start, every length 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 210 bytes) | `make top-cut_through_latency` |
 | line rate, all eight ports loaded, 64, 69, 1,518 bytes and mixed | 10 Gb/s per port, no loss | no loss, every port within 54.6 ns of an ideal line-rate port | `make top-line_rate` |
 | transmit rate of one port, back-to-back 64 to 1,518 bytes | 10 Gb/s | 100.005 % of line rate, gaps 9 to 15 bytes | `make unit-mac_tx` |
-| express wait, two bridges back to back, every other class saturated by preemptable frames | the model's bound from the 64-byte minimum fragment (114.4 ns) plus 20 core cycles, 178.4 ns | 64.0 ns worst (1,024-byte express frame), every frame byte for byte, but the back direction cut no frame with seed 7 (Known issues) | `make top-uc2_preempt` |
+| express wait, two bridges back to back, every other class saturated by preemptable frames | the model's bound from the 64-byte minimum fragment (114.4 ns) plus 20 core cycles, 178.4 ns | 64.0 ns worst (1,024-byte express frame), every frame byte for byte, 16 cuts forward and a directed cut back | `make top-uc2_preempt` |
 | express wait at every transmit word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.7 ns worst over 347 cases, smallest fragments 68 bytes (non-final) and 64 bytes (final) | `make top-pre_sweep` |
 | gate change at transmission selection | within one core clock of its time | first cycle at or after its time in every cycle of 556,289, with 54 list changes, 25 steps and rate trims | `make unit-sched_gate` |
 | gate states at transmission selection against the model, random lists, list changes | within one core clock | 64,014 cycles compared, 1,767 changes all in their exact cycle, 16 at list changes, no frame outside its window | `make top-sched_uc3_gates` |
@@ -188,30 +188,11 @@ Failing tests:
   the eight-thread machine, so the target fails. The model files have not
   changed since the run recorded in the Protocol models document. The other
   two models and the seven planted bugs passed.
-- `make top-uc2_preempt`: on the merged tree the second bridge cut no
-  frame, so a cover point was missed. Its express frames reached the link
-  in gaps of the reverse traffic (the captures show none waiting for a
-  preemptable frame), which the stimulus left to chance. The test now ends
-  with a directed reverse cut on the idle link, which has not been run yet.
-- `make top-pre_resets`: on the merged tree the end-of-test counter check
-  treated only the last of the two receive resets of port 0 as uncertain
-  and failed on seven receive and merge sublayer counters, while the test's
-  own counter checks passed. Every receive reset window now counts. Not run
-  since.
-- `make top-pre_guard_hold`: on the merged tree the test stopped at its
-  start on a testbench null handle (the latency bounds were read before the
-  setup created them). Fixed, and not run past that point yet.
-- `make top-sched_extension` and `make top-sched_extension_armed`: the
-  egress model now compares starts again after an arm once its runs and the
-  port meet, where before it left them open until the port was empty. On
-  port 4 a class 3 frame of 1,518 bytes would fit before the change time of
-  a cycle that is extended to it, and the model starts it there. The bridge
-  waits until after the change. It counts the extended cycle end as a
-  change to the gate states of entry 0 (Interface document, Guard band, now
-  stated so), a reading taken from the gate engine's horizon logic. The
-  model does not yet follow that rule, so both tests fail on the model. Port 5 and every other check of
-  both tests agree with the model. Both passed before the model compared
-  these starts.
+- `make top-pre_guard_hold` (new): the guard band decisions under hold,
+  the express and class 1 starts, the gate states in every cycle and 400
+  end-of-test counters agree with the model, but the test's own exact
+  compare of `CNT_TX_HOLD` on port 1 reads 13 where the model counts 14
+  rises of hold. Not diagnosed.
 
 Weaknesses:
 - Cut-through latency is 391.6 ns against 400 ns (`make
@@ -407,10 +388,12 @@ Weaknesses:
   processes. One extra watchdog process moved the split from 62 old and 158
   new to 59 and 161, so a later change to the testbench can leave one side
   at zero without any change in the design.
-- CI aims at ten minutes. A local `.ci/run` on a clean clone took 16 min 45
-  s up to the end of `make test` (lint and elab beside it, the top-level
-  binary built while the unit tests ran) and `make mutants` 5 min 18 s more,
-  on an eight-thread machine with a synthesis run beside it. The top-level
+- CI aims at ten minutes. The last CI run of the previous release took
+  20 min 9 s. On this release `make test` took 28 min on a machine shared
+  with two other top-level builds (13 min of it the top-level build), and
+  the local `.ci/run` on a clean clone was stopped during its top-level
+  build to free the machine, so `make mutants` has not run on the whole
+  table with this release's design. The top-level
   binary with two bridges takes about 10 minutes of that. The C++ stays at
   -O1: at -O0 the `sched_ats` unit test compiled in 35 instead of 46 CPU
   seconds but ran for 13.3 instead of 1.3. Every unit and mutant build
