@@ -305,7 +305,7 @@ Weaknesses:
   follows one branch, so after it starts are compared again only where the
   bridge has sent the same frames as the model.
 - Tests: the second-frame rule of the window model is shared with `make
-  top-pre_guard_band`, which has not been run since it changed.
+  top-pre_guard_band`, which passes with it in the final run.
 - Tests: the hold tests take the cut as the first allowed point after hold
   reached the MAC between -4 ns and +64 ns from the scheduler's hold on
   XGMII, and a selection up to eight cycles after a gate opens. Neither
