@@ -16,7 +16,21 @@ SMALL_VG := $(addprefix -G,$(SMALL_G))
 SMALL_SG := $(addprefix -G ,$(SMALL_G))
 
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-          -O2 -CFLAGS -O1 --Mdir
+          -O2 -CFLAGS -O1
+
+# COVERAGE=1 instruments every unit and top-level build for line, branch and
+# cover-property counts, written to coverage.dat beside each run
+COVERAGE ?= 0
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+VFLAGS += $(COV_FLAGS)
+
+# Verilator's run-time library is compiled once per flag set, and the unit,
+# mutant and SVA builds link it instead of compiling it each time
+VLIB_DIR ?= $(abspath $(BUILD))/vlib
+VLIB := $(VLIB_DIR)/$(if $(COV_FLAGS),coverage,plain)/libverilated.a
+VLIB_PARTS := verilated verilated_threads verilated_timing verilated_dpi verilated_random \
+              verilated_probdist verilated_cov verilated_covergroup
+VLIB_LINK = -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= -LDFLAGS $(VLIB)
 
 # dv/unit/common holds the testbench support shared by the unit tests
 UNIT_TESTS := $(filter-out common,$(sort $(notdir $(wildcard dv/unit/*))))
@@ -25,16 +39,35 @@ TOP_TESTS  :=
 -include dv/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
-        formal synth clean
+        formal synth clean coverage coverage-report vlib
 
 all: lint test elab
 
+# The library is built from an empty design with the unit build flags, under
+# a lock because parallel unit targets all ask for it
+$(VLIB):
+	@mkdir -p $(@D)
+	@flock $(@D)/.lock bash -c 'test -f $@ || { \
+	  rm -rf $(@D)/obj && mkdir -p $(@D)/obj && \
+	  printf "module bf_vlib;\n  initial begin\n    #1;\n    \$$finish;\n  end\nendmodule\n" \
+	    > $(@D)/obj/bf_vlib.sv && \
+	  $(VERILATOR) $(filter-out --binary,$(VFLAGS)) --cc --exe --main --Mdir $(@D)/obj \
+	    $(@D)/obj/bf_vlib.sv --top-module bf_vlib -o Vlib > $(@D)/build.log 2>&1 && \
+	  $(MAKE) -s -C $(@D)/obj -f Vbf_vlib.mk -j $(JOBS) VM_GLOBAL_FAST="$(VLIB_PARTS)" \
+	    Vlib >> $(@D)/build.log 2>&1 && \
+	  ar rcs $@.part $(addprefix $(@D)/obj/,$(addsuffix .o,$(VLIB_PARTS))) && mv $@.part $@; }' \
+	  || { echo "FAIL: Verilator run-time library (see $(@D)/build.log)"; exit 1; }
+
+vlib: $(VLIB)
+
 # Unit tests: dv/unit/<name>/<name>.f, top tb_<name>
-unit-%:
+unit-%: $(VLIB)
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(VFLAGS) $(BUILD)/unit/$* -f dv/unit/$*/$*.f --top-module tb_$* \
-	  -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || { echo "FAIL $*: build (see $(BUILD)/unit/$*/build.log)"; exit 1; }
+	@$(VERILATOR) $(VFLAGS) $(VLIB_LINK) --Mdir $(BUILD)/unit/$* -f dv/unit/$*/$*.f \
+	  --top-module tb_$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { echo "FAIL $*: build (see $(BUILD)/unit/$*/build.log)"; exit 1; }
 	@if [ -f dv/unit/$*/gen.py ]; then $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* || { echo "FAIL $*: vector generator"; exit 1; }; fi
+	@rm -f $(BUILD)/unit/$*/coverage.dat
 	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	  rc=$$?; grep -E '^(PASS|FAIL) ' run.log || echo "FAIL $*: no result line"; \
 	  grep -q '^PASS $*$$' run.log && [ $$rc -eq 0 ]
@@ -96,8 +129,18 @@ synth:
 	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
 	  OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
 
-formal:
-	bash formal/run.sh
+formal: vlib
+	FORMAL_VLIB=$(VLIB) bash formal/run.sh
+
+# Coverage: every test with an instrumented build, then the merged report.
+# The report alone (coverage-report) reads the data of the last such run.
+coverage:
+	@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@BUILD=$(BUILD) TOP_RUNS=top-cov $(PYTHON) dv/scripts/coverage.py $(addprefix unit-,$(UNIT_TESTS)) \
+	  $(addprefix top-,$(TOP_TESTS))
 
 clean:
 	rm -rf $(BUILD)

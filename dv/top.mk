@@ -17,7 +17,9 @@ PREEMPT_TESTS :=
 -include dv/tests/preempt.mk
 TOP_TESTS += $(REVIEW_TESTS) $(PIPELINE_TESTS) $(SCHED_TESTS) $(STREAM_TESTS) $(TIME_TESTS) $(PREEMPT_TESTS)
 
-TOP_BUILD := $(BUILD)/top
+# An instrumented build (COVERAGE=1) has its own folder, so that switching
+# does not rebuild the other
+TOP_BUILD := $(BUILD)/$(if $(COV_FLAGS),top-cov,top)
 TOP_BIN := $(TOP_BUILD)/obj/Vtb_top
 TOP_SEED := 7
 TOP_CHK_LISTS := $(sort $(wildcard rtl/chk/*.f))
@@ -26,7 +28,7 @@ TOP_SOURCES := $(shell cat rtl/bf_bridge.f $(TOP_CHK_LISTS) 2>/dev/null | grep -
 
 TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 -CFLAGS -O1 --build-jobs $(JOBS) \
-              -Idv/tb -Idv/tests $(SCHED_VFLAGS)
+              -Idv/tb -Idv/tests $(SCHED_VFLAGS) $(COV_FLAGS)
 
 .PHONY: top $(addprefix top-,$(TOP_TESTS))
 

@@ -4,8 +4,9 @@ set -u
 cd "$(dirname "$0")/.."
 
 build="${BUILD:-build}/formal"
+jobs="${FORMAL_JOBS:-4}"
 mkdir -p "$build"
-status=0
+rm -f "$build"/result.*
 
 for tool in sby yosys yosys-abc bitwuzla yices-smt2 verilator; do
   if ! command -v "$tool" > /dev/null; then
@@ -25,7 +26,6 @@ proof() {
     echo "PASS $name $task ($(($(date +%s) - start)) s)"
   else
     echo "FAIL $name $task: see $dir.log"
-    status=1
   fi
 }
 
@@ -40,7 +40,6 @@ planted() {
   copy="$dir/$(basename "$file")"
   if ! grep -qF -- "$old" "$copy"; then
     echo "FAIL planted $label: line not found"
-    status=1
     return
   fi
   OLD="$old" NEW="$new" perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$copy"
@@ -50,20 +49,24 @@ planted() {
     echo "PASS planted $label caught"
   else
     echo "FAIL planted $label: not caught, see $dir/run.log"
-    status=1
   fi
 }
 
-# Unit tests with the SVA forms of the proof properties bound in
+# Unit tests with the SVA forms of the proof properties bound in. They link
+# the prebuilt run-time library of make when FORMAL_VLIB names it.
+vlib=()
+if [ -n "${FORMAL_VLIB:-}" ]; then
+  vlib=(-MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= -LDFLAGS "$FORMAL_VLIB")
+fi
+
 sva() {
   local test=$1
   local dir="$build/sva_$test"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-    -O2 -CFLAGS -O1 --Mdir "$dir" -f "dv/unit/$test/$test.f" -f rtl/chk/formal_sva.f \
+  if ! verilator --binary --build-jobs 1 "${vlib[@]}" --timing --assert -Wall -Wno-fatal \
+    --x-assign unique --x-initial unique -O2 -CFLAGS -O1 --Mdir "$dir" -f "dv/unit/$test/$test.f" -f rtl/chk/formal_sva.f \
     --top-module "tb_$test" -o Vtb > "$dir/build.log" 2>&1; then
     echo "FAIL sva $test: build, see $dir/build.log"
-    status=1
     return
   fi
   if (cd "$dir" && ./Vtb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1) &&
@@ -71,61 +74,89 @@ sva() {
     echo "PASS sva $test"
   else
     echo "FAIL sva $test: see $dir/run.log"
-    status=1
   fi
 }
 
-proof bf_qm_refcount prove
-proof bf_qm_refcount time
-proof bf_qm_refcount cover
-proof bf_qm_refcount bmc
-proof bf_buf_alloc prove
-proof bf_buf_alloc bmc
-proof bf_buf_alloc small
-proof bf_buf_alloc cover
-proof bf_frer prove
-proof bf_frer bmc
-proof bf_frer cover
-proof bf_gate_engine prove
-proof bf_gate_engine bmc
-proof bf_gate_engine cover
+# Runs one check in the background, at most FORMAL_JOBS at a time, with
+# its result line kept in start order
+count=0
+start() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  count=$((count + 1))
+  "$@" > "$build/result.$(printf %03d $count)" 2>&1 &
+}
 
-planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
+# The longest tasks go first
+start proof bf_buf_alloc prove
+start proof bf_frer bmc
+start proof bf_qm_order bmc
+start proof bf_qm_refcount time
+start sva buf_path
+start sva frer_recovery
+start sva sched_gate
+start sva qm_refcount
+start sva qm_queues
+start proof bf_qm_refcount bmc
+start proof bf_qm_refcount prove
+start proof bf_qm_refcount cover
+start proof bf_buf_alloc bmc
+start proof bf_buf_alloc small
+start proof bf_buf_alloc cover
+start proof bf_frer prove
+start proof bf_frer cover
+start proof bf_gate_engine prove
+start proof bf_gate_engine bmc
+start proof bf_gate_engine cover
+start proof bf_qm_order cover
+
+start planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
   "(last_write_valid && last_write_head == stage_update.head) ?" \
   "1'b0 ?" no_count_forwarding
-planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
+start planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
   "merged_valid[2] = reader_take && !reader_into_set && !reader_into_release;" \
   "merged_valid[2] = reader_take && !reader_into_set;" reader_merged_twice
-planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
+start planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
   "splice_target = !pop_list;" \
   "splice_target = pop_list;" splice_on_popped_list
-planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
+start planted bf_buf_alloc small rtl/buf/bf_buf_alloc.sv \
   "pop_in_flight[list] <= popped && list_count[list] > (CellW + 1)'(1);" \
   "pop_in_flight[list] <= 1'b0;" no_pop_wait
-planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
+start planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "!change_hit && !step_now && order_ge(" \
   "!change_hit && !step_now && change_order.low_ge || 1'b0 && order_ge(" swap_on_low_word
-planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
+start planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit;" \
   "change_order_valid <= pending && !step_now && !change_hit;" swap_before_time_known
-planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
+start planted bf_gate_engine bmc rtl/sched/bf_gate_executor.sv \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit;" \
   "change_order_valid <= pending && time_valid && !step_now && !change_hit && !hold_hit;" \
   swap_late_at_hold
 
-planted bf_frer bmc rtl/frer/bf_frer.sv \
+start planted bf_qm_order bmc rtl/qm/bf_qm_slice.sv \
+  "(last_link_valid && last_link_addr == fetch_index) ?" \
+  "1'b0 ?" no_link_forwarding
+start planted bf_qm_order bmc rtl/qm/bf_qm_slice.sv \
+  "!fetching[c] && (list_count[c] == '0);" \
+  "!fetching[c];" bypass_past_list
+start planted bf_frer bmc rtl/frer/bf_frer.sv \
   "if (write_rec_enable && (write_addr == lookup_addr)) begin" \
   "if (1'b0) begin" no_write_forwarding
-planted bf_frer bmc rtl/frer/bf_frer.sv \
+start planted bf_frer bmc rtl/frer/bf_frer.sv \
   "(decide_behind && decide_rec.history[decide_back])" \
   "(decide_behind && 1'b0)" late_copy_unchecked
 
-sva qm_refcount
-sva qm_queues
-sva buf_path
-sva frer_recovery
-sva sched_gate
 
+wait
+
+status=0
+for result in "$build"/result.*; do
+  cat "$result"
+  if ! grep -q '^PASS' "$result" || grep -q '^FAIL' "$result"; then
+    status=1
+  fi
+done
 if [ "$status" -eq 0 ]; then
   echo "PASS formal"
 else
