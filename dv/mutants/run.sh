@@ -5,6 +5,8 @@ set -u
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 root=${MUTANT_BUILD:-build/mutants}
 jobs=${MUTANT_JOBS:-$(nproc)}
+# Every copy links the one prebuilt Verilator run-time library
+vlib_dir=$(realpath -m "${MUTANT_VLIB_DIR:-$root/vlib}")
 limit=${MUTANT_TIMEOUT:-1800}
 max_waived=2
 
@@ -27,7 +29,7 @@ baseline() {
     cp "$MUTANT_BASELINE/unit-$test.log" "$root/base/$test.log"
   else
     timeout --kill-after=30 "$limit" make --no-print-directory "unit-$test" \
-      BUILD="$root/base" > "$root/base/$test.log" 2>&1
+      BUILD="$root/base" VLIB_DIR="$vlib_dir" > "$root/base/$test.log" 2>&1
     rc=$?
   fi
   case $rc in
@@ -72,7 +74,7 @@ EOF
     detail="line gone"
   else
     ( cd "$tree" && timeout --kill-after=30 "$limit" make --no-print-directory "unit-$test" \
-      BUILD=build ) > "$dir/make.log" 2>&1
+      BUILD=build VLIB_DIR="$vlib_dir" ) > "$dir/make.log" 2>&1
     rc=$?
     local run=$tree/build/unit/$test
     if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
