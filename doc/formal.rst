@@ -10,13 +10,18 @@ small sizes, inside a harness that plays its environment. The third
 invariant, that no sequence number passes recovery twice within its history,
 is proven on ``bf_frer`` in the same way (section Sequence recovery), and
 that gate lists swap only at the change time on the gate list engine of
-``bf_sched`` (section Gate list swap).
+``bf_sched`` (section Gate list swap). The second invariant, that order is
+kept per stream within a class, rests on the class queues of ``bf_qm``,
+because every copy of a stream goes to the same class of a port and the
+pipeline enqueues in arrival order (section Queue order).
 
 Every harness lives in ``formal/`` as a top module ``bf_<block>_formal``
 with immediate assertions, and ``formal/run.sh`` runs every task. ``make
-formal`` calls it. It fails unless every task ends in PASS, every planted bug
-is caught and every unit test with the SVA checkers passes. The builds go to
-``build/formal/``.
+formal`` calls it, and CI runs it. It fails unless every task ends in PASS,
+every planted bug is caught and every unit test with the SVA checkers
+passes. The runs go to ``build/formal/``, ``FORMAL_JOBS`` of them at a time
+(4 unless set), the longest first, and the result lines come out in a fixed
+order at the end.
 
 How the harnesses work
 ----------------------
@@ -233,6 +238,39 @@ properties put the swap at the first cycle whose PHC is at or after the
 change time. The ``prove`` run needs four lemmas: the change time is only
 written while it is marked not valid, a restart is started from idle, and a
 compare, a hit or a change time computation belongs to a pending change.
+
+Queue order
+-----------
+
+The harness drives one ``bf_qm_slice`` with 4 queue entries and a payload of
+3 bits. One class is watched, chosen freely at reset and then kept, and one
+other class shares the RAM ports and the entry pool with it. Descriptors come
+at most every other cycle, as from the pipeline, with free class (of the two),
+charge, thresholds and shared room, so admission refuses some of them. The
+scheduler pops any class that shows a head, in any cycle. Every copy admitted
+to the watched class carries the count of copies admitted to it before, as
+its payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - in order, each once
+     - The n-th copy popped from the watched class is the n-th admitted to it,
+       both at the head when it is popped and at ``out_payload`` a cycle later.
+   * - none held back
+     - The class shows a head two cycles after its last admission or pop
+       whenever it holds a copy, and it never holds more than the pool.
+
+A lost, doubled or reordered copy changes the payload sequence, so the first
+property catches all three. The run is bounded at 16 cycles (``bmc``), which
+reaches a fifth copy through an entry that was released and taken again, a
+list of three behind the head, and a pop in the cycle in which the list is
+appended. The ``cover`` run shows those cases. An unbounded run with ``abc
+pdr`` had not converged after 20 minutes, so the property is only shown to the
+depth above. Copies of incomplete frames and their trims are left out,
+because they change charges only.
 
 Results
 -------
@@ -483,19 +521,29 @@ know the properties can fail.
    * - ``swap_late_at_hold``
      - the change compare is dropped in a cycle with a hold hit
      - ``bf_gate_engine`` bmc
+   * - ``no_link_forwarding``
+     - a fetched head ignores the link written in the cycle before
+     - ``bf_qm_order`` bmc
+   * - ``bypass_past_list``
+     - a copy goes straight to the head register although older copies wait
+       in the list
+     - ``bf_qm_order`` bmc
 
 SVA in simulation
 -----------------
 
 The same properties are written as concurrent assertions in bound checkers,
-``bf_qm_refcount_formal_sva``, ``bf_buf_alloc_formal_sva`` and
-``bf_gate_engine_formal_sva`` (listed in ``rtl/chk/formal_sva.f``). There the shadow is built from what the block
+``bf_qm_refcount_formal_sva``, ``bf_buf_alloc_formal_sva``,
+``bf_gate_engine_formal_sva`` and ``bf_qm_order_formal_sva`` (listed in
+``rtl/chk/formal_sva.f``). The order checker keeps the payloads of every
+class of every slice in queue order and compares each popped copy with the
+oldest. There the shadow is built from what the block
 sees at its ports, since no harness issues the traffic. Like the other
 shadow checkers they are active only up to 4,096 cells. ``formal/run.sh``
 builds the unit tests ``qm_refcount``, ``qm_queues``, ``buf_path`` and
 ``sched_gate`` with them bound in and requires each test to pass without an
-assertion error. The list swap checker is also bound in every top-level
-build, on all eight engines.
+assertion error. The list swap checker and the order checker are also
+bound in every top-level build, on all eight engines and all nine slices.
 
 The recovery properties run in every simulation of ``bf_frer``: the bound
 checker ``bf_frer_rec_chk`` (in ``rtl/chk/frer_chk.f``) holds the same
@@ -521,6 +569,8 @@ Limits
   change after the first beat. The bounded recovery run stops at 15 cycles
   (reset, sweep and about five beats), because each further cycle takes
   about four times as long, and it limits numbers to three bands.
+* The queue order proof is bounded at 16 cycles, with two classes in play
+  and complete frames only.
 * Resets during traffic are allowed by the harnesses, but the proofs do not
   show what a reset does to frames in flight, only that the block restarts
   clean.
