@@ -163,9 +163,15 @@ What the models leave out
 * The read latency of frame status in the splice. Status is written long before the count
   can reach zero, so the latency cannot change the outcome.
 * Core and receive resets, and the FCS stomp.
-* In the three-frame run, transmit reset and queues deeper than one entry, which were left
-  out to keep the run well under five minutes. A first attempt with five cells, three frames,
-  deeper queues and transmit reset had not finished after five minutes.
+* In the three-frame run, transmit reset, queues deeper than one entry, and every
+  interleaving in which receive context 1 writes a frame other than the first. Context 1 may
+  start only the first frame (alone or in the same cycle as context 0), and context 0 writes
+  the rest, so a recycled cell still meets a frame of the other context in flight only
+  through that first frame. These were left out to keep the run well under five minutes on a
+  loaded machine. A first attempt with five cells, three frames, deeper queues and transmit
+  reset had not finished after five minutes, and the run without the limit on context 1
+  (15.5 million states) ran past its 300 s limit twice under load. Limiting the splice queue
+  to two entries instead still left over 13 million states.
 * In the merge sublayer model, byte-level timing, the express wait bound, hold and release,
   the additional fragment size setting, more than one loss, and verify in the other direction.
   A verify timer is taken to expire only when no verify or respond is in flight, because the

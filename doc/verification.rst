@@ -1695,3 +1695,69 @@ record to alternate strictly after the release and failed, because
 timestamp records also leave while the next frame is still being read from
 the buffer. Section Host stream of the Interface document now states that
 rule, and the test checks the half of it that the ports show.
+
+Coverage
+--------
+
+``make coverage`` runs every unit and top-level test of ``make test`` from
+builds instrumented with Verilator's ``--coverage-line`` and
+``--coverage-user`` (``make test COVERAGE=1``), and then reports with
+``make coverage-report``. The top-level binary is built once, in
+``build/top-cov/``, and CI runs its top-level tests from that binary
+instead of building ``tb_top`` a second time without coverage. Every run
+leaves ``coverage.dat`` in its own folder. ``dv/scripts/coverage.py`` merges
+them with ``verilator_coverage --write``, writes annotated sources to
+``build/coverage/annotated/`` and prints the figures per unit.
+
+Line coverage counts the source lines of Verilator's block points, and
+branch coverage counts the arms of every ``if`` and ``case``. Toggle
+coverage is not collected. The figures cover ``rtl/`` less the bound
+checkers in ``rtl/chk``. A point counts as hit when any instance of its
+module hit it, in any test. The target fails when the merged line or branch
+figure is below 90 %, when a test left no coverage data, or when a cover
+point was never hit.
+
+Exclusions are listed in ``dv/coverage_exclusions.tsv``, one line each,
+with the file, the text of the excluded line and the reason. The line is
+found by its text, so an exclusion follows its line when the file changes,
+and an exclusion whose text is no longer in the file fails the target. Only
+unreachable defaults and code for parameter values that no build uses may
+be excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+Every ``cover property`` in a bound checker is a cover point, counted in the
+same data (``--coverage-user``) and reported per point. The corner cases of
+the requirements have their own points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - hit when
+   * - ``c_change_in_guard_band``
+     - ``bf_gate_corner_cover`` on ``bf_gate_executor``
+     - a list change is taken while, in the cycle before, its time lay
+       within 1,240 ns (one maximum frame) before the next close of an open
+       gate
+   * - ``c_express_at_short_remainder``
+     - ``bf_mac_tx_corner_cover`` on ``bf_mac_tx``
+     - an express frame waits during preemptable data whose fragment is long
+       enough to end, but whose remainder is under the 60 bytes needed to
+       cut it
+   * - ``c_duplicate_across_wrap``
+     - ``bf_frer_corner_cover`` on ``bf_frer``
+     - recovery drops a tagged copy while the copy's number and the recovery
+       number lie on opposite sides of the 16-bit wrap (top four bits 0xF
+       and 0x0)
+   * - ``c_backward_step_while_running``
+     - ``bf_gate_corner_cover`` on ``bf_gate_executor``
+     - the look-ahead PHC goes backward while a gate list runs
+   * - ``c_cut_through_stomp``
+     - ``bf_buf_reader_corner_cover`` on ``bf_buf_reader``
+     - a cut-through copy already on its way out ends with a stomped FCS
+
+The checkers are listed in ``rtl/chk/cover_chk.f``, which every top-level
+build includes. The unit builds do not include them.

@@ -75,7 +75,9 @@ small=('s/^  TX_RESET     : true;/  TX_RESET     : false;/'
 
 # product models
 run cell_ownership cell_ownership.m off pass
-run cell_three_frames cell_ownership.m off pass "${small[@]}" 's/^  FRAMES       : 2;/  FRAMES       : 3;/'
+# Context 1 starts only a first frame, and context 0 writes the others
+run cell_three_frames cell_ownership.m off pass "${small[@]}" 's/^  FRAMES       : 2;/  FRAMES       : 3;/' \
+  's/      w\[i\].desc_count < DESC_DEPTH \& frames_left > 0;/      w[i].desc_count < DESC_DEPTH \& frames_left > 0 \& (i = 0 | frames_left = FRAMES);/'
 run merge_sublayer merge_sublayer.m stuck pass
 
 # deliberate test bugs, each on a copy, each must be caught
