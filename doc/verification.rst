@@ -112,8 +112,9 @@ tests that are not listed in ``dv/known_failures.txt``.
 ``make test`` builds the binary while the unit tests run, then runs the
 top-level tests, and ends with one tally. If the build fails, every top-level
 test fails with it. ``make test-unit`` and ``make test-top`` are its two
-halves. CI runs them apart so that lint, elab and the mutants run while the
-binary is built.
+halves. CI runs ``make coverage``, which is ``make test`` from instrumented
+builds followed by the coverage report (section Coverage), while lint, elab
+and the proofs run beside it.
 
 Every test has a watchdog on core cycles. Every test ends by checking that
 traffic stopped cleanly: ``FREE_CELLS`` is back at its value after
