@@ -195,6 +195,11 @@ cell_three_frames      15,507,163   26,420,989    157 s
 merge_sublayer         224,188      659,577       1 s
 =====================  ===========  ============  ========
 
+After the three-frame run was limited to one frame on the second context, ``make model``
+was run once more, on the same machine at a load average of about 14, and passed in 2 minutes
+49 seconds. cell_ownership and merge_sublayer gave the state counts above, cell_three_frames
+explored 5,913,668 states and fired 9,695,134 rules in 58 s, and every planted bug was caught.
+
 The merge_sublayer row is from a later run of ``make model``, after the rule
 that a discarded frame counts once was added, in which the other two runs gave
 the same state counts. No error was found in any of the three.
