@@ -268,8 +268,9 @@ property catches all three. The run is bounded at 16 cycles (``bmc``), which
 reaches a fifth copy through an entry that was released and taken again, a
 list of three behind the head, and a pop in the cycle in which the list is
 appended. The ``cover`` run shows those cases. An unbounded run with ``abc
-pdr`` had not converged after 20 minutes, so the property is only shown to the
-depth above. Copies of incomplete frames and their trims are left out,
+pdr``, on the harness before complete frames were assumed, was stopped by its
+25-minute limit without a result, so the property is only shown to the depth
+above. Copies of incomplete frames and their trims are left out,
 because they change charges only.
 
 Results
