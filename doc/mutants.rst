@@ -122,6 +122,22 @@ drawn line away. Once the split into ``bf_gate_engine``, ``bf_gate_planner``,
 
     python3 dv/mutants/draw.py --add --files 'bf_gate_*.sv'
 
+Three files had arrived since that draw and were not being changed: the word synchronizer
+``bf_sync_word`` (whose only test is ``mac_rx``, through the port configuration it carries),
+the two-step timestamp queues ``bf_time_txts`` (test ``time_map``) and the gate executor
+``bf_gate_executor`` (test ``sched_gate``). ``FILE_TEST`` was widened for the first two, and
+rows m45 to m50 were drawn the same way, with seed 7::
+
+    python3 dv/mutants/draw.py --add --files bf_gate_executor.sv bf_time_txts.sv \
+        bf_sync_word.sv
+
+No operator fits a data line of ``bf_time_txts``, so both of its rows are control. Files
+that were being rewritten at the time (in ``rtl/edit``, ``rtl/buf``, ``rtl/psfp``,
+``rtl/mac`` and parts of ``rtl/sched``) were left for a draw after they land.
+
+Every copy builds its unit test against the one Verilator run-time library that ``make``
+builds in ``build/vlib/`` (``MUTANT_VLIB_DIR``), so a row no longer compiles the library.
+
 Results
 -------
 
