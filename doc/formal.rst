@@ -276,6 +276,54 @@ because they change charges only.
 Results
 -------
 
+The latest ``make formal`` ran with ``FORMAL_JOBS=2``, as in CI, on an
+eight-thread machine shared with other builds and simulations (load average
+about 12). It passed in 8 minutes 37 seconds of wall time: every task, all
+eleven planted bugs and all five SVA runs, including ``buf_path``,
+``frer_recovery`` and ``sched_gate``, which an earlier run had left
+unfinished.
+
+.. list-table:: Task times of the run with ``FORMAL_JOBS=2``
+   :header-rows: 1
+
+   * - block
+     - task
+     - depth
+     - result
+     - time
+   * - ``bf_buf_alloc``
+     - prove
+     - unbounded
+     - PASS
+     - 251 s
+   * - ``bf_buf_alloc``
+     - bmc, small, cover
+     - 10, 12, 30 cycles
+     - PASS
+     - 10 s, 10 s, 29 s
+   * - ``bf_frer``
+     - prove, bmc, cover
+     - unbounded, 15, 16 cycles
+     - PASS
+     - 10 s, 103 s, 3 s
+   * - ``bf_qm_refcount``
+     - prove, time, bmc, cover
+     - unbounded, unbounded, 10, 24 cycles
+     - PASS
+     - 18 s, 117 s, 37 s, 2 s
+   * - ``bf_gate_engine``
+     - prove, bmc, cover
+     - unbounded, 40, 96 cycles
+     - PASS
+     - 3 s, 20 s, 15 s
+   * - ``bf_qm_order``
+     - bmc, cover
+     - 16, 24 cycles
+     - PASS
+     - 58 s, 20 s
+
+The earlier runs below were made one task at a time.
+
 The last run of the whole ``make formal`` was on the merged design, on an eight-thread
 machine that was also running several top-level builds and a synthesis run (load average 20
 to 45, at times with almost no free memory). Every task passed, all nine planted bugs were
