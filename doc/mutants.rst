@@ -226,7 +226,36 @@ m44  sched   data     plus_minus  unit-sched_gate     killed      FAIL line (new
 With these two rows the table holds 44: 40 killed, one equivalent (m03), three with their
 line gone (m04, m17, m38) and none waived.
 
+Rows m45 to m50 were committed and then run with
+``bash dv/mutants/run.sh m45 ... m50`` (``MUTANT_JOBS=2``, the unit results taken from a
+``make test-unit COVERAGE=1`` run on the same tree). Five were killed and m45 survived. After
+the assertion described under m45 was added, ``bash dv/mutants/run.sh --record m45 ... m50``
+killed all six.
+
+===  ======  =======  ==========  ==================  ==========  =================================
+id   unit    kind     operator    test                result      caught by
+===  ======  =======  ==========  ==================  ==========  =================================
+m45  common  control  const_flip  unit-mac_rx         killed      assertion a_load_follows_send
+m46  common  data     const_flip  unit-mac_rx         killed      FAIL line
+m47  sched   control  if_invert   unit-sched_gate     killed      FAIL line
+m48  sched   data     bit_index   unit-sched_gate     killed      FAIL line
+m49  time    control  const_flip  unit-time_map       killed      assertion a_level_matches_order
+m50  time    control  if_invert   unit-time_map       killed      assertion a_level_matches_order
+===  ======  =======  ==========  ==================  ==========  =================================
+
+The table now holds 50 rows: 46 killed, one equivalent (m03), three with their line gone and
+none waived.
+
 The rows that were waived or not killed by their test are explained here.
+
+m45 (``bf_sync_word``) resets the destination's answer toggle to 1 instead of 0 in a reset
+of both sides. After such a reset the destination then sees a request that was never sent,
+loads the holding register (which the source has just reset, so the value does not change)
+and answers, and the first real write waits for that extra round trip. The configuration the
+MAC uses is never wrong, so ``mac_rx`` passed. The new bound checker
+``bf_sync_word_send_chk`` asserts that the destination loads only after a send since the last
+reset of both sides. The unmodified ``mac_rx``, ``mac_preempt`` and ``mac_tx_core_reset``
+pass with it, and against the mutant it fires at the first load after the reset.
 
 m43 (``bf_gate_planner``) lets the restart after a phase step apply the hold or release
 advance to entry 0, where the Interface document (Hold and release) sets ``hold`` at the
