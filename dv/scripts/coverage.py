@@ -153,6 +153,14 @@ def main():
         print("FAIL coverage: no cover points in the data")
         failed = True
 
+    # A cover point of a bound checker that no run built counts as not hit
+    seen = {(name, line) for name, line, _ in merged_cover}
+    for path in sorted(Path("rtl/chk").glob("*.sv")):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if re.search(r"\bcover\s+property\b", text) and (str(path), number) not in seen:
+                print(f"cover MISSING {str(path)}:{number} (in no build that was run)")
+                unhit += 1
+
     if line_figure < GOAL or branch_figure < GOAL:
         print(f"FAIL coverage: lines {line_figure:.1f} %, branches {branch_figure:.1f} %, "
               f"{GOAL:.0f} % needed")
