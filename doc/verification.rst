@@ -1762,3 +1762,72 @@ the requirements have their own points:
 
 The checkers are listed in ``rtl/chk/cover_chk.f``, which every top-level
 build includes. The unit builds do not include them.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+So far only the unit half of ``make coverage`` has been run: ``make
+test-unit COVERAGE=1`` (36 unit tests, all passing) and then
+``dv/scripts/coverage.py`` on their data. The top-level half, with the
+instrumented ``tb_top``, has not been run yet, so the top-level figures, the
+five corner-case cover points (which only the top-level build contains) and
+the overhead of the instrumented top-level build are not measured. The
+report of the unit half therefore fails on those five points. The figures
+below cover only the files that some unit test instantiates (``bf_bridge``
+itself, for one, is not among them).
+
+.. list-table:: Unit tests only, no exclusions
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - buf
+     - 243 of 246 (98.8 %)
+     - 187 of 188 (99.5 %)
+   * - common
+     - 150 of 159 (94.3 %)
+     - 102 of 102 (100 %)
+   * - csr
+     - 262 of 266 (98.5 %)
+     - 131 of 134 (97.8 %)
+   * - edit
+     - 78 of 78 (100 %)
+     - 73 of 74 (98.6 %)
+   * - fdb
+     - 292 of 292 (100 %)
+     - 127 of 130 (97.7 %)
+   * - frer
+     - 209 of 213 (98.1 %)
+     - 110 of 118 (93.2 %)
+   * - mac
+     - 534 of 543 (98.3 %)
+     - 340 of 364 (93.4 %)
+   * - parse
+     - 334 of 338 (98.8 %)
+     - 150 of 152 (98.7 %)
+   * - psfp
+     - 419 of 438 (95.7 %)
+     - 160 of 162 (98.8 %)
+   * - qm
+     - 184 of 184 (100 %)
+     - 134 of 134 (100 %)
+   * - sched
+     - 645 of 677 (95.3 %)
+     - 269 of 274 (98.2 %)
+   * - time
+     - 244 of 253 (96.4 %)
+     - 91 of 92 (98.9 %)
+   * - total
+     - 3,594 of 3,687 (97.5 %)
+     - 1,874 of 1,924 (97.4 %)
+
+The ten cover points of the unit builds were all hit. The unit half took
+21 minutes of wall time with two tests at a time on a shared eight-thread
+machine (load average 12 to 15).
+
+Instrumentation slows the simulation. Two unit binaries, each built with
+and without coverage, were run back to back at the same load:
+``psfp_meter`` took 25.5 s against 7.4 s, and ``csr_axil`` 15.5 s against
+10.5 s. Their builds took 84 s against 52 s and 192 s against 60 s of
+Verilator build time, at loads that differed between the two builds.
