@@ -21,7 +21,7 @@ VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-init
 # COVERAGE=1 instruments every unit and top-level build for line, branch and
 # cover-property counts, written to coverage.dat beside each run
 COVERAGE ?= 0
-COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 VFLAGS += $(COV_FLAGS)
 
 # Verilator's run-time library is compiled once per flag set, and the unit,
