@@ -1712,7 +1712,8 @@ them with ``verilator_coverage --write``, writes annotated sources to
 
 Line coverage counts the source lines of Verilator's block points, and
 branch coverage counts the arms of every ``if`` and ``case``. Toggle
-coverage is not collected. The figures cover ``rtl/`` less the bound
+coverage is not collected, and ``dv/coverage.vlt`` turns coverage off in the
+testbench, whose counters would only slow the simulation. The figures cover ``rtl/`` less the bound
 checkers in ``rtl/chk``. A point counts as hit when any instance of its
 module hit it, in any test. The target fails when the merged line or branch
 figure is below 90 %, when a test left no coverage data, or when a cover
@@ -1830,4 +1831,7 @@ Instrumentation slows the simulation. Two unit binaries, each built with
 and without coverage, were run back to back at the same load:
 ``psfp_meter`` took 25.5 s against 7.4 s, and ``csr_axil`` 15.5 s against
 10.5 s. Their builds took 84 s against 52 s and 192 s against 60 s of
-Verilator build time, at loads that differed between the two builds.
+Verilator build time, at loads that differed between the two builds. Those
+instrumented builds still counted the testbench. With ``dv/coverage.vlt``
+in place, ``psfp_meter`` ran in 15.1 s, against 18.6 s with the testbench
+counted and 6.0 s without coverage, in a later back-to-back run.
