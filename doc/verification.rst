@@ -1717,7 +1717,9 @@ testbench, whose counters would only slow the simulation. The figures cover ``rt
 checkers in ``rtl/chk``. A point counts as hit when any instance of its
 module hit it, in any test. The target fails when the merged line or branch
 figure is below 90 %, when a test left no coverage data, or when a cover
-point was never hit.
+point was never hit. A simulation that fails stops on ``$fatal`` and writes
+no data, so a test listed in ``dv/known_failures.txt`` is reported without
+data instead of failing the target a second time.
 
 Exclusions are listed in ``dv/coverage_exclusions.tsv``, one line each,
 with the file, the text of the excluded line and the reason. The line is

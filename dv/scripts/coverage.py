@@ -53,11 +53,20 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     failed = False
 
+    # A failing simulation stops on $fatal and writes no data. That is a
+    # failure here too, unless the test is a listed known failure.
+    known = set()
+    known_list = Path("dv/known_failures.txt")
+    if known_list.is_file():
+        known = {line.split()[0] for line in known_list.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
     inputs = []
     for target in sys.argv[1:]:
         path = data_file(build, target)
         if path.is_file():
             inputs.append(str(path))
+        elif target in known:
+            print(f"coverage: no data from {target}, a known failure ({path})")
         else:
             print(f"FAIL coverage: no data from {target} ({path})")
             failed = True
