@@ -281,7 +281,8 @@ eight-thread machine shared with other builds and simulations (load average
 about 12). It passed in 8 minutes 37 seconds of wall time: every task, all
 eleven planted bugs and all five SVA runs, including ``buf_path``,
 ``frer_recovery`` and ``sched_gate``, which an earlier run had left
-unfinished.
+unfinished. A second run on the final tree, at a load average of about 9,
+passed in 7 minutes 17 seconds.
 
 .. list-table:: Task times of the run with ``FORMAL_JOBS=2``
    :header-rows: 1
