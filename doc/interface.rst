@@ -759,15 +759,29 @@ Register map, section Stream filters.
 
 A gate whose enable is clear is open. An enabled gate shows its admin gate
 state (``SGATE_CTRL`` bit 8) until its first configuration change, without
-IPV or octet budget. After that a frame is judged by the state of its gate
-at its arrival, even when the gate has changed since. The gate keeps only
-the state before its last change, so this holds when the gate changed at
-most once between the frame's arrival and its check, which is the case for
-entries of at least 2,048 ns. After two or more changes in that time the
-frame is judged by the state shown between the last two changes, and it
-takes nothing from any octet budget. A frame that meets a closed gate is dropped and
-counted twice, per stream (``CNT_STREAM_GATE``) and per gate
+IPV or octet budget. After that a frame is judged by the state that its gate
+showed in the core cycle of its arrival tick, whatever the gate did between
+the frame's arrival and its check. A frame that meets a closed gate is
+dropped and counted twice, per stream (``CNT_STREAM_GATE``) and per gate
 (``SGATE_DROPS``).
+
+Each gate keeps its last 12 changes, each with the local tick of the first
+cycle that showed it, and a frame is judged by the newest kept change at or
+before its arrival tick. A change is the first configuration change and
+every later change of the open state, the IPV valid bit or the IPV. An entry
+that repeats these of the entry before is no change, even when its octet
+budget differs. The judgment is therefore exact when the gate changed at
+most 11 times between the frame's arrival and its check. The minimum entry
+interval for this is 200 ns: when every entry is shown for at least 200 ns,
+a frame checked within 2.0 µs of its arrival is judged exactly. For example,
+a store-and-forward frame of 1,518 bytes is checked about 1.3 µs after its
+arrival, so with 200 ns entries up to 7 changes lie between its arrival and
+its check. Note that an entry can be shown for less than its interval when
+the cycle ends inside it or a configuration change or phase step cuts it
+short. A frame checked after more than 11 changes, or more than 16,384 ticks
+(52.4 µs) after its arrival, is judged by the oldest kept change. A change
+stays usable however long ago it was, so a gate that has not changed for
+seconds still judges every frame by its present state.
 
 Two latches close a gate until software clears them in ``SGATE_STATUS``:
 
