@@ -226,3 +226,18 @@ the top level. They are kept in the same form.
      - Each port has its own two-step queue of four records and its own
        drop count, and records leave in capture order across ports.
      - ``make unit-time_map``, ``make top-host_backpressure``
+   * - 22
+     - A stream gate with 200 ns entries and a 1,518-byte store-and-forward
+       frame that arrived while the gate was open. The gate changes about
+       seven times before the check, and with only the state before its last
+       change kept, the frame was judged by the state between the last two
+       changes and dropped.
+     - high
+     - Each stream gate keeps its last 12 changes with their ticks, and a
+       frame is judged by the newest change at or before its capture tick.
+       This is exact for entries of at least 200 ns and checks within 2.0 µs
+       of arrival. Old changes are marked by an age sweep, so a gate that
+       has not changed for longer than the tick wraps keeps its state.
+     - ``make unit-psfp_gate`` (200 ns entries, every capture phase, waits
+       of 25 to 618 ticks, failed before the fix), ``make top-uc5_babbler``,
+       ``make top-psfp_gate_step``

@@ -60,38 +60,57 @@ Stream gates
 ``bf_gate_engine`` of 16 entries, the engine that also runs the transmission
 gates. An engine entry carries 37 state bits: open, the IPV with its valid
 bit, and the 32-bit octet budget, so the IPV and the budget swap with the
-lists like the gate state does. In cycle 0 we compare the capture tick of the
-entering beat with the change tick of every gate and register, per gate,
-whether the frame sees the state before or after the last change. Cycle 1
-then selects the filter's gate and compares the octets left with L, which
-keeps the cycle short enough for the filter forwarding ahead of it. The
-octets left are reloaded from the engine's states when its entry tick moves,
-and a passing frame takes L in the cycle of its check. The entry tick is
-needed beside the change tick because a one-entry list, or a cycle shorter
-than entry 0, restarts its entry without any change of state or index. A
-frame captured before the entry tick is not charged.
+lists like the gate state does. Beside each engine we keep a change history,
+and in cycle 0 we look up in every gate's history what a frame of the
+entering beat's capture tick saw. Cycle 1 then selects the filter's gate and
+compares the octets left with L, which keeps the cycle short enough for the
+filter forwarding ahead of it. The octets left are reloaded from the
+engine's states when its entry tick moves, and a passing frame takes L in
+the cycle of its check. The entry tick is needed beside the history because
+a one-entry list, or a cycle shorter than entry 0, restarts its entry
+without any change of state or index. A frame captured before the entry
+tick is not charged.
 
-The history is one change deep. The engine keeps the 37 state bits it
-shows, the state shown before its last change, and the change tick (the
-first tick that showed the present state). A change is any change of the
-37 bits, so an entry that differs from the one before only in its IPV or
-budget counts as one, and an entry that repeats the states of the one
-before does not. A frame captured before the change tick sees the earlier
-state, any other frame the present one. When the gate changes twice or more
-between a frame's capture and its check, the frame therefore sees the state
-shown between the last two changes, not the state at its arrival. For
-example, with a gate that closes at t1 and opens again at t2, a frame
-captured open before t1 and checked after t2 sees closed. It is dropped,
-counted in ``CNT_STREAM_GATE`` and ``SGATE_DROPS``, and it sets the invalid
-receive latch where that is enabled, although the gate was open both at its
-arrival and at its check. The mirror case (closed, then open, then closed)
-passes a frame that arrived while the gate was closed, with the IPV of the
-open entry. The octet budget is not touched in either case, because the
-entry tick has moved past the frame's capture and such a frame is neither
-checked against a budget nor charged. The comparisons are differences of
-32-bit ticks, which stay correct while a frame waits less than 2\ :sup:`31`
-ticks (about 6.9 s). ``make unit-psfp_gate`` sends 100 frames of each of
-the two cases above.
+Change history
+~~~~~~~~~~~~~~
+
+A gate's history holds its last 12 changes, newest first. A change record
+has the view a frame gets (running, open, IPV valid and IPV, 6 bits), the
+low 16 bits of the tick of the first cycle that showed it, and an old flag.
+When the view the engine shows differs from the newest record, the records
+shift by one and the new view goes in front with the present tick. The
+octet budget is not part of the view, so an entry that differs from the one
+before only in its budget is no change. Running is taken one cycle late
+because the engine raises it one cycle before its states show the new list.
+After reset every record holds the not-running view and is old, so until
+the first configuration change every frame sees the admin state.
+
+The lookup takes, for every gate, the newest record that is old or whose
+tick is at or before the capture tick (the sign of the 16-bit difference).
+When no record qualifies, or the frame's capture is 2\ :sup:`14` ticks or
+more in the past, the oldest record is used. An age sweep visits one gate
+per cycle and sets the old flag of every record that is 2\ :sup:`14` ticks
+or older. A record that is not old is therefore less than
+2\ :sup:`14` + 32 ticks old, and a frame that is looked up is less than
+2\ :sup:`14` ticks old, so the two are less than 2\ :sup:`15` ticks apart
+and the 16-bit difference has the right sign. An old record lies before
+every frame that is looked up. The flag also means that a gate that has not
+changed for longer than the tick wraps keeps its present state. With the
+one-change history it had before, a gate unchanged for 2\ :sup:`31` ticks
+(6.9 s) would have judged frames by the state before its last change.
+
+Twelve records are enough for 200 ns entries. A change is shown at most
+3.2 ns after its time, so changes of 200 ns entries are at least 196.8 ns
+apart, and a frame checked within 2.0 µs of its capture has at most 11
+changes after its capture, which leaves the record at or before the capture
+in the history. A store-and-forward frame of 1,518 bytes is checked about
+1.3 µs after its capture. The history adds 32 x 12 x 23 = 8,832 flops, 384
+16-bit subtractions in the cycle-0 lookup and 12 in the age sweep.
+``make unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns
+entries, at every capture phase of its 1,000 ns cycle and with waits of 25,
+402, 431, 460 and 618 ticks before the check, and checks each against its
+model of the gate at the capture tick. It also checks frames 75,000 ticks
+after the last change of a gate, past the wrap of the 16-bit ticks.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the

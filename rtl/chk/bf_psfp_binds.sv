@@ -16,3 +16,15 @@ bind bf_psfp bf_psfp_chk u_chk (
     .reg_req     (regs.req),
     .reg_ack     (regs.ack)
 );
+
+bind bf_psfp_gates bf_psfp_gates_chk #(
+    .GATES (GATES),
+    .DEPTH (HistoryDepth),
+    .TICK_W(HistoryTickW)
+) u_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .tick        (tick),
+    .history_tick(history_tick),
+    .history_old (history_old)
+);

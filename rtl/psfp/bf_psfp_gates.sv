@@ -1,10 +1,9 @@
 // Stream gates of the stream policing stage.
 // Each of the 32 gates runs its own gate list engine, whose entries carry the
-// open state, the IPV and the octet budget. When a beat enters the stage we
-// work out for every gate what a frame captured at the beat's tick would see,
-// so the gate check in the next cycle only selects one gate and compares the
-// octets left. The two latches, the per-gate drop counts and the gate
-// registers are kept here as well.
+// open state, the IPV and the octet budget. Every gate keeps its last twelve
+// changes with the tick of each, and when a beat enters the stage we look up
+// for every gate what a frame captured at the beat's tick saw. The gate check
+// in the next cycle then only selects one gate and compares the octets left.
 module bf_psfp_gates
   import bf_pkg::*;
 #(
@@ -55,6 +54,12 @@ module bf_psfp_gates
   localparam int ReadWait = 4;
   localparam logic [31:0] CycleMin = 32'd128;
   localparam logic [31:0] IntervalMin = 32'd64;
+  // Twelve changes cover 2 us of 200 ns entries. The ticks are cut to 16
+  // bits, which is safe because a change older than 2^14 ticks is marked old
+  // by the age sweep, and a frame that old is judged by the oldest change.
+  localparam int HistoryDepth = 12;
+  localparam int HistoryTickW = 16;
+  localparam logic [TickW-1:0] OldAge = TickW'(1) << (HistoryTickW - 2);
 
   typedef struct packed {
     logic [OctetW-1:0] octets;
@@ -62,6 +67,20 @@ module bf_psfp_gates
     logic [2:0] ipv;
     logic open;
   } state_t;
+
+  // What a frame sees at a gate, and one change of it
+  typedef struct packed {
+    logic running;
+    logic open;
+    logic ipv_valid;
+    logic [2:0] ipv;
+  } view_t;
+
+  typedef struct packed {
+    view_t view;
+    logic [HistoryTickW-1:0] tick;
+    logic old;
+  } change_t;
 
   // Registers of a gate
   typedef struct packed {
@@ -89,8 +108,6 @@ module bf_psfp_gates
   logic [31:0] oper_cycle[GATES];
   logic [IndexW:0] oper_length[GATES];
   state_t shown[GATES];
-  state_t shown_before[GATES];
-  tick_t change_tick[GATES];
   tick_t entry_tick[GATES];
 
   // Engine inputs
@@ -166,8 +183,8 @@ module bf_psfp_gates
         .entry_index         (),
         .gates               (shown[g]),
         .hold                (),
-        .prev_gates          (shown_before[g]),
-        .change_tick         (change_tick[g]),
+        .prev_gates          (),
+        .change_tick         (),
         .entry_tick          (entry_tick[g]),
         .horizon             ()
     );
@@ -207,40 +224,132 @@ module bf_psfp_gates
   end
 
   // ---------------------------------------------------------------------
-  // Cycle 0: what a frame of this capture tick sees at every gate
+  // Change history
+  // ---------------------------------------------------------------------
+
+  change_t history[GATES][HistoryDepth];
+  logic [GATES-1:0] running_shown;
+  logic [GateW-1:0] age_gate;
+  logic [HistoryDepth-1:0] age_old;
+
+  // The engine raises running one cycle before it shows the first states
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      running_shown <= '0;
+    end else begin
+      running_shown <= running;
+    end
+  end
+
+  // Age sweep, one gate per cycle
+  always_comb begin
+    for (int k = 0; k < HistoryDepth; k++) begin
+      logic [HistoryTickW-1:0] age;
+      age = tick[HistoryTickW-1:0] - history[age_gate][k].tick;
+      age_old[k] = age[HistoryTickW-1-:2] != 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      age_gate <= '0;
+      for (int g = 0; g < GATES; g++) begin
+        for (int k = 0; k < HistoryDepth; k++) begin
+          history[g][k] <= '{view: '0, tick: '0, old: 1'b1};
+        end
+      end
+    end else begin
+      age_gate <= (age_gate == GateW'(GATES - 1)) ? '0 : age_gate + 1'b1;
+      for (int g = 0; g < GATES; g++) begin
+        view_t   view;
+        change_t aged [HistoryDepth];
+        view = '{
+            running: running_shown[g],
+            open: shown[g].open,
+            ipv_valid: shown[g].ipv_valid,
+            ipv: shown[g].ipv
+        };
+        for (int k = 0; k < HistoryDepth; k++) begin
+          aged[k] = history[g][k];
+          if (age_gate == GateW'(g) && age_old[k]) begin
+            aged[k].old = 1'b1;
+          end
+        end
+        if (view != history[g][0].view) begin
+          history[g][0] <= '{view: view, tick: tick[HistoryTickW-1:0], old: 1'b0};
+          for (int k = 1; k < HistoryDepth; k++) begin
+            history[g][k] <= aged[k-1];
+          end
+        end else begin
+          for (int k = 0; k < HistoryDepth; k++) begin
+            history[g][k] <= aged[k];
+          end
+        end
+      end
+    end
+  end
+
+  // Ticks and old flags for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HistoryTickW-1:0] history_tick[GATES] [HistoryDepth];
+  logic [HistoryDepth-1:0] history_old [GATES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      for (int k = 0; k < HistoryDepth; k++) begin
+        history_tick[g][k] = history[g][k].tick;
+        history_old[g][k]  = history[g][k].old;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Cycle 0: what a frame of this capture tick saw at every gate
   // ---------------------------------------------------------------------
 
   logic [GATES-1:0] open1;
   logic [GATES-1:0] counts1;
   logic [GATES-1:0] ipv_valid1;
   logic [2:0] ipv1[GATES];
+  logic probe_recent;
+  tick_t probe_age;
+
+  assign probe_age = tick - probe_tick;
+  assign probe_recent = probe_age < OldAge;
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GATES; g++) begin
-      tick_t  since;
-      tick_t  since_entry;
-      // The octet budget of an entry is taken from the engine when it shows
-      /* verilator lint_off UNUSEDSIGNAL */
-      state_t arrival_state;
-      /* verilator lint_on UNUSEDSIGNAL */
-      since = probe_tick - change_tick[g];
+      tick_t since_entry;
+      view_t arrival;
       since_entry = probe_tick - entry_tick[g];
-      // A frame captured before the last change sees the states before it
-      arrival_state = since[TickW-1] ? shown_before[g] : shown[g];
+
+      // Newest change at or before the capture, else the oldest kept
+      arrival = history[g][HistoryDepth-1].view;
+      if (probe_recent) begin
+        for (int k = HistoryDepth - 1; k >= 0; k--) begin
+          logic [HistoryTickW-1:0] distance;
+          distance = probe_tick[HistoryTickW-1:0] - history[g][k].tick;
+          if (history[g][k].old || !distance[HistoryTickW-1]) begin
+            arrival = history[g][k].view;
+          end
+        end
+      end
+
       if (!control[g].enable) begin
         open1[g]      <= 1'b1;
         ipv_valid1[g] <= 1'b0;
         counts1[g]    <= 1'b0;
-      end else if (!running[g]) begin
+      end else if (!arrival.running) begin
         open1[g]      <= control[g].admin_open;
         ipv_valid1[g] <= 1'b0;
         counts1[g]    <= 1'b0;
       end else begin
-        open1[g]      <= arrival_state.open;
-        ipv_valid1[g] <= arrival_state.ipv_valid;
+        open1[g]      <= arrival.open;
+        ipv_valid1[g] <= arrival.ipv_valid;
         counts1[g]    <= !since_entry[TickW-1];
       end
-      ipv1[g] <= arrival_state.ipv;
+      ipv1[g] <= arrival.ipv;
     end
   end
 

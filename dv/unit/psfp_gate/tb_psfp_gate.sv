@@ -5,8 +5,16 @@ module tb_psfp_gate;
   localparam int Streams = 64;
   localparam int Filters = 12;
   localparam int Used = 7;
+  // Gate 7 runs 200 ns entries and gate 8 a 300 us open entry, each with a
+  // stream of its own that random frames do not use
+  localparam int ShortGate = 7;
+  localparam int ShortStream = 12;
+  localparam int LongGate = 8;
+  localparam int LongStream = 13;
+  localparam int AllGates = 9;
+  localparam int AllFilters = 14;
   localparam longint Latency = 7;
-  localparam longint WatchdogCycles = 400000;
+  localparam longint WatchdogCycles = 800000;
   localparam longint Guard = 40;
 
   logic clk = 1'b0;
@@ -67,9 +75,9 @@ module tb_psfp_gate;
     int drops;
   } gate_m;
 
-  gate_m gates[Used];
-  int filter_gate[Filters];
-  bit filter_gate_enable[Filters];
+  gate_m gates[AllGates];
+  int filter_gate[AllFilters];
+  bit filter_gate_enable[AllFilters];
 
   longint cycle;
   int errors;
@@ -84,6 +92,9 @@ module tb_psfp_gate;
   int stat_restart_octets;
   int stat_two_closed = 0;
   int stat_two_open = 0;
+  int stat_short_drop = 0;
+  int stat_short_pass = 0;
+  int stat_long_pass = 0;
 
   beat_t expected_beat[$];
   longint expected_cycle[$];
@@ -109,6 +120,11 @@ module tb_psfp_gate;
   assign time_base.step = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Time into the present cycle of a gate
+  function automatic longint cycle_offset(int g);
+    return (phc_of(cycle) - gates[g].base) % gates[g].cycle;
+  endfunction
 
   // Entry in force at a PHC time, -1 before the list starts
   function automatic int entry_at(int g, longint t, output longint pass_id);
@@ -352,13 +368,13 @@ module tb_psfp_gate;
     send_mgmt(beat, want);
   endtask
 
-  task automatic write_filter(int s, bit gate_enable, int g);
+  task automatic write_filter(int s, bit gate_enable, int g, int max_sdu = 1500);
     logic [MgmtDataW-1:0] data;
     beat_t beat;
     beat_t want;
     data = '0;
     data[0] = 1'b1;
-    data[26:16] = 11'd1500;
+    data[26:16] = 11'(max_sdu);
     data[68:64] = 5'(g);
     data[79] = gate_enable;
     beat = mgmt(TBL_FILTER, MGMT_WRITE, s, data);
@@ -442,6 +458,7 @@ module tb_psfp_gate;
   initial begin
     logic [31:0] rdata;
     logic error;
+    longint short_wait[5] = '{25, 402, 431, 460, 618};
     cycle = 0;
     errors = 0;
     checked = 0;
@@ -462,7 +479,7 @@ module tb_psfp_gate;
     regs.addr = '0;
     regs.wdata = '0;
     regs.wstrb = '0;
-    for (int g = 0; g < Used; g++) begin
+    for (int g = 0; g < AllGates; g++) begin
       gates[g].enable = 1'b0;
       gates[g].armed = 1'b0;
       gates[g].invalid_latch = 1'b0;
@@ -476,6 +493,8 @@ module tb_psfp_gate;
 
     // Streams 0 to 11 on gates 0 to 6, stream 11 without its gate
     for (int s = 0; s < Filters; s++) write_filter(s, s != 11, s % Used);
+    write_filter(ShortStream, 1'b1, ShortGate, 1514);
+    write_filter(LongStream, 1'b1, LongGate);
 
     // Gate 0: IPV in its first entry and an octet budget in its third
     gates[0].entries = '{
@@ -501,10 +520,25 @@ module tb_psfp_gate;
     gates[6].entries = '{entry(1, 0, 0, 1200, 2000)};
     configure(6, 1'b0, 1'b0, 1'b1, phc_of(cycle) + 30000, 1200);
 
+    // Gate 7: a change at every 200 ns entry, two of them with an IPV
+    gates[ShortGate].entries = '{
+        entry(1, 1, 2, 200, 0),
+        entry(0, 0, 0, 200, 0),
+        entry(1, 0, 0, 200, 0),
+        entry(1, 1, 6, 200, 0),
+        entry(0, 0, 0, 200, 0)
+    };
+    configure(ShortGate, 1'b0, 1'b0, 1'b0, phc_of(cycle) + 30000, 1000);
+    // Gate 8: open for 300 us, then closed for 20 us
+    gates[LongGate].entries = '{entry(1, 1, 4, 300000, 0), entry(0, 0, 0, 20000, 0)};
+    configure(LongGate, 1'b0, 1'b0, 1'b0, phc_of(cycle) + 30000, 320000);
+
     // Frames before the lists start see the admin states
     for (int n = 0; n < 200; n++) random_frame();
     for (int g = 0; g < 4; g++) arm(g);
     arm(6);
+    arm(ShortGate);
+    arm(LongGate);
     write_list(0, 0, 0, gates[0].entries[0], 1'b1);
     write_list(0, 1, 0, gates[0].entries[0], 1'b1);
     write_list(5, 0, 0, entry(1, 0, 0, 63, 0), 1'b1);
@@ -580,11 +614,68 @@ module tb_psfp_gate;
       if (n % 2 == 0) stat_before++;
     end
 
+    // 1,518-byte frames at gate 7, checked 381 ticks (the frame on the wire
+    // from its start character) plus a pipeline wait after their capture.
+    // Each sweep steps the capture by two ticks over 625 frames, which meets
+    // every phase of the 1,000 ns cycle once. The last wait is 1.98 us.
+    foreach (short_wait[w]) begin
+      longint first;
+      first = cycle + 4;
+      for (int n = 0; n < 625; n++) begin
+        beat_t  beat;
+        beat_t  want;
+        longint arrival;
+        arrival = first + 2 * n;
+        while (cycle + 1 < arrival + short_wait[w]) idle(1);
+        beat = '0;
+        beat.frame.sid_valid = 1'b1;
+        beat.frame.sid = stream_t'(ShortStream);
+        beat.frame.dest = dest_t'(3);
+        beat.frame.prio = 3'(n);
+        beat.frame.len_valid = 1'b1;
+        beat.frame.at_eof = 1'b1;
+        beat.frame.good = 1'b1;
+        beat.frame.len = len_t'(1514);
+        beat.frame.cap.tick = 32'(arrival);
+        want = model_frame(beat, arrival);
+        if (want.frame.drop == DROP_GATE) stat_short_drop++;
+        else stat_short_pass++;
+        drive(1'b1, beat, want);
+      end
+    end
+    $display("200 ns entries: %0d dropped, %0d passed", stat_short_drop, stat_short_pass);
+    if (stat_short_drop < 1200 || stat_short_pass < 1800) fail("200 ns entries not all seen");
+
+    // Gate 8 has not changed for more than 2^16 ticks when these frames
+    // arrive late in its open entry, so they pass only if the old change is
+    // still taken as the state at their capture
+    idle(2);
+    while (!(cycle_offset(LongGate) inside {[240000 : 250000]})) idle(1);
+    for (int n = 0; n < 50; n++) begin
+      beat_t  beat;
+      beat_t  want;
+      longint arrival;
+      arrival = cycle + 1 - $urandom_range(20, 600);
+      beat = '0;
+      beat.frame.sid_valid = 1'b1;
+      beat.frame.sid = stream_t'(LongStream);
+      beat.frame.dest = dest_t'(4);
+      beat.frame.len_valid = 1'b1;
+      beat.frame.at_eof = 1'b1;
+      beat.frame.good = 1'b1;
+      beat.frame.len = len_t'(500);
+      beat.frame.cap.tick = 32'(arrival);
+      want = model_frame(beat, arrival);
+      if (want.frame.drop == DROP_NONE) stat_long_pass++;
+      drive(1'b1, beat, want);
+      idle(200);
+    end
+    if (stat_long_pass != 50) fail($sformatf("long open entry: %0d of 50 passed", stat_long_pass));
+
     // Frames captured before two changes of gate 0 and checked after both
-    // are judged by the state between the two changes. Captured open in
-    // entry 0 and checked in entry 2, they meet the closed entry 1 and are
-    // dropped. Captured closed in entry 1 and checked in the next entry 0,
-    // they meet entry 2 and pass without IPV and without octet charge.
+    // are judged by the state at their capture. Captured open in entry 0 and
+    // checked in entry 2 they pass with the IPV of entry 0, and captured
+    // closed in entry 1 and checked in the next entry 0 they are dropped.
     for (int n = 0; n < 200; n++) begin
       beat_t  beat;
       beat_t  want;
@@ -607,24 +698,18 @@ module tb_psfp_gate;
       beat.frame.good = 1'b1;
       beat.frame.len = len_t'(200);
       beat.frame.cap.tick = 32'(arrival);
-      want = beat;
-      if (n % 2 == 0) begin
-        want.frame.drop = DROP_GATE;
-        want.frame.dest = '0;
-        expect_count(CNT_STREAM_GATE, 7);
-        gates[0].drops++;
-        stat_two_closed++;
-      end else begin
-        expect_count(CNT_STREAM_PASS, 7);
-        stat_two_open++;
-      end
+      want = model_frame(beat, arrival);
+      if (want.frame.drop == DROP_GATE) stat_two_closed++;
+      else stat_two_open++;
       drive(1'b1, beat, want);
     end
     $display("two changes before the check: %0d dropped, %0d passed", stat_two_closed,
              stat_two_open);
+    if (stat_two_closed != 100 || stat_two_open != 100)
+      fail("two changes before the check not judged by the state at capture");
 
     idle(20);
-    for (int g = 0; g < Used; g++) begin
+    for (int g = 0; g < AllGates; g++) begin
       reg_access(1'b0, gate_reg(g, 'h1C), '0, rdata, error);
       if (error || rdata != 32'(gates[g].drops))
         fail($sformatf("gate %0d counted %0d drops, expected %0d", g, rdata, gates[g].drops));
