@@ -767,21 +767,23 @@ dropped and counted twice, per stream (``CNT_STREAM_GATE``) and per gate
 
 Each gate keeps its last 12 changes, each with the local tick of the first
 cycle that showed it, and a frame is judged by the newest kept change at or
-before its arrival tick. A change is the first configuration change and
-every later change of the open state, the IPV valid bit or the IPV. An entry
-that repeats these of the entry before is no change, even when its octet
-budget differs. The judgment is therefore exact when the gate changed at
-most 11 times between the frame's arrival and its check. The minimum entry
-interval for this is 200 ns: when every entry is shown for at least 200 ns,
-a frame checked within 2.0 µs of its arrival is judged exactly. For example,
-a store-and-forward frame of 1,518 bytes is checked about 1.3 µs after its
-arrival, so with 200 ns entries up to 7 changes lie between its arrival and
-its check. Note that an entry can be shown for less than its interval when
-the cycle ends inside it or a configuration change or phase step cuts it
-short. A frame checked after more than 11 changes, or more than 16,384 ticks
-(52.4 µs) after its arrival, is judged by the oldest kept change. A change
-stays usable however long ago it was, so a gate that has not changed for
-seconds still judges every frame by its present state.
+before its arrival tick. Until a gate has made 12 changes, the admin state
+from before its first configuration change stands in for the missing ones. A
+change is the first configuration change and every later change of the open
+state, the IPV valid bit or the IPV. An entry that repeats these of the
+entry before is no change, even when its octet budget differs. The judgment
+is therefore exact when the gate changed at most 11 times between the
+frame's arrival and its check. The minimum entry interval for this is 200
+ns: when every entry is shown for at least 200 ns, a frame checked within
+2.0 µs of its arrival is judged exactly. For example, a 1,518-byte frame
+takes 1.22 µs from its start character to its end on the wire, so a store-
+and-forward frame of that length at a gate with 200 ns entries meets about 7
+changes before its check. Note that an entry can be shown for less than its
+interval when the cycle ends inside it or a configuration change or phase
+step cuts it short. A frame checked after more than 11 changes, or checked
+16,384 ticks (52.4 µs) or more after its arrival, is judged by the oldest
+kept change. A change stays usable however long ago it was, so a gate that
+has not changed for seconds still judges every frame by its present state.
 
 Two latches close a gate until software clears them in ``SGATE_STATUS``:
 

@@ -99,18 +99,18 @@ changed for longer than the tick wraps keeps its present state. With the
 one-change history it had before, a gate unchanged for 2\ :sup:`31` ticks
 (6.9 s) would have judged frames by the state before its last change.
 
-Twelve records are enough for 200 ns entries. A change is shown at most
-3.2 ns after its time, so changes of 200 ns entries are at least 196.8 ns
-apart, and a frame checked within 2.0 µs of its capture has at most 11
-changes after its capture, which leaves the record at or before the capture
-in the history. A store-and-forward frame of 1,518 bytes is checked about
-1.3 µs after its capture. The history adds 32 x 12 x 23 = 8,832 flops, 384
-16-bit subtractions in the cycle-0 lookup and 12 in the age sweep.
-``make unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns
-entries, at every capture phase of its 1,000 ns cycle and with waits of 25,
-402, 431, 460 and 618 ticks before the check, and checks each against its
-model of the gate at the capture tick. It also checks frames 75,000 ticks
-after the last change of a gate, past the wrap of the 16-bit ticks.
+Twelve records are enough for 200 ns entries. A change is shown at most 3.2
+ns after its time, so changes of 200 ns entries are at least 196.8 ns apart,
+and a frame checked within 2.0 µs of its capture has at most 11 changes
+after its capture, which leaves the record at or before the capture in the
+history. A 1,518-byte frame alone takes 1.22 µs on the wire from its start
+character. The history adds 32 x 12 x 23 = 8,832 flops, 384 16-bit
+subtractions in the cycle-0 lookup and 12 in the age sweep. ``make
+unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
+at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
+460 and 618 ticks before the check, and checks each against its model of the
+gate at the capture tick. It also checks frames more than 70,000 ticks after the last
+change of a gate, past the wrap of the 16-bit ticks.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the

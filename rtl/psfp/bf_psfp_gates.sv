@@ -244,9 +244,7 @@ module bf_psfp_gates
   // Age sweep, one gate per cycle
   always_comb begin
     for (int k = 0; k < HistoryDepth; k++) begin
-      logic [HistoryTickW-1:0] age;
-      age = tick[HistoryTickW-1:0] - history[age_gate][k].tick;
-      age_old[k] = age[HistoryTickW-1-:2] != 2'b00;
+      age_old[k] = tick[HistoryTickW-1:0] - history[age_gate][k].tick >= HistoryTickW'(OldAge);
     end
   end
 
