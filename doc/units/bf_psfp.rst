@@ -109,8 +109,10 @@ subtractions in the cycle-0 lookup and 12 in the age sweep. ``make
 unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
 at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
 460 and 618 ticks before the check, and checks each against its model of the
-gate at the capture tick. It also checks frames more than 70,000 ticks after the last
-change of a gate, past the wrap of the 16-bit ticks.
+gate at the capture tick. Waits of 800 and 1,500 ticks pass 12 or more
+changes, and there the model takes the oldest of the 12 changes kept at the
+lookup. It also checks frames more than 70,000 ticks after the last change
+of a gate, past the wrap of the 16-bit ticks.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the

@@ -95,6 +95,7 @@ module tb_psfp_gate;
   int stat_short_drop = 0;
   int stat_short_pass = 0;
   int stat_long_pass = 0;
+  int stat_short_oldest = 0;
 
   beat_t expected_beat[$];
   longint expected_cycle[$];
@@ -459,6 +460,7 @@ module tb_psfp_gate;
     logic [31:0] rdata;
     logic error;
     longint short_wait[5] = '{25, 402, 431, 460, 618};
+    longint long_wait[2] = '{800, 1500};
     cycle = 0;
     errors = 0;
     checked = 0;
@@ -644,6 +646,44 @@ module tb_psfp_gate;
       end
     end
     $display("200 ns entries: %0d dropped, %0d passed", stat_short_drop, stat_short_pass);
+
+    // Waits of 2.56 and 4.8 us pass more than 11 changes of gate 7, and such
+    // a frame is judged by the oldest of the 12 changes kept at its lookup.
+    // Change j is at base + 200j ns and shows in the first tick at or after.
+    foreach (long_wait[w]) begin
+      longint first;
+      first = cycle + 4;
+      for (int n = 0; n < 625; n++) begin
+        beat_t  beat;
+        beat_t  want;
+        longint arrival;
+        longint judged;
+        longint newest;
+        longint captured;
+        arrival = first + 2 * n;
+        while (cycle + 1 < arrival + long_wait[w]) idle(1);
+        newest   = (phc_of(cycle) - gates[ShortGate].base) / 200;
+        captured = (phc_of(arrival) - gates[ShortGate].base) / 200;
+        judged   = arrival;
+        if (captured < newest - 11) begin
+          judged = ((gates[ShortGate].base + 200 * (newest - 11)) * 5 + 15) / 16;
+          stat_short_oldest++;
+        end
+        beat = '0;
+        beat.frame.sid_valid = 1'b1;
+        beat.frame.sid = stream_t'(ShortStream);
+        beat.frame.dest = dest_t'(3);
+        beat.frame.len_valid = 1'b1;
+        beat.frame.at_eof = 1'b1;
+        beat.frame.good = 1'b1;
+        beat.frame.len = len_t'(1514);
+        beat.frame.cap.tick = 32'(arrival);
+        want = model_frame(beat, judged);
+        drive(1'b1, beat, want);
+      end
+    end
+    $display("200 ns entries, long waits: %0d judged by the oldest change", stat_short_oldest);
+    if (stat_short_oldest != 1250) fail("long waits not judged by the oldest change");
     if (stat_short_drop < 1200 || stat_short_pass < 1800) fail("200 ns entries not all seen");
 
     // Gate 8 has not changed for more than 2^16 ticks when these frames
