@@ -121,6 +121,51 @@ the answer waits for cycle 7. Only one read can be outstanding, which
 ``bf_csr`` guarantees by sending one table command at a time. A read still
 waiting in cycle 6 would be answered with error.
 
+Area of the stream gates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measure ``bf_psfp_gates`` on its own at full size (32 gates of 16
+entries) with Yosys, the RAMs built from their behavioural model, so the
+lists count as flip-flops. The same script ran on the block before and after
+the change history was added:
+
+.. code-block:: none
+
+   read_slang -D SYNTHESIS rtl/pkg/bf_pkg.sv rtl/common/bf_ram_1r1w.sv rtl/sched/bf_gate_sequencer.sv rtl/sched/bf_gate_planner.sv rtl/sched/bf_gate_executor.sv rtl/sched/bf_gate_engine.sv rtl/psfp/bf_psfp_gates.sv --top bf_psfp_gates
+   synth -flatten -top bf_psfp_gates
+   stat
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - of which flip-flops
+   * - one-change history
+     - 509,958
+     - 137,533
+   * - history of 12 changes
+     - 561,240
+     - 144,674
+
+The history costs about 51,000 cells, most of them in the 384 subtractions
+of the cycle-0 lookup. Nearly all the rest is the 32 engines. Each keeps its
+two lists of 16 entries of 71 bits in flip-flops (72,704 bits for all 32,
+each list RAM being below the macro size), and each has its own sequencer,
+planner and executor with 64-bit adds, compares and a three-deep change
+queue.
+
+The area stays for now. A shared engine would hold all lists in one RAM of
+1,024 entries, which maps to macros, and sequence the lists of all gates
+through one planner. Every gate would still need its next change time and a
+64-bit compare against the look-ahead PHC, because the history stamps each
+change with the tick of the first cycle that shows it, and the Interface
+document promises that a stream gate changes in the first cycle at or after
+its time, like a transmission gate. That engine has to carry every list rule
+of the transmission gates (change time, cycle extension, hold after a phase
+step, the list swap) a second time for 32 gates, and it has not been written
+yet.
+
 Meter arithmetic
 ----------------
 
@@ -209,15 +254,16 @@ Verification
        of filter writes, against the testbench's own filter model
    * - ``psfp_gate``
      - ``make unit-psfp_gate``
-     - six gates against a model of the stream gate rules on a PHC of 3.2 ns
-       per cycle: admin state before the first change, open and closed
+     - nine gates against a model of the stream gate rules on a PHC of 3.2
+       ns per cycle: admin state before the first change, open and closed
        entries, IPV, octet budgets with and without their latch, the budget
        of a one-entry list restarting in every cycle, closed due
        to invalid receive, clearing the latches and the interrupt, frames
-       captured just before a change and checked after it, refused list
-       writes and configuration changes, list reads of both lists, per-gate
-       drop counts and their clear. Frames are otherwise kept 40 ns clear of
-       every change.
+       captured before one or two changes and checked after them, 200 ns
+       entries at every capture phase with waits up to 1,500 ticks, a change
+       older than the 16-bit tick wrap, refused list writes and
+       configuration changes, list reads of both lists, per-gate drop counts
+       and their clear. Random frames are kept 40 ns clear of every change.
    * - ``psfp_meter``
      - ``make unit-psfp_meter``
      - meters against an independent model of the Interface rules: bucket
