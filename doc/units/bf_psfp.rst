@@ -60,38 +60,59 @@ Stream gates
 ``bf_gate_engine`` of 16 entries, the engine that also runs the transmission
 gates. An engine entry carries 37 state bits: open, the IPV with its valid
 bit, and the 32-bit octet budget, so the IPV and the budget swap with the
-lists like the gate state does. In cycle 0 we compare the capture tick of the
-entering beat with the change tick of every gate and register, per gate,
-whether the frame sees the state before or after the last change. Cycle 1
-then selects the filter's gate and compares the octets left with L, which
-keeps the cycle short enough for the filter forwarding ahead of it. The
-octets left are reloaded from the engine's states when its entry tick moves,
-and a passing frame takes L in the cycle of its check. The entry tick is
-needed beside the change tick because a one-entry list, or a cycle shorter
-than entry 0, restarts its entry without any change of state or index. A
-frame captured before the entry tick is not charged.
+lists like the gate state does. Beside each engine we keep a change history,
+and in cycle 0 we look up in every gate's history what a frame of the
+entering beat's capture tick saw. Cycle 1 then selects the filter's gate and
+compares the octets left with L, which keeps the cycle short enough for the
+filter forwarding ahead of it. The octets left are reloaded from the
+engine's states when its entry tick moves, and a passing frame takes L in
+the cycle of its check. The entry tick is needed beside the history because
+a one-entry list, or a cycle shorter than entry 0, restarts its entry
+without any change of state or index. A frame captured before the entry
+tick is not charged.
 
-The history is one change deep. The engine keeps the 37 state bits it
-shows, the state shown before its last change, and the change tick (the
-first tick that showed the present state). A change is any change of the
-37 bits, so an entry that differs from the one before only in its IPV or
-budget counts as one, and an entry that repeats the states of the one
-before does not. A frame captured before the change tick sees the earlier
-state, any other frame the present one. When the gate changes twice or more
-between a frame's capture and its check, the frame therefore sees the state
-shown between the last two changes, not the state at its arrival. For
-example, with a gate that closes at t1 and opens again at t2, a frame
-captured open before t1 and checked after t2 sees closed. It is dropped,
-counted in ``CNT_STREAM_GATE`` and ``SGATE_DROPS``, and it sets the invalid
-receive latch where that is enabled, although the gate was open both at its
-arrival and at its check. The mirror case (closed, then open, then closed)
-passes a frame that arrived while the gate was closed, with the IPV of the
-open entry. The octet budget is not touched in either case, because the
-entry tick has moved past the frame's capture and such a frame is neither
-checked against a budget nor charged. The comparisons are differences of
-32-bit ticks, which stay correct while a frame waits less than 2\ :sup:`31`
-ticks (about 6.9 s). ``make unit-psfp_gate`` sends 100 frames of each of
-the two cases above.
+Change history
+~~~~~~~~~~~~~~
+
+A gate's history holds its last 12 changes, newest first. A change record
+has the view a frame gets (running, open, IPV valid and IPV, 6 bits), the
+low 16 bits of the tick of the first cycle that showed it, and an old flag.
+When the view the engine shows differs from the newest record, the records
+shift by one and the new view goes in front with the present tick. The
+octet budget is not part of the view, so an entry that differs from the one
+before only in its budget is no change. Running is taken one cycle late
+because the engine raises it one cycle before its states show the new list.
+After reset every record holds the not-running view and is old, so until
+the first configuration change every frame sees the admin state.
+
+The lookup takes, for every gate, the newest record that is old or whose
+tick is at or before the capture tick (the sign of the 16-bit difference).
+When no record qualifies, or the frame's capture is 2\ :sup:`14` ticks or
+more in the past, the oldest record is used. An age sweep visits one gate
+per cycle and sets the old flag of every record that is 2\ :sup:`14` ticks
+or older. A record that is not old is therefore less than
+2\ :sup:`14` + 32 ticks old, and a frame that is looked up is less than
+2\ :sup:`14` ticks old, so the two are less than 2\ :sup:`15` ticks apart
+and the 16-bit difference has the right sign. An old record lies before
+every frame that is looked up. The flag also means that a gate that has not
+changed for longer than the tick wraps keeps its present state. With the
+one-change history it had before, a gate unchanged for 2\ :sup:`31` ticks
+(6.9 s) would have judged frames by the state before its last change.
+
+Twelve records are enough for 200 ns entries. A change is shown at most 3.2
+ns after its time, so changes of 200 ns entries are at least 196.8 ns apart,
+and a frame checked within 2.0 µs of its capture has at most 11 changes
+after its capture, which leaves the record at or before the capture in the
+history. A 1,518-byte frame alone takes 1.22 µs on the wire from its start
+character. The history adds 32 x 12 x 23 = 8,832 flops, 384 16-bit
+subtractions in the cycle-0 lookup and 12 in the age sweep. ``make
+unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
+at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
+460 and 618 ticks before the check, and checks each against its model of the
+gate at the capture tick. Waits of 800 and 1,500 ticks pass 12 or more
+changes, and there the model takes the oldest of the 12 changes kept at the
+lookup. It also checks frames more than 70,000 ticks after the last change
+of a gate, past the wrap of the 16-bit ticks.
 
 A list write goes to the engine in cycle 1. A list read is held at the
 engine until it answers, which takes at most a few cycles because the
@@ -99,6 +120,51 @@ engine's planner and sequencer read its RAM only once in several cycles, and
 the answer waits for cycle 7. Only one read can be outstanding, which
 ``bf_csr`` guarantees by sending one table command at a time. A read still
 waiting in cycle 6 would be answered with error.
+
+Area of the stream gates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measure ``bf_psfp_gates`` on its own at full size (32 gates of 16
+entries) with Yosys, the RAMs built from their behavioural model, so the
+lists count as flip-flops. The same script ran on the block before and after
+the change history was added:
+
+.. code-block:: none
+
+   read_slang -D SYNTHESIS rtl/pkg/bf_pkg.sv rtl/common/bf_ram_1r1w.sv rtl/sched/bf_gate_sequencer.sv rtl/sched/bf_gate_planner.sv rtl/sched/bf_gate_executor.sv rtl/sched/bf_gate_engine.sv rtl/psfp/bf_psfp_gates.sv --top bf_psfp_gates
+   synth -flatten -top bf_psfp_gates
+   stat
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - of which flip-flops
+   * - one-change history
+     - 509,958
+     - 137,533
+   * - history of 12 changes
+     - 561,240
+     - 144,674
+
+The history costs about 51,000 cells, most of them in the 384 subtractions
+of the cycle-0 lookup. Nearly all the rest is the 32 engines. Each keeps its
+two lists of 16 entries of 71 bits in flip-flops (72,704 bits for all 32,
+each list RAM being below the macro size), and each has its own sequencer,
+planner and executor with 64-bit adds, compares and a three-deep change
+queue.
+
+The area stays for now. A shared engine would hold all lists in one RAM of
+1,024 entries, which maps to macros, and sequence the lists of all gates
+through one planner. Every gate would still need its next change time and a
+64-bit compare against the look-ahead PHC, because the history stamps each
+change with the tick of the first cycle that shows it, and the Interface
+document promises that a stream gate changes in the first cycle at or after
+its time, like a transmission gate. That engine has to carry every list rule
+of the transmission gates (change time, cycle extension, hold after a phase
+step, the list swap) a second time for 32 gates, and it has not been written
+yet.
 
 Meter arithmetic
 ----------------
@@ -188,15 +254,16 @@ Verification
        of filter writes, against the testbench's own filter model
    * - ``psfp_gate``
      - ``make unit-psfp_gate``
-     - six gates against a model of the stream gate rules on a PHC of 3.2 ns
-       per cycle: admin state before the first change, open and closed
+     - nine gates against a model of the stream gate rules on a PHC of 3.2
+       ns per cycle: admin state before the first change, open and closed
        entries, IPV, octet budgets with and without their latch, the budget
        of a one-entry list restarting in every cycle, closed due
        to invalid receive, clearing the latches and the interrupt, frames
-       captured just before a change and checked after it, refused list
-       writes and configuration changes, list reads of both lists, per-gate
-       drop counts and their clear. Frames are otherwise kept 40 ns clear of
-       every change.
+       captured before one or two changes and checked after them, 200 ns
+       entries at every capture phase with waits up to 1,500 ticks, a change
+       older than the 16-bit tick wrap, refused list writes and
+       configuration changes, list reads of both lists, per-gate drop counts
+       and their clear. Random frames are kept 40 ns clear of every change.
    * - ``psfp_meter``
      - ``make unit-psfp_meter``
      - meters against an independent model of the Interface rules: bucket
