@@ -1,15 +1,12 @@
 `verilator_config
 
-// The PHC, its look-ahead and the step pulse feed the gate lists, which are
-// not built yet; the local tick and its Gray code are used today
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_time_if.sv" -match "*'phc_ns'*"
+// Only the scheduler's bound checker reads the fractional nanoseconds of
+// the PHC, to measure its advance per cycle
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_time_if.sv" -match "*'phc_frac'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_time_if.sv" -match "*'phc_ahead_ns'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_time_if.sv" -match "*'step'*"
 
-// The length of a copy that ended with unknown length is for the credit
-// shaper, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_egress_if.sv" -match "*'copy_*"
+// The scheduler tells a copy of unknown length from its own queue entry at
+// dequeue, so the reader's flag for it has no load
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bf_egress_if.sv" -match "*'copy_unknown_len'*"
 
 // The edit stage writes whatever the MAC takes; a transmit side in reset
 // accepts and drops words, so the edit stage has no use for the status
