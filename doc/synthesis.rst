@@ -20,43 +20,61 @@ partitions, one Yosys process each:
    the slang frontend with ``BF_RAM_MACROS`` defined, so that every RAM
    wrapper over 4,096 bits becomes an array of register file tiles (see RAMs
    below).
-2. ``syn/split.tcl`` cuts the elaborated design into one design per
-   partition. A partition is one unit instance, except that the cell RAM of
-   ``bf_buf`` is a partition of its own. Slang names each elaborated module
-   after its instance (``bf_buf$bf_bridge.u_buf``), and the split renames a
-   partition's module to a plain name (``bf_buf``, ``bf_ram_1r1w_u_cells``)
-   so that the flow's make variables never carry a dollar sign. Inside each
-   design the other partitions are black boxes with their ports. The top
-   glue of ``bf_bridge`` is the last design.
-3. The flow's ``do-yosys`` step, that is the unchanged ``synth.tcl`` with
-   ``SYNTH_ARGS = -noabc``, synthesizes each design in its own flow variant
-   (``FLOW_VARIANT=part_<name>``, ``DESIGN_NAME=<name>``). ``SYNTH_JOBS``
-   designs run at once (two by default), largest first, and on a shared
-   machine a design only starts while ``SYNTH_MIN_FREE_GB`` (4) of memory are
-   free. A design whose elaborated input and configuration are unchanged since
-   its last synthesis is not synthesized again.
-4. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
-   Every module is defined exactly once, since a black box is not written.
-5. OpenSTA reads that netlist with the slow (``WC``) and fast (``BC``)
-   libraries, and ``syn/timing.tcl`` writes the slacks and paths.
-6. ``syn/report.py`` prints them. It fails when a report is missing or
-   incomplete, when a line cannot be parsed, when a clock has no timed path,
+2. ``syn/split.py`` merges the copies of each module and cuts the design into
+   partitions. Slang elaborates every instance into a module of its own,
+   named after the instance (``bf_edit_ctx$bf_bridge.u_edit.g_ctx[3].u_ctx``),
+   so the 16 egress contexts of ``bf_edit`` would otherwise be synthesized 16
+   times. Working from the leaves up, modules whose bodies are equal apart
+   from their name and Yosys' internal net numbers are merged into one, which
+   gets a plain name (``bf_edit_ctx_1``). Copies that differ in a parameter
+   stay apart and are numbered.
+3. A partition is the top, every unit, every merged module of a repeated
+   source module with at least 5,000 lines of elaborated RTLIL (port slices,
+   egress contexts, queue slices, gate engines, buffer writers and readers,
+   header extractors and the larger RAM arrays), and a single module of at
+   least 80,000 lines (the cell RAM array and the stream gates of
+   ``bf_psfp``). Modules of fewer than 100 lines, such as the RAM wrappers
+   around a tile array, are never partitions. Each partition becomes a design
+   of its own, with the partitions below it as black boxes with their ports.
+4. The flow's ``do-yosys`` step, that is the unchanged ``synth.tcl`` with
+   ``SYNTH_ARGS = -noabc``, synthesizes each partition once, in its own flow
+   variant (``FLOW_VARIANT=part_<name>``, ``DESIGN_NAME=<name>``), flattening
+   everything inside it. ``SYNTH_JOBS`` partitions run at once (two by
+   default), largest first, and a partition only starts while
+   ``SYNTH_MIN_FREE_GB`` (4) of memory are free. A partition whose design and
+   configuration are unchanged since its last synthesis is not synthesized
+   again.
+5. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
+   Every partition module is defined exactly once, since a black box is not
+   written, and the netlist keeps the hierarchy of the partitions.
+6. OpenSTA reads that netlist with the slow (``WC``) and fast (``BC``)
+   libraries, and ``syn/timing.tcl`` writes the slacks, the total negative
+   slack of each clock and the worst paths.
+7. ``syn/report.py`` prints them with the cells of each partition, of each
+   unit (its partitions multiplied by their instance counts) and the macros
+   by kind. It fails when a report or a section is missing or incomplete,
+   when a line cannot be parsed, when the instance counts of the stitched
+   netlist differ from those of the split, when a clock has no timed path,
    or when any slack is negative.
 
 The partitions depart from the stock flow, which synthesizes the whole
-design in one process, because that process does not finish in reasonable
-time on this design. One attempt spent about 45 minutes in the coarse steps,
-then 30 minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit``
-before it was stopped, at a peak of 7.3 GB on two cores. Each unit was
-already kept as a module of its own (``SYNTH_KEEP_MODULES``), so the
-partitions give the same hierarchy, and they spread the work over processes
-that run in parallel. The synthesis script and its options are the flow's.
+design in one process. That process does not finish in reasonable time on
+this design: one attempt spent about 45 minutes in the coarse steps, then 30
+minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit`` before
+it was stopped. Partitioning by unit alone was not enough either, because
+every unit still flattened all its copies, and two runs stopped with units
+in ABC after more than an hour. Merging the copies first means every unique
+module is synthesized once and the cell counts per module can be read from
+the report directly. Logic is not optimized across a partition boundary,
+so a constant on a partition's input port is not propagated into it. The
+synthesis script and its options are the flow's.
 
 Two settings of ``syn/config.mk`` differ from the flow's defaults. The flow
 takes ABC's delay target from the first ``-period`` in the SDC, which is a
 Tcl variable there, so ``ABC_CLOCK_PERIOD_IN_PS`` gives the core period
-directly. ``SYNTH_MEMORY_MAX_BITS`` is 8,192, because the clock-crossing
-FIFOs of the MACs are flop arrays of up to 64 x 111 bits.
+directly. ``SYNTH_MEMORY_MAX_BITS`` is 9,216, because the clock-crossing
+FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
+RAM read (16 x 576 bits) are flop arrays.
 
 Before placement the reset nets are single wires from the ports to every flop
 of their domain. Their delay is meaningless until the placer buffers them, so

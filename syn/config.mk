@@ -18,14 +18,10 @@ export ADDER_MAP_FILE     =
 export SYNTH_HIERARCHICAL ?= 0
 export VERILOG_DEFINES    ?= -D BF_RAM_MACROS
 
-# Units keep their own module, so that the cell count reads per unit. Slang
-# names each elaborated module after its instance.
-BRIDGE_UNITS = mac time parse fdb psfp frer sched buf qm edit csr
-export SYNTH_KEEP_MODULES = $(foreach unit,$(BRIDGE_UNITS),bf_$(unit)$$bf_bridge.u_$(unit))
-
-# The clock-crossing FIFOs of the MACs are flop arrays of up to 64 x 111
-# bits, which the check of memory size would otherwise refuse.
-export SYNTH_MEMORY_MAX_BITS = 8192
+# The clock-crossing FIFOs of the MACs (up to 64 x 111 bits) and the group
+# registers of the cell RAM read (16 x 576 bits) are flop arrays, which the
+# check of memory size would otherwise refuse.
+export SYNTH_MEMORY_MAX_BITS = 9216
 
 # ABC's delay target. The flow would take the first -period of the SDC, which
 # is a Tcl variable there, so ABC ran without a target.

@@ -66,9 +66,9 @@ for {set port 0} {$port < $ports} {incr port} {
 # FIFO data or a held word settles before the toggle covering it has passed
 # its two synchronizer stages. Hold has no meaning on them.
 set crossing_limit $core_period
-set sync_inputs [get_cells -hierarchical -filter "is_sequential == 1" *stage\[0\]*]
-set fifo_storage [get_cells -hierarchical -filter "is_sequential == 1" *fifo*storage*]
-set word_storage [get_cells -hierarchical -filter "is_sequential == 1" *crossing_word*]
+set sync_inputs [get_cells -hierarchical -filter "ref_name =~ *DFF*" *stage\[0\]*]
+set fifo_storage [get_cells -hierarchical -filter "ref_name =~ *DFF*" *fifo*storage*]
+set word_storage [get_cells -hierarchical -filter "ref_name =~ *DFF*" *crossing_word*]
 set_max_delay $crossing_limit -to $sync_inputs
 set_max_delay $crossing_limit -from $fifo_storage
 set_max_delay $crossing_limit -from $word_storage

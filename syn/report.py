@@ -10,7 +10,9 @@ SECTION = re.compile(r"^=== \\?(.+?) ===$")
 COUNT = re.compile(r"^\s+(\d+)\s+(-|[\d.]+(?:E[+-]\d+)?)(\s+)(\S+)$")
 AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\?(.+?)':\s+([\d.]+)$")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (\S+) (-?[\d.]+|none)$")
-CROSSINGS = re.compile(r"^crossings (\d+) (\d+)$")
+CROSSINGS = re.compile(r"^crossings (\d+) (\d+) (\d+)$")
+TNS = re.compile(r"^tns (WC|BC) (setup|hold) (\S+) (-?[\d.]+) (\d+)$")
+VIA = re.compile(r"^via (\d+) (\S+)$")
 PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
 CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
               "processes", "cells", "submodules"}
@@ -62,56 +64,84 @@ def parse_stat(path, module):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts", required=True, help="partition list of the split step")
-    parser.add_argument("--timing", required=True, help="timing report of syn/timing.tcl")
-    parser.add_argument("stats", nargs="+", help="synth_stat.txt of each partition and the top")
+    parser.add_argument("--timing", required=True, nargs=2,
+                        help="timing reports of syn/timing.tcl at WC and BC")
+    parser.add_argument("--stats", required=True, help="flow reports folder with part_<name>")
     args = parser.parse_args()
 
-    # Partitions, in the order of the stat files, then the top glue
-    parts = []
+    # Partitions: name, instances in the design, RTLIL lines, first instance
+    parts = {}
     for line in read(args.parts):
         fields = line.split()
-        if len(fields) != 2:
+        if len(fields) != 4 or not fields[1].isdigit():
             fail(f"unparsed line in {args.parts}: {line}")
-        parts.append(tuple(fields))
-    parts.append(("bf_bridge", "top"))
-    if len(parts) != len(args.stats):
-        fail(f"{len(parts)} partitions but {len(args.stats)} statistics files")
-    names = {name for name, _ in parts}
+        parts[fields[0]] = (int(fields[1]), fields[3])
+    if "bf_bridge" not in parts:
+        fail(f"no top in {args.parts}")
 
-    # Cells and macros
-    macro_kinds = {}
-    total_cells = total_macros = 0
-    total_area = 0.0
-    print(f"{'partition':<22} {'instance':<15} {'cells':>9} {'macros':>7} {'area um2':>10}")
-    for (name, path), stat in zip(parts, args.stats):
-        cells, types, area = parse_stat(stat, name)
-        macros = 0
-        boxes = 0
-        for kind, count in types.items():
-            if MACRO.match(kind):
-                macros += count
-                macro_kinds[kind] = macro_kinds.get(kind, 0) + count
-            elif kind in names:
-                boxes += count
-        cells -= macros + boxes
-        total_cells += cells
-        total_macros += macros
-        total_area += area
-        print(f"{name:<22} {path:<15} {cells:>9} {macros:>7} {area:>10.0f}")
-    print(f"{'total':<22} {'':<15} {total_cells:>9} {total_macros:>7} {total_area:>10.0f}")
+    # Cells of each partition alone, then with the partitions below it
+    local = {}
+    for name in parts:
+        cells, types, area = parse_stat(f"{args.stats}/part_{name}/synth_stat.txt", name)
+        macros = {kind: count for kind, count in types.items() if MACRO.match(kind)}
+        boxes = {kind: count for kind, count in types.items() if kind in parts}
+        local[name] = (cells - sum(macros.values()) - sum(boxes.values()), macros, boxes, area)
+    instances = {}
+
+    def count_instances(name, copies):
+        instances[name] = instances.get(name, 0) + copies
+        for child, count in local[name][2].items():
+            count_instances(child, copies * count)
+    count_instances("bf_bridge", 1)
+    total = {}
+
+    def roll_up(name):
+        if name not in total:
+            cells, macros, boxes, area = local[name]
+            macros = dict(macros)
+            for child, count in boxes.items():
+                child_cells, child_macros, child_area = roll_up(child)
+                cells += count * child_cells
+                area += count * child_area
+                for kind, number in child_macros.items():
+                    macros[kind] = macros.get(kind, 0) + count * number
+            total[name] = (cells, macros, area)
+        return total[name]
+    cells, macros, area = roll_up("bf_bridge")
+    for name, (count, _) in parts.items():
+        if instances.get(name) != count:
+            fail(f"partition {name} has {instances[name]} instances, the split found {count}")
+
+    print(f"{'partition':<22} {'instances':>9} {'cells each':>10} {'macros each':>11}  first instance")
+    for name, (count, path) in parts.items():
+        print(f"{name:<22} {count:>9} {local[name][0]:>10} {sum(local[name][1].values()):>11}  {path}")
     print()
-    for kind in sorted(macro_kinds):
-        print(f"macros {kind}: {macro_kinds[kind]}")
+    print(f"{'unit':<22} {'cells':>10} {'macros':>7} {'area um2':>10}")
+    units = sorted(local["bf_bridge"][2], key=lambda unit: -total[unit][0])
+    for unit in units:
+        print(f"{unit:<22} {total[unit][0]:>10} {sum(total[unit][1].values()):>7} {total[unit][2]:>10.0f}")
+    print(f"{'top glue':<22} {local['bf_bridge'][0]:>10} {sum(local['bf_bridge'][1].values()):>7} "
+          f"{local['bf_bridge'][3]:>10.0f}")
+    print(f"{'total':<22} {cells:>10} {sum(macros.values()):>7} {area:>10.0f}")
+    print()
+    for kind in sorted(macros):
+        print(f"macros {kind}: {macros[kind]}")
     print()
 
     # Slack per clock and the worst paths
-    lines = read(args.timing)
-    if not lines or lines[-1] != "end":
-        fail(f"{args.timing} is incomplete")
+    sources = " ".join(args.timing)
+    lines = []
+    for path in args.timing:
+        text = read(path)
+        if not text or text[-1] != "end":
+            fail(f"{path} is incomplete")
+        lines += text[:-1]
     slacks = []
+    totals = {}
     paths = []
+    vias = {}
     crossings = None
-    for line in lines[:-1]:
+    for line in lines:
         match = CROSSINGS.match(line)
         if match:
             crossings = tuple(int(group) for group in match.groups())
@@ -120,36 +150,50 @@ def main():
         if match:
             slacks.append(match.groups())
             continue
+        match = TNS.match(line)
+        if match:
+            totals[match.groups()[:3]] = match.groups()[3:]
+            continue
         match = PATH.match(line)
         if match:
             paths.append(match.groups())
             continue
-        fail(f"unparsed line in {args.timing}: {line}")
+        match = VIA.match(line)
+        if match:
+            vias.setdefault(int(match.group(1)), []).append(match.group(2))
+            continue
+        fail(f"unparsed line in {sources}: {line}")
     if not slacks:
-        fail(f"no slack lines in {args.timing}")
+        fail(f"no slack lines in {sources}")
     if crossings is None or 0 in crossings:
-        fail(f"the SDC found no synchronizer inputs or no FIFO storage ({args.timing})")
+        fail(f"the SDC found no synchronizer inputs or no FIFO storage ({sources})")
     print(f"crossing exceptions: {crossings[0]} synchronizer input flops, "
-          f"{crossings[1]} FIFO storage flops")
+          f"{crossings[1]} FIFO storage flops, {crossings[2]} held word flops")
     print()
 
     negative = []
     missing = 0
-    print(f"{'corner':<6} {'check':<6} {'clock':<17} {'worst slack ps':>14}")
+    print(f"{'corner':<6} {'check':<6} {'clock':<17} {'worst slack ps':>14} {'TNS ps':>12} "
+          f"{'failing':>8}")
     for corner, check, clock, value in slacks:
+        if (corner, check, clock) not in totals:
+            fail(f"no total negative slack for {corner} {check} {clock} in {sources}")
+        total, failing = totals[(corner, check, clock)]
         if value == "none":
             missing += 1
         elif float(value) < 0:
             negative.append(f"{corner} {check} {clock} {value}")
-        print(f"{corner:<6} {check:<6} {clock:<17} {value:>14}")
+        print(f"{corner:<6} {check:<6} {clock:<17} {value:>14} {float(total):>12.1f} {failing:>8}")
     print()
     for corner, check in (("WC", "setup"), ("BC", "hold")):
         selected = [path for path in paths if path[:2] == (corner, check)]
         if not selected:
-            fail(f"no {check} paths at {corner} in {args.timing}")
+            fail(f"no {check} paths at {corner} in {sources}")
         print(f"twenty worst {check} paths at {corner} (slack ps, levels, clock, start -> end):")
-        for path in selected:
+        for rank, path in enumerate(selected):
             print(f"  {float(path[2]):8.1f} {int(path[3]):4d}  {path[6]:<16} {path[4]} -> {path[5]}")
+            if check == "setup":
+                print(f"{'':33}via {' '.join(vias.get(rank, [])) or '-'}")
         print()
 
     if missing:

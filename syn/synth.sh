@@ -20,11 +20,6 @@ SYNTH_MIN_FREE_GB=${SYNTH_MIN_FREE_GB:-4}
 OPENSTA=${OPENSTA:-sta}
 PYTHON=${PYTHON:-python3}
 
-# Partitions: the eleven units, and inside bf_buf the cell RAM, whose tile
-# array and read mux are a third of all cells (doc/synthesis.rst)
-PARTITIONS=${SYNTH_PARTITIONS:-"u_buf.u_cells u_buf u_edit u_mac u_sched u_qm u_fdb u_psfp \
-  u_frer u_parse u_csr u_time"}
-
 flow_make() {
   make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" \
     WORK_HOME="$SYNTH_DIR" NUM_CORES="$SYNTH_CORES" VERILOG_TOP_PARAMS="$SYNTH_PARAMS" "$@"
@@ -58,26 +53,24 @@ stamp "canonicalize"
 flow_make "$results/base/1_1_yosys_canonicalize.rtlil" > "$SYNTH_DIR/flow.log" 2>&1 ||
   fail "canonicalize (see $SYNTH_DIR/flow.log)"
 
-# 2. One design per partition, the others black boxes in it. The split is
-# not run again while its input is older, and a partition is not
-# synthesized again while its design and the configuration are unchanged.
+# 2. Copies of a module are merged into one, and the design is cut into one
+# design per partition with the partitions below it as black boxes. The
+# split is not run again while its input and script are older.
 canonical=$results/base/1_1_yosys_canonicalize.rtlil
-if [ "$SYNTH_DIR/parts.txt" -nt "$canonical" ] && [ "$(cat "$SYNTH_DIR/parts.list" 2>/dev/null)" = "$PARTITIONS" ]; then
+if [ "$SYNTH_DIR/parts.txt" -nt "$canonical" ] && [ "$SYNTH_DIR/parts.txt" -nt "$here/split.py" ]; then
   stamp "split is up to date"
 else
   stamp "split"
-  rm -f "$SYNTH_DIR/parts.txt"
-  CANONICAL=$canonical PARTITIONS="$PARTITIONS" PART_ROOT=$results PART_LIST=$SYNTH_DIR/parts.txt.new \
-    yosys -q -l "$SYNTH_DIR/split.log" -c "$here/split.tcl" > /dev/null 2>&1 ||
-    fail "split (see $SYNTH_DIR/split.log)"
-  mv "$SYNTH_DIR/parts.txt.new" "$SYNTH_DIR/parts.txt"
-  echo "$PARTITIONS" > "$SYNTH_DIR/parts.list"
+  "$PYTHON" "$here/split.py" --input "$canonical" --root "$results" --list "$SYNTH_DIR/parts.txt" \
+    > "$SYNTH_DIR/split.log" 2>&1 || fail "split (see $SYNTH_DIR/split.log)"
 fi
 
 # 3. The flow's synthesis script on each partition, SYNTH_JOBS at a time,
-# largest first (the list above is in that order, the top glue is last)
-stamp "synthesis of $(wc -l < "$SYNTH_DIR/parts.txt") partitions and the top, $SYNTH_JOBS at a time"
-names="$(cut -d' ' -f1 "$SYNTH_DIR/parts.txt") bf_bridge"
+# largest first (the split writes them in that order, the top last). A
+# partition is not synthesized again while its design and the configuration
+# are unchanged.
+stamp "synthesis of $(wc -l < "$SYNTH_DIR/parts.txt") partitions, $SYNTH_JOBS at a time"
+names=$(cut -d' ' -f1 "$SYNTH_DIR/parts.txt")
 export -f flow_make stamp wait_memory
 export root SYNTH_DIR SYNTH_MIN_FREE_GB SYNTH_CORES SYNTH_PARAMS FLOW_HOME results
 # shellcheck disable=SC2016
@@ -91,7 +84,7 @@ printf '%s\n' $names | xargs -P "$SYNTH_JOBS" -I{} bash -c '
   rm -f "$part/input.md5"
   wait_memory
   stamp "  start {}"
-  if flow_make do-yosys FLOW_VARIANT=part_{} DESIGN_NAME={} SYNTH_KEEP_MODULES= \
+  if flow_make do-yosys FLOW_VARIANT=part_{} DESIGN_NAME={} \
       > "$SYNTH_DIR/flow_{}.log" 2>&1; then
     echo "$input" > "$part/input.md5"
     stamp "  done {} ($(grep -h "^Elapsed time" "$SYNTH_DIR/logs/asap7/bf_bridge/part_{}/1_2_yosys.log" | tail -1))"
@@ -111,18 +104,16 @@ for name in $names; do
 done
 cp "$root/syn/constraints.sdc" "$results/base/1_2_yosys.sdc"
 
-# 5. Static timing of the whole netlist at both corners
-stamp "timing"
-wc_libs=$(flow_make print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-bc_libs=$(flow_make print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
-NETLIST=$netlist SDC=$root/syn/constraints.sdc WC_LIBS="$wc_libs" BC_LIBS="$bc_libs" \
-  REPORT=$SYNTH_DIR/timing.rpt "$OPENSTA" -no_splash -exit "$here/timing.tcl" \
-  > "$SYNTH_DIR/timing.log" 2>&1 || fail "timing (see $SYNTH_DIR/timing.log)"
+# 5. Static timing of the whole netlist, at each corner in its own run
+for corner in WC BC; do
+  stamp "timing $corner"
+  libs=$(flow_make print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p")
+  NETLIST=$netlist SDC=$root/syn/constraints.sdc CORNER=$corner LIBS="$libs" \
+    REPORT=$SYNTH_DIR/timing_$corner.rpt "$OPENSTA" -no_splash -exit "$here/timing.tcl" \
+    > "$SYNTH_DIR/timing_$corner.log" 2>&1 || fail "timing at $corner (see $SYNTH_DIR/timing_$corner.log)"
+done
 stamp "report"
 
 # 6. Report
-stats=""
-for name in $names; do
-  stats="$stats $SYNTH_DIR/reports/$base/part_$name/synth_stat.txt"
-done
-"$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --timing "$SYNTH_DIR/timing.rpt" $stats
+"$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --stats "$SYNTH_DIR/reports/$base" \
+  --timing "$SYNTH_DIR/timing_WC.rpt" "$SYNTH_DIR/timing_BC.rpt"

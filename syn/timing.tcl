@@ -1,12 +1,12 @@
-# Static timing of the synthesized netlist at the slow and fast corners.
-# Run by make synth with NETLIST, SDC, WC_LIBS, BC_LIBS and REPORT set.
+# Static timing of the synthesized netlist at one corner. Run by make synth
+# with NETLIST, SDC, CORNER (WC or BC), LIBS and REPORT set.
 
-define_corners WC BC
-foreach lib $::env(WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(BC_LIBS) {
-  read_liberty -corner BC $lib
+# One corner per run, because the whole netlist at two corners needs more
+# memory than a shared machine has
+set corner $::env(CORNER)
+define_corners $corner
+foreach lib $::env(LIBS) {
+  read_liberty -corner $corner $lib
 }
 read_verilog $::env(NETLIST)
 link_design bf_bridge
@@ -31,60 +31,84 @@ proc logic_levels {path} {
 set report [open $::env(REPORT) w]
 
 # Crossing cells the SDC found, which must not be none
-puts $report [format "crossings %d %d" [llength $sync_inputs] [llength $fifo_storage]]
+puts $report [format "crossings %d %d %d" [llength $sync_inputs] [llength $fifo_storage] \
+  [llength $word_storage]]
 
-# Worst slack per capture clock and corner, over every path group (the
-# crossings with a data-path limit form a group of their own)
-foreach corner {WC BC} {
-  foreach {check delay} {setup max hold min} {
-    foreach clock [get_clocks *] {
-      set name [get_name $clock]
-      set worst ""
-      foreach path [find_timing_paths -path_delay $delay -corner $corner -to $clock \
-          -group_path_count 1 -endpoint_path_count 1] {
-        set slack [get_property $path slack]
-        if {$worst eq "" || $slack < $worst} {
-          set worst $slack
-        }
-      }
-      if {$worst eq ""} {
-        puts $report "slack $corner $check $name none"
-      } else {
-        puts $report [format "slack %s %s %s %.1f" $corner $check $name $worst]
+# Worst slack per capture clock, over every path group (the crossings with a
+# data-path limit form a group of their own), and the total negative slack
+# over the clock's failing endpoints
+foreach {check delay} {setup max hold min} {
+  foreach clock [get_clocks *] {
+    set name [get_name $clock]
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -to $clock \
+        -group_path_count 1 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
       }
     }
+    if {$worst eq ""} {
+      puts $report "slack $corner $check $name none"
+    } else {
+      puts $report [format "slack %s %s %s %.1f" $corner $check $name $worst]
+    }
+
+    set total 0.0
+    set failing 0
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -to $clock \
+        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set total [expr {$total + [get_property $path slack]}]
+      incr failing
+    }
+    puts $report [format "tns %s %s %s %.1f %d" $corner $check $name $total $failing]
   }
 }
 
-# Twenty worst endpoints for setup at the slow corner and hold at the fast one
-foreach {corner check delay} {WC setup max BC hold min} {
+# Twenty worst paths for setup at the slow corner and hold at the fast one,
+# one per pair of start and end bus, since the bits of one bus share a path
+foreach {check delay} [dict get {WC {setup max} BC {hold min}} $corner] {
   set paths {}
   foreach path [find_timing_paths -path_delay $delay -corner $corner \
-      -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
+      -group_path_count 400 -endpoint_path_count 1 -sort_by_slack] {
     lappend paths [list [get_property $path slack] $path]
   }
   set count 0
+  set seen {}
   foreach entry [lsort -real -index 0 $paths] {
     if {$count == 20} {
       break
     }
     set path [lindex $entry 1]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set key [regsub -all {\[\d+\]} "$start $end" {}]
+    if {[dict exists $seen $key]} {
+      continue
+    }
+    dict set seen $key 1
     puts $report [format "path %s %s %.1f %d %s %s %s" $corner $check \
-      [lindex $entry 0] [logic_levels $path] \
-      [get_full_name [get_property $path startpoint]] \
-      [get_full_name [get_property $path endpoint]] \
+      [lindex $entry 0] [logic_levels $path] $start $end \
       [get_name [get_property $path endpoint_clock]]]
+    # Named nets on the way, which are the ports of kept modules and a few
+    # registers, as the mapped nets of ABC carry no RTL name
+    if {$check eq "setup"} {
+      foreach point [get_property $path points] {
+        set net [[get_property $point pin] net]
+        if {$net ne "NULL" && ![regexp {(^|/)_\d+_$} [set net [get_full_name $net]]]} {
+          puts $report [format "via %d %s" $count $net]
+        }
+      }
+    }
     incr count
   }
 }
 
 # Full reports of the worst paths, for the reader
-foreach corner {WC BC} {
-  report_checks -path_delay max -corner $corner -group_path_count 5 -endpoint_path_count 1 \
-    -fields {fanout cap slew} -digits 1 > $::env(REPORT).$corner.setup
-  report_checks -path_delay min -corner $corner -group_path_count 5 -endpoint_path_count 1 \
-    -digits 1 > $::env(REPORT).$corner.hold
-}
+report_checks -path_delay max -corner $corner -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $::env(REPORT).setup
+report_checks -path_delay min -corner $corner -group_path_count 5 -endpoint_path_count 1 \
+  -digits 1 > $::env(REPORT).hold
 
 puts $report "end"
 close $report
