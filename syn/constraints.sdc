@@ -1,38 +1,60 @@
-# Clocks, clock crossings and port delays of bf_bridge (times in ps)
+# Clocks, clock crossings and port delays of bf_bridge (times in ps). The
+# same file constrains a unit timed alone, whose core clock port is clk.
 
 set core_period  3200
 set xgmii_period 6400
 set ports        8
+set top [expr {[llength [get_ports -quiet clk_core]] == 1}]
+set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 
 # Clocks
-create_clock -name clk_core -period $core_period [get_ports clk_core]
-for {set port 0} {$port < $ports} {incr port} {
+create_clock -name clk_core -period $core_period [get_ports [expr {$top ? "clk_core" : "clk"}]]
+set group_args [list -group [get_clocks clk_core]]
+for {set port 0} {$xgmii && $port < $ports} {incr port} {
   create_clock -name xgmii_rx_clk_$port -period $xgmii_period [get_ports "xgmii_rx_clk\[$port\]"]
   create_clock -name xgmii_tx_clk_$port -period $xgmii_period [get_ports "xgmii_tx_clk\[$port\]"]
+  lappend group_args -group [get_clocks xgmii_rx_clk_$port]
+  lappend group_args -group [get_clocks xgmii_tx_clk_$port]
 }
 
 # The seventeen clocks have no phase relation. The groups allow paths, so
 # that a crossing without an exception below is still timed against the
 # clock edges and shows up instead of being cut silently.
-set group_args [list -group [get_clocks clk_core]]
-for {set port 0} {$port < $ports} {incr port} {
-  lappend group_args -group [get_clocks xgmii_rx_clk_$port]
-  lappend group_args -group [get_clocks xgmii_tx_clk_$port]
-}
 set_clock_groups -asynchronous -allow_paths -name clock_domains {*}$group_args
 
 # Core ports. Every AXI input is launched by an external flop on clk_core
 # and every output is captured by one, with board and package delay.
-set core_inputs [get_ports {rst_core s_axis_tdata* s_axis_tkeep* s_axis_tlast s_axis_tvalid
-  m_axis_tready s_axil_awaddr* s_axil_awvalid s_axil_wdata* s_axil_wstrb* s_axil_wvalid
-  s_axil_bready s_axil_araddr* s_axil_arvalid s_axil_rready}]
-set core_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast
-  m_axis_tvalid s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready
-  s_axil_rdata* s_axil_rresp* s_axil_rvalid irq pps_out}]
-set_input_delay  -max 1000 -clock clk_core $core_inputs
-set_input_delay  -min  100 -clock clk_core $core_inputs
-set_output_delay -max 1000 -clock clk_core $core_outputs
-set_output_delay -min -100 -clock clk_core $core_outputs
+if {$top} {
+  set core_inputs [get_ports {rst_core s_axis_tdata* s_axis_tkeep* s_axis_tlast s_axis_tvalid
+    m_axis_tready s_axil_awaddr* s_axil_awvalid s_axil_wdata* s_axil_wstrb* s_axil_wvalid
+    s_axil_bready s_axil_araddr* s_axil_arvalid s_axil_rready}]
+  set core_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast
+    m_axis_tvalid s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready
+    s_axil_rdata* s_axil_rresp* s_axil_rvalid irq pps_out}]
+  set_input_delay  -max 1000 -clock clk_core $core_inputs
+  set_input_delay  -min  100 -clock clk_core $core_inputs
+  set_output_delay -max 1000 -clock clk_core $core_outputs
+  set_output_delay -min -100 -clock clk_core $core_outputs
+} else {
+  # A path between two units gets half a core period in each
+  set budget [expr {$core_period / 2}]
+  set core_inputs {}
+  set core_outputs {}
+  foreach port [all_inputs] {
+    if {![string match clk [get_name $port]] && ![string match xgmii_* [get_name $port]]} {
+      lappend core_inputs $port
+    }
+  }
+  foreach port [all_outputs] {
+    if {![string match xgmii_* [get_name $port]]} {
+      lappend core_outputs $port
+    }
+  }
+  set_input_delay  -max $budget -clock clk_core $core_inputs
+  set_input_delay  -min 0 -clock clk_core $core_inputs
+  set_output_delay -max $budget -clock clk_core $core_outputs
+  set_output_delay -min 0 -clock clk_core $core_outputs
+}
 
 # XGMII ports, each on its own clock. The packed per-port buses are flat
 # vectors in the netlist, so port p owns bits 64p to 64p+63 of the data.
@@ -44,7 +66,7 @@ proc port_bits {name first count} {
   return $bits
 }
 
-for {set port 0} {$port < $ports} {incr port} {
+for {set port 0} {$xgmii && $port < $ports} {incr port} {
   set rx_inputs [get_ports [concat [port_bits xgmii_rx_rst $port 1] \
     [port_bits xgmii_rxd [expr {64 * $port}] 64] [port_bits xgmii_rxc [expr {8 * $port}] 8]]]
   set tx_inputs [get_ports [port_bits xgmii_tx_rst $port 1]]

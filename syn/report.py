@@ -64,8 +64,8 @@ def parse_stat(path, module):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts", required=True, help="partition list of the split step")
-    parser.add_argument("--timing", required=True, nargs=2,
-                        help="timing reports of syn/timing.tcl at WC and BC")
+    parser.add_argument("--timing", required=True, nargs="+",
+                        help="timing reports of syn/timing.tcl, every unit at WC and BC")
     parser.add_argument("--stats", required=True, help="flow reports folder with part_<name>")
     args = parser.parse_args()
 
@@ -128,72 +128,85 @@ def main():
         print(f"macros {kind}: {macros[kind]}")
     print()
 
-    # Slack per clock and the worst paths
-    sources = " ".join(args.timing)
-    lines = []
-    for path in args.timing:
-        text = read(path)
-        if not text or text[-1] != "end":
-            fail(f"{path} is incomplete")
-        lines += text[:-1]
-    slacks = []
+    # Slack per clock and the worst paths, over the timing runs of all units
+    worst = {}
     totals = {}
     paths = []
-    vias = {}
-    crossings = None
-    for line in lines:
-        match = CROSSINGS.match(line)
-        if match:
-            crossings = tuple(int(group) for group in match.groups())
-            continue
-        match = SLACK.match(line)
-        if match:
-            slacks.append(match.groups())
-            continue
-        match = TNS.match(line)
-        if match:
-            totals[match.groups()[:3]] = match.groups()[3:]
-            continue
-        match = PATH.match(line)
-        if match:
-            paths.append(match.groups())
-            continue
-        match = VIA.match(line)
-        if match:
-            vias.setdefault(int(match.group(1)), []).append(match.group(2))
-            continue
-        fail(f"unparsed line in {sources}: {line}")
-    if not slacks:
-        fail(f"no slack lines in {sources}")
-    if crossings is None or 0 in crossings:
-        fail(f"the SDC found no synchronizer inputs or no FIFO storage ({sources})")
-    print(f"crossing exceptions: {crossings[0]} synchronizer input flops, "
-          f"{crossings[1]} FIFO storage flops, {crossings[2]} held word flops")
+    crossings = {}
+    for source in args.timing:
+        lines = read(source)
+        if not lines or lines[-1] != "end":
+            fail(f"{source} is incomplete")
+        found = None
+        path = None
+        for line in lines[:-1]:
+            match = CROSSINGS.match(line)
+            if match:
+                found = tuple(int(group) for group in match.groups())
+                continue
+            match = SLACK.match(line)
+            if match:
+                corner, check, clock, value = match.groups()
+                key = (corner, check, clock)
+                if value != "none" and (worst.get(key) is None or float(value) < worst[key]):
+                    worst[key] = float(value)
+                else:
+                    worst.setdefault(key, None)
+                continue
+            match = TNS.match(line)
+            if match:
+                key = match.groups()[:3]
+                total, failing = totals.get(key, (0.0, 0))
+                totals[key] = (total + float(match.group(4)), failing + int(match.group(5)))
+                continue
+            match = PATH.match(line)
+            if match:
+                path = list(match.groups()) + [[]]
+                paths.append(path)
+                continue
+            match = VIA.match(line)
+            if match and path is not None:
+                path[-1].append(match.group(2))
+                continue
+            fail(f"unparsed line in {source}: {line}")
+        if found is None or not worst:
+            fail(f"no crossing count or no slack in {source}")
+        corner = next(line.split()[1] for line in lines if line.startswith("slack "))
+        crossings[corner] = tuple(map(sum, zip(found, crossings.get(corner, (0, 0, 0)))))
+    for corner in ("WC", "BC"):
+        if corner not in crossings or 0 in crossings[corner]:
+            fail(f"the SDC found no synchronizer inputs, FIFO storage or held words at {corner}")
+    print(f"crossing exceptions: {crossings['WC'][0]} synchronizer input flops, "
+          f"{crossings['WC'][1]} FIFO storage flops, {crossings['WC'][2]} held word flops")
     print()
 
     negative = []
     missing = 0
     print(f"{'corner':<6} {'check':<6} {'clock':<17} {'worst slack ps':>14} {'TNS ps':>12} "
           f"{'failing':>8}")
-    for corner, check, clock, value in slacks:
-        if (corner, check, clock) not in totals:
-            fail(f"no total negative slack for {corner} {check} {clock} in {sources}")
-        total, failing = totals[(corner, check, clock)]
-        if value == "none":
+    for key in sorted(worst, key=lambda key: (key[0] != "WC", key[1], key[2])):
+        corner, check, clock = key
+        total, failing = totals.get(key, (None, None))
+        if total is None:
+            fail(f"no total negative slack for {corner} {check} {clock}")
+        value = worst[key]
+        if value is None:
             missing += 1
-        elif float(value) < 0:
+        elif value < 0:
             negative.append(f"{corner} {check} {clock} {value}")
-        print(f"{corner:<6} {check:<6} {clock:<17} {value:>14} {float(total):>12.1f} {failing:>8}")
+        shown = "none" if value is None else f"{value:.1f}"
+        print(f"{corner:<6} {check:<6} {clock:<17} {shown:>14} {total:>12.1f} {failing:>8}")
     print()
     for corner, check in (("WC", "setup"), ("BC", "hold")):
-        selected = [path for path in paths if path[:2] == (corner, check)]
+        selected = sorted((path for path in paths if path[:2] == [corner, check]),
+                          key=lambda path: float(path[2]))[:20]
         if not selected:
-            fail(f"no {check} paths at {corner} in {sources}")
+            fail(f"no {check} paths at {corner}")
         print(f"twenty worst {check} paths at {corner} (slack ps, levels, clock, start -> end):")
-        for rank, path in enumerate(selected):
+        for path in selected:
             print(f"  {float(path[2]):8.1f} {int(path[3]):4d}  {path[6]:<16} {path[4]} -> {path[5]}")
             if check == "setup":
-                print(f"{'':33}via {' '.join(vias.get(rank, [])) or '-'}")
+                print(f"{'':33}via {' '.join(path[7]) or '-'}")
         print()
 
     if missing:

@@ -91,6 +91,7 @@ def main():
     parser.add_argument("--input", required=True, help="canonical RTLIL of the flow")
     parser.add_argument("--root", required=True, help="results folder of the flow")
     parser.add_argument("--list", required=True, help="partition list to write")
+    parser.add_argument("--units", required=True, help="partitions of each unit, to write")
     parser.add_argument("--min-lines", type=int, default=5000,
                         help="flat RTLIL size from which a repeated module is a partition")
     args = parser.parse_args()
@@ -214,6 +215,18 @@ def main():
             path = members[part][0].split("$", 1)[1] if part != TOP else "top"
             listing.write(f"{rename[part]} {count[part]} {lines} {path}\n")
     os.replace(args.list + ".new", args.list)
+
+    # Each unit instance with the partitions of its subtree, for timing
+    with open(args.units, "w") as listing:
+        for line in modules[TOP][1]:
+            match = CELL.match(line)
+            if match and match.group(1) in classes:
+                unit = classes[match.group(1)]
+                below = [unit]
+                for name in below:
+                    below += [box for box in contents[name][1] if box not in below]
+                instance = line.split()[2].lstrip("\\")
+                listing.write(f"{instance} {' '.join(rename[name] for name in below)}\n")
 
 
 if __name__ == "__main__":

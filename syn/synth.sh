@@ -62,7 +62,7 @@ if [ "$SYNTH_DIR/parts.txt" -nt "$canonical" ] && [ "$SYNTH_DIR/parts.txt" -nt "
 else
   stamp "split"
   "$PYTHON" "$here/split.py" --input "$canonical" --root "$results" --list "$SYNTH_DIR/parts.txt" \
-    > "$SYNTH_DIR/split.log" 2>&1 || fail "split (see $SYNTH_DIR/split.log)"
+    --units "$SYNTH_DIR/units.txt" > "$SYNTH_DIR/split.log" 2>&1 || fail "split (see $SYNTH_DIR/split.log)"
 fi
 
 # 3. The flow's synthesis script on each partition, SYNTH_JOBS at a time,
@@ -104,16 +104,35 @@ for name in $names; do
 done
 cp "$root/syn/constraints.sdc" "$results/base/1_2_yosys.sdc"
 
-# 5. Static timing of the whole netlist, at each corner in its own run
+# 5. Static timing, unit by unit and one corner at a time, two units at
+# once. The whole netlist, near five million cells, needs more memory in
+# OpenSTA than the machine can spare, so every unit is linked on its own and
+# a path between two units is checked against half a core period on each side.
+stamp "timing"
 for corner in WC BC; do
-  stamp "timing $corner"
-  libs=$(flow_make print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p")
-  NETLIST=$netlist SDC=$root/syn/constraints.sdc CORNER=$corner LIBS="$libs" \
-    REPORT=$SYNTH_DIR/timing_$corner.rpt "$OPENSTA" -no_splash -exit "$here/timing.tcl" \
-    > "$SYNTH_DIR/timing_$corner.log" 2>&1 || fail "timing at $corner (see $SYNTH_DIR/timing_$corner.log)"
+  flow_make print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p" > "$SYNTH_DIR/libs_$corner"
 done
+mkdir -p "$SYNTH_DIR/timing"
+rm -f "$SYNTH_DIR"/timing/*.rpt
+export OPENSTA here
+# shellcheck disable=SC2016
+cut -d' ' -f1 "$SYNTH_DIR/units.txt" | xargs -P 2 -I{} bash -c '
+  set -o pipefail
+  parts=$(grep "^{} " "$SYNTH_DIR/units.txt" | cut -d" " -f2-)
+  top=${parts%% *}
+  for name in $parts; do
+    cat "$results/part_$name/1_2_yosys.v"
+  done > "$SYNTH_DIR/timing/{}.v"
+  for corner in WC BC; do
+    stamp "  {} $corner"
+    NETLIST=$SYNTH_DIR/timing/{}.v TOP=$top PREFIX={} SDC=$root/syn/constraints.sdc CORNER=$corner \
+      LIBS="$(cat "$SYNTH_DIR/libs_$corner")" REPORT=$SYNTH_DIR/timing/{}_$corner.rpt \
+      "$OPENSTA" -no_splash -exit "$here/timing.tcl" > "$SYNTH_DIR/timing/{}_$corner.log" 2>&1 ||
+      { stamp "  FAILED timing of {} at $corner"; exit 1; }
+  done'
+[ $? -eq 0 ] || fail "timing (see $SYNTH_DIR/steps.log)"
 stamp "report"
 
 # 6. Report
 "$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --stats "$SYNTH_DIR/reports/$base" \
-  --timing "$SYNTH_DIR/timing_WC.rpt" "$SYNTH_DIR/timing_BC.rpt"
+  --timing "$SYNTH_DIR"/timing/*.rpt

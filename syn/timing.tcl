@@ -1,22 +1,22 @@
-# Static timing of the synthesized netlist at one corner. Run by make synth
-# with NETLIST, SDC, CORNER (WC or BC), LIBS and REPORT set.
+# Static timing of one unit of the synthesized netlist at one corner. Run by
+# make synth with NETLIST, TOP (the unit's module), PREFIX (its instance),
+# SDC, CORNER (WC or BC), LIBS and REPORT set.
 
-# One corner per run, because the whole netlist at two corners needs more
-# memory than a shared machine has
+# One corner per run, to halve the memory of the arrival times
 set corner $::env(CORNER)
 define_corners $corner
 foreach lib $::env(LIBS) {
   read_liberty -corner $corner $lib
 }
 read_verilog $::env(NETLIST)
-link_design bf_bridge
+link_design $::env(TOP)
 read_sdc $::env(SDC)
 
 # Before placement the reset nets are single unbuffered wires to every flop
 # of their domain, and their delay means nothing until the placer has built
 # their trees. We time data pins only, so paths from the reset ports are
 # left out here and timed after placement.
-set_false_path -from [get_ports {rst_core xgmii_rx_rst* xgmii_tx_rst*}]
+set_false_path -from [get_ports -quiet {rst rst_core xgmii_rx_rst* xgmii_tx_rst*}]
 
 proc logic_levels {path} {
   set levels 0
@@ -80,8 +80,8 @@ foreach {check delay} [dict get {WC {setup max} BC {hold min}} $corner] {
       break
     }
     set path [lindex $entry 1]
-    set start [get_full_name [get_property $path startpoint]]
-    set end [get_full_name [get_property $path endpoint]]
+    set start $::env(PREFIX)/[get_full_name [get_property $path startpoint]]
+    set end $::env(PREFIX)/[get_full_name [get_property $path endpoint]]
     set key [regsub -all {\[\d+\]} "$start $end" {}]
     if {[dict exists $seen $key]} {
       continue
@@ -96,7 +96,7 @@ foreach {check delay} [dict get {WC {setup max} BC {hold min}} $corner] {
       foreach point [get_property $path points] {
         set net [[get_property $point pin] net]
         if {$net ne "NULL" && ![regexp {(^|/)_\d+_$} [set net [get_full_name $net]]]} {
-          puts $report [format "via %d %s" $count $net]
+          puts $report [format "via %d %s/%s" $count $::env(PREFIX) $net]
         }
       }
     }
