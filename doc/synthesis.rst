@@ -47,9 +47,10 @@ partitions, one Yosys process each:
 5. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
    Every partition module is defined exactly once, since a black box is not
    written, and the netlist keeps the hierarchy of the partitions.
-6. OpenSTA reads that netlist with the slow (``WC``) and fast (``BC``)
-   libraries, and ``syn/timing.tcl`` writes the slacks, the total negative
-   slack of each clock and the worst paths.
+6. OpenSTA times the netlist one unit at a time, at the slow (``WC``) and
+   the fast (``BC``) corner in separate runs, two units at once.
+   ``syn/timing.tcl`` writes the slacks, the total negative slack of each
+   clock and the worst paths of each run.
 7. ``syn/report.py`` prints them with the cells of each partition, of each
    unit (its partitions multiplied by their instance counts) and the macros
    by kind. It fails when a report or a section is missing or incomplete,
@@ -75,6 +76,18 @@ Tcl variable there, so ``ABC_CLOCK_PERIOD_IN_PS`` gives the core period
 directly. ``SYNTH_MEMORY_MAX_BITS`` is 9,216, because the clock-crossing
 FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
 RAM read (16 x 576 bits) are flop arrays.
+
+The whole netlist cannot be timed in one OpenSTA run on the shared machine.
+At 4.75 million cells it needs about 14 GB (a first attempt was stopped at
+11 GB while still linking), so every unit is linked and timed alone with its
+child partitions. The SDC then sees the unit's ports: ``clk`` is ``clk_core``,
+the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
+every other input and output gets a maximum delay of half a core period
+(1,600 ps) and a minimum of 0. A path from one unit to another passes when
+each half fits its budget, which is sufficient but not necessary, so a unit
+port can show a failure that the whole netlist would not have. A
+combinational path from a unit input to a unit output always fails this way.
+The top level itself holds three tie cells and no path.
 
 Before placement the reset nets are single wires from the ports to every flop
 of their domain. Their delay is meaningless until the placer buffers them, so
@@ -186,8 +199,8 @@ select and the sense amplifiers are inside the macro.
 Timing risks
 ------------
 
-No slack figure exists yet, so these paths are known only from reading the
-RTL. The cell RAM and the frame status RAMs of ``bf_buf`` have been
+These were the risks known from reading the RTL before the first timing
+report. The cell RAM and the frame status RAMs of ``bf_buf`` have been
 restructured for the core clock:
 
 - The cell RAM read registers the first level of its row mux. With
@@ -198,7 +211,9 @@ restructured for the core clock:
   output register, so the maximum SDU compare, the drop decision and the
   cell count of a free start at a flop.
 
-These paths remain to be checked once a timing report exists:
+These paths were to be checked once a timing report existed. The results
+below answer the first one for the status RAMs but not yet for the cell
+RAM, whose paths are hidden behind the worse ones:
 
 - The cell RAM read address is chosen from the 17 readers by the wheel and
   drives the address pins of all 2,304 tiles in the same cycle, and the
@@ -213,45 +228,207 @@ These paths remain to be checked once a timing report exists:
 Results
 -------
 
-No full-size run of ``make synth`` has finished yet, so there is no slack
-figure. The first partitioned run shared an overloaded machine (load 25 to
-38 on eight cores, memory pressure above 90 %), where every process got about
-a quarter of a core. It ran for 75 minutes and was then cut off with seven
-of thirteen designs still in ABC and two not started. The designs that
-finished gave these counts. A second run on the merged design, on a quieter
-machine with tests running beside it, gave the same counts for the cell RAM
-(10 minutes) and ``bf_buf`` (18 minutes), finished ``bf_edit``, and was
-stopped with ``bf_mac``, ``bf_sched`` and ``bf_qm`` in ABC and six designs
-and the top not started.
+One full-size ``make synth`` has finished, on the design as it stood before
+the timing fixes, with ``SYNTH_JOBS=4`` on a shared eight-core machine (load
+12 to 18). The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
+(19 minutes, most of it in ABC) and the cell RAM array (14 minutes), and the
+timing of all units at both corners took 8 minutes. No partition needed more
+than 1.2 GB and no timing run more than 4.2 GB.
+
+.. list-table:: Cells per unit, with every copy of its partitions counted
+   :header-rows: 1
+
+   * - unit
+     - standard cells
+     - ``fakeregfile_128x64`` macros
+   * - ``bf_mac``
+     - 1,422,016
+     - 0
+   * - ``bf_psfp``
+     - 1,285,176
+     - 32
+   * - ``bf_buf``
+     - 608,924
+     - 2,624
+   * - ``bf_parse``
+     - 404,526
+     - 256
+   * - ``bf_sched``
+     - 339,474
+     - 48
+   * - ``bf_qm``
+     - 297,391
+     - 1,092
+   * - ``bf_csr``
+     - 176,609
+     - 128
+   * - ``bf_edit``
+     - 115,104
+     - 0
+   * - ``bf_fdb``
+     - 52,201
+     - 100
+   * - ``bf_time``
+     - 37,599
+     - 32
+   * - ``bf_frer``
+     - 11,699
+     - 20
+   * - total
+     - 4,750,722
+     - 4,332
+
+The other two macro kinds are not used. The largest single partitions are
+the cell RAM array (231,181 cells and 2,304 macros), ``bf_csr`` (176,609),
+the MAC port slice (158,252 cells, eight copies) and ``bf_parse`` without its
+header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
+21,797 cells each plus 15,398 in their executor.
+
+.. list-table:: Worst slack, total negative slack and failing endpoints, in ps
+   :header-rows: 1
+
+   * - clock
+     - corner
+     - setup WNS
+     - setup TNS (endpoints)
+     - hold WNS
+     - hold TNS (endpoints)
+   * - ``clk_core``
+     - WC
+     - -3,219,920
+     - -30,504,416,353 (233,864)
+     - -17.4
+     - -75,391 (4,357)
+   * - ``clk_core``
+     - BC
+     - -10,763,905
+     - -89,531,093,475 (215,173)
+     - -26.9
+     - -35,144 (4,422)
+   * - each ``xgmii_rx_clk_<p>``
+     - WC
+     - 1,558.4
+     - 0
+     - 76.0
+     - 0
+   * - each ``xgmii_rx_clk_<p>``
+     - BC
+     - 1,581.3
+     - 0
+     - 37.6
+     - 0
+   * - each ``xgmii_tx_clk_<p>``
+     - WC
+     - 1,129.0
+     - 0
+     - -112.2
+     - -8,081 (72)
+   * - each ``xgmii_tx_clk_<p>``
+     - BC
+     - 1,581.3
+     - 0
+     - -156.8
+     - -11,289 (72)
+
+The eight ports give the same figures. The core clock figures are dominated
+by nets that synthesis leaves unbuffered. Yosys does not build buffer trees,
+and the flow only does so during placement, so a net that drives thousands of
+pins has a slew far outside the library tables and a delay of microseconds.
+These delays only say that a net must be buffered, and the fast corner
+extrapolates them worse than the slow one. Setting a maximum fanout and
+running the resizer of OpenROAD on the unplaced netlist was tried on
+``bf_fdb``. It resized 27 cells and inserted no buffer, so it was not added
+to the flow.
+
+The worst setup path of each unit at the slow corner, with the largest fanout
+on it and the arrival time at the input of that net:
 
 .. list-table::
    :header-rows: 1
 
-   * - design
-     - standard cells
-     - macros
-     - wall time (CPU time)
-   * - cell RAM (``u_buf.u_cells``)
-     - 263,749
-     - 2,304 ``fakeregfile_128x64``
-     - 48 min (9 min)
-   * - ``bf_buf`` without the cell RAM
-     - 342,292
-     - 320 ``fakeregfile_128x64``
-     - about 80 min
+   * - unit
+     - slack
+     - path
+     - largest fanout
+     - arrival before it
+   * - ``bf_buf``
+     - -3,219,920
+     - ``g_writer[14].write_ready``, slot arbiter (``write_take``),
+       ``g_writer[2].retire_valid``, ``status_waddr``, write mask of the
+       ``u_status_front`` tiles, 45 levels
+     - 8,195
+     - 1,811
    * - ``bf_fdb``
-     - 36,978
-     - 100 ``fakeregfile_128x64``
-     - 6 min (1.5 min)
+     - -46,879
+     - ``beat_in.beat[837]`` (unit input) to the write mask of the
+       ``u_static`` and ``u_vlan`` tiles
+     - 499
+     - 1,621
+   * - ``bf_qm``
+     - -11,340
+     - ``u_refcount.stage_update`` through the write mask of the count RAM to
+       the free queue of ``u_refcount``, 17 levels
+     - 257
+     - 3,327
+   * - ``bf_parse``
+     - -5,418
+     - ``u_sid.s2_beat`` to the write address of the way RAMs
+     - 256
+     - 364
    * - ``bf_frer``
-     - 11,764
-     - 20 ``fakeregfile_128x64``
-     - 1.5 min (0.4 min)
-   * - ``bf_edit`` with the prefix-count chunk stage
-     - 193,826
+     - -3,904
+     - ``init_busy`` to the write mask and address of ``u_gen`` and ``u_rec``
+     - 84
+     - 2,373
+   * - ``bf_sched``
+     - -1,073
+     - ``time_base.tick`` (unit input) through ``u_port`` (``may_start``) and
+       ``u_select`` to ``egress[0].deq_class``, 27 levels (up to 48 levels
+       into ``backlog_*`` and ``sending`` of ``u_port``)
+     - 63
+     - none above 63
+   * - ``bf_edit``
+     - -354
+     - ``tx[16].ready`` to ``eg[16].ready``, combinational through the host
+       egress context
+     - 10
      - none
-     - 23 min (17 min), second run
+   * - ``bf_psfp``
+     - 276.8
+     - ``u_filter`` read row to the meter operand ``u_meter.op1``
+     - 25
+     - 1,945
+   * - ``bf_time``
+     - 646.1
+     - ``regs.addr`` (unit input) to ``u_regs.rx_latency``
+     - 10
+     - none
+   * - ``bf_csr``
+     - 1,023.0
+     - ``mgmt_done.beat`` (unit input) to ``u_global.table_data``
+     - 10
+     - none
+   * - ``bf_mac``
+     - 2,111.0
+     - ``u_event_fifo`` storage of a port slice, in the crossing group
+     - 10
+     - none
 
-The cell RAM's read mux and write fan-out alone are a quarter of a million
-cells, 2,304 macros and ABC's longest job, which is the mux cost stated
-above. The elaboration counts 4,220 ``fakeregfile_128x64`` tiles in all.
+Read this way, the RAM write controls are the main problem. Every tile array
+shares one write address, mask and enable across all its tiles, so each of
+those nets fans out to every tile, and in ``bf_buf``, ``bf_fdb``,
+``bf_frer`` and ``bf_qm`` they are driven by logic that already uses half a
+cycle or more. The status write of ``bf_buf`` and the count RAM write of
+``bf_qm`` fail on logic depth alone, before any fanout. The scheduler's
+selection is 27 to 48 levels deep from the local tick and only passes if the
+tick leaves a flop early in the cycle. The hold failures are the XGMII
+transmit outputs, which leave a flop straight to the port against the
+-200 ps minimum output delay, and unit inputs, whose 0 ps minimum delay at a
+unit port is pessimistic, into RAM enables and flops. None of these paths
+has been fixed yet, so ``make synth`` fails on negative slack.
+
+The twenty worst paths of every run, one per pair of start and end bus, are
+in the output of ``make synth``. The crossing exceptions of the SDC matched
+2,808 first-stage flops, 212,128 FIFO storage flops and 288 held-word flops,
+all in ``bf_mac``. The elaborated design has 1,408 synchronized bits, and the
+difference to 2,808 has not been explained yet.
