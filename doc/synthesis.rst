@@ -430,5 +430,10 @@ has been fixed yet, so ``make synth`` fails on negative slack.
 The twenty worst paths of every run, one per pair of start and end bus, are
 in the output of ``make synth``. The crossing exceptions of the SDC matched
 2,808 first-stage flops, 212,128 FIFO storage flops and 288 held-word flops,
-all in ``bf_mac``. The elaborated design has 1,408 synchronized bits, and the
-difference to 2,808 has not been explained yet.
+all in ``bf_mac``. The elaborated design has only 1,408 synchronized bits,
+because Yosys maps the two stages of a ``bf_sync`` (``stage[0]`` and
+``stage[1]``) to one register named ``stage[0]`` of twice the width. The
+pattern therefore also selects the second stage, so the hold check between
+the two stages of every synchronizer is removed and its setup check is the
+3,200 ps limit. Both stages sit on one clock, so the setup limit equals the
+period, but the hold check is lost.
