@@ -129,11 +129,20 @@ crossing then gets an exception:
 
 These paths get a maximum data-path delay of 3,200 ps, one core period, so
 that the bits of a Gray pointer arrive within one period of the faster clock
-of any pair and FIFO data settles before the pointer that covers it. Their
-hold check is removed, because two unrelated clocks have no hold relation. A
-crossing without an exception stays timed against the clock edges, which
-catches one that was added without a synchronizer only when it misses that
-relation. A structural clock-crossing check is not part of this flow.
+of any pair and FIFO data settles before the pointer that covers it. The
+hold check is removed on every path between two different clocks, because
+unrelated clocks have no hold relation, and is kept on every path within one
+clock. A crossing without an exception keeps its setup check against the
+clock edges, which catches one that was added without a synchronizer only
+when it misses that relation. A structural clock-crossing check is not part
+of this flow.
+
+Yosys maps both stages of a ``bf_sync`` (``stage[0]`` and ``stage[1]``) to
+one register named ``stage[0]`` of twice the width, so the name pattern of
+the first stage also selects the second. The path between the two stages
+then has the 3,200 ps limit for setup, which is tighter than the XGMII
+period, and keeps its hold check, since the hold exceptions go by clock pair
+and not by cell.
 
 Every input of a domain has a maximum delay of 1,000 ps (core) or 2,000 ps
 (XGMII) and a minimum delay of 100 ps or 200 ps from its clock edge. Every
@@ -429,11 +438,7 @@ has been fixed yet, so ``make synth`` fails on negative slack.
 
 The twenty worst paths of every run, one per pair of start and end bus, are
 in the output of ``make synth``. The crossing exceptions of the SDC matched
-2,808 first-stage flops, 212,128 FIFO storage flops and 288 held-word flops,
-all in ``bf_mac``. The elaborated design has only 1,408 synchronized bits,
-because Yosys maps the two stages of a ``bf_sync`` (``stage[0]`` and
-``stage[1]``) to one register named ``stage[0]`` of twice the width. The
-pattern therefore also selects the second stage, so the hold check between
-the two stages of every synchronizer is removed and its setup check is the
-3,200 ps limit. Both stages sit on one clock, so the setup limit equals the
-period, but the hold check is lost.
+2,808 flops of synchronizer stages (both stages, see Constraints), 212,128
+FIFO storage flops and 288 held-word flops, all in ``bf_mac``. The figures
+above were taken with an earlier form of the SDC that removed the hold check
+on the synchronizer cells themselves, and so also between their two stages.

@@ -86,7 +86,7 @@ for {set port 0} {$xgmii && $port < $ports} {incr port} {
 # relation, so they get a data-path limit of one core period instead: the
 # bits of a Gray pointer then land within one period of the faster clock, and
 # FIFO data or a held word settles before the toggle covering it has passed
-# its two synchronizer stages. Hold has no meaning on them.
+# its two synchronizer stages.
 set crossing_limit $core_period
 set sync_inputs [get_cells -hierarchical -filter "ref_name =~ *DFF*" *stage\[0\]*]
 set fifo_storage [get_cells -hierarchical -filter "ref_name =~ *DFF*" *fifo*storage*]
@@ -94,6 +94,15 @@ set word_storage [get_cells -hierarchical -filter "ref_name =~ *DFF*" *crossing_
 set_max_delay $crossing_limit -to $sync_inputs
 set_max_delay $crossing_limit -from $fifo_storage
 set_max_delay $crossing_limit -from $word_storage
-set_false_path -hold -to $sync_inputs
-set_false_path -hold -from $fifo_storage
-set_false_path -hold -from $word_storage
+
+# Hold has no meaning between two unrelated clocks, so it is removed per pair
+# of clocks rather than per cell. Yosys maps both stages of a bf_sync to one
+# register named stage[0], and the path between the stages keeps its hold
+# check this way.
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if {[get_name $launch] ne [get_name $capture]} {
+      set_false_path -hold -from $launch -to $capture
+    }
+  }
+}
