@@ -20,43 +20,74 @@ partitions, one Yosys process each:
    the slang frontend with ``BF_RAM_MACROS`` defined, so that every RAM
    wrapper over 4,096 bits becomes an array of register file tiles (see RAMs
    below).
-2. ``syn/split.tcl`` cuts the elaborated design into one design per
-   partition. A partition is one unit instance, except that the cell RAM of
-   ``bf_buf`` is a partition of its own. Slang names each elaborated module
-   after its instance (``bf_buf$bf_bridge.u_buf``), and the split renames a
-   partition's module to a plain name (``bf_buf``, ``bf_ram_1r1w_u_cells``)
-   so that the flow's make variables never carry a dollar sign. Inside each
-   design the other partitions are black boxes with their ports. The top
-   glue of ``bf_bridge`` is the last design.
-3. The flow's ``do-yosys`` step, that is the unchanged ``synth.tcl`` with
-   ``SYNTH_ARGS = -noabc``, synthesizes each design in its own flow variant
-   (``FLOW_VARIANT=part_<name>``, ``DESIGN_NAME=<name>``). ``SYNTH_JOBS``
-   designs run at once (two by default), largest first, and on a shared
-   machine a design only starts while ``SYNTH_MIN_FREE_GB`` (4) of memory are
-   free. A design whose elaborated input and configuration are unchanged since
-   its last synthesis is not synthesized again.
-4. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
-   Every module is defined exactly once, since a black box is not written.
-5. OpenSTA reads that netlist with the slow (``WC``) and fast (``BC``)
-   libraries, and ``syn/timing.tcl`` writes the slacks and paths.
-6. ``syn/report.py`` prints them. It fails when a report is missing or
-   incomplete, when a line cannot be parsed, when a clock has no timed path,
+2. ``syn/split.py`` merges the copies of each module and cuts the design into
+   partitions. Slang elaborates every instance into a module of its own,
+   named after the instance (``bf_edit_ctx$bf_bridge.u_edit.g_ctx[3].u_ctx``),
+   so the 16 egress contexts of ``bf_edit`` would otherwise be synthesized 16
+   times. Working from the leaves up, modules whose bodies are equal apart
+   from their name and Yosys' internal net numbers are merged into one, which
+   gets a plain name (``bf_edit_ctx_1``). Copies that differ in a parameter
+   stay apart and are numbered.
+3. A partition is the top, every unit, every merged module of a repeated
+   source module with at least 5,000 lines of elaborated RTLIL (port slices,
+   egress contexts, queue slices, gate engines, buffer writers and readers,
+   header extractors and the larger RAM arrays), and a single module of at
+   least 80,000 lines (the cell RAM array and the stream gates of
+   ``bf_psfp``). Modules of fewer than 100 lines, such as the RAM wrappers
+   around a tile array, are never partitions. Each partition becomes a design
+   of its own, with the partitions below it as black boxes with their ports.
+4. The flow's ``do-yosys`` step, that is the unchanged ``synth.tcl`` with
+   ``SYNTH_ARGS = -noabc``, synthesizes each partition once, in its own flow
+   variant (``FLOW_VARIANT=part_<name>``, ``DESIGN_NAME=<name>``), flattening
+   everything inside it. ``SYNTH_JOBS`` partitions run at once (two by
+   default), largest first, and a partition only starts while
+   ``SYNTH_MIN_FREE_GB`` (4) of memory are free. A partition whose design and
+   configuration are unchanged since its last synthesis is not synthesized
+   again.
+5. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
+   Every partition module is defined exactly once, since a black box is not
+   written, and the netlist keeps the hierarchy of the partitions.
+6. OpenSTA times the netlist one unit at a time, at the slow (``WC``) and
+   the fast (``BC``) corner in separate runs, two units at once.
+   ``syn/timing.tcl`` writes the slacks, the total negative slack of each
+   clock and the worst paths of each run.
+7. ``syn/report.py`` prints them with the cells of each partition, of each
+   unit (its partitions multiplied by their instance counts) and the macros
+   by kind. It fails when a report or a section is missing or incomplete,
+   when a line cannot be parsed, when the instance counts of the stitched
+   netlist differ from those of the split, when a clock has no timed path,
    or when any slack is negative.
 
 The partitions depart from the stock flow, which synthesizes the whole
-design in one process, because that process does not finish in reasonable
-time on this design. One attempt spent about 45 minutes in the coarse steps,
-then 30 minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit``
-before it was stopped, at a peak of 7.3 GB on two cores. Each unit was
-already kept as a module of its own (``SYNTH_KEEP_MODULES``), so the
-partitions give the same hierarchy, and they spread the work over processes
-that run in parallel. The synthesis script and its options are the flow's.
+design in one process. That process does not finish in reasonable time on
+this design: one attempt spent about 45 minutes in the coarse steps, then 30
+minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit`` before
+it was stopped. Partitioning by unit alone was not enough either, because
+every unit still flattened all its copies, and two runs stopped with units
+in ABC after more than an hour. Merging the copies first means every unique
+module is synthesized once and the cell counts per module can be read from
+the report directly. Logic is not optimized across a partition boundary,
+so a constant on a partition's input port is not propagated into it. The
+synthesis script and its options are the flow's.
 
 Two settings of ``syn/config.mk`` differ from the flow's defaults. The flow
 takes ABC's delay target from the first ``-period`` in the SDC, which is a
 Tcl variable there, so ``ABC_CLOCK_PERIOD_IN_PS`` gives the core period
-directly. ``SYNTH_MEMORY_MAX_BITS`` is 8,192, because the clock-crossing
-FIFOs of the MACs are flop arrays of up to 64 x 111 bits.
+directly. ``SYNTH_MEMORY_MAX_BITS`` is 9,216, because the clock-crossing
+FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
+RAM read (16 x 576 bits) are flop arrays.
+
+The whole netlist cannot be timed in one OpenSTA run on the shared machine.
+At 4.75 million cells it needs about 14 GB (a first attempt was stopped at
+11 GB while still linking), so every unit is linked and timed alone with its
+child partitions. The SDC then sees the unit's ports: ``clk`` is ``clk_core``,
+the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
+every other input and output gets a maximum delay of half a core period
+(1,600 ps) and a minimum of 0. A path from one unit to another passes when
+each half fits its budget, which is sufficient but not necessary, so a unit
+port can show a failure that the whole netlist would not have. A
+combinational path from a unit input to a unit output always fails this way.
+The top level itself holds three tie cells and no path.
 
 Before placement the reset nets are single wires from the ports to every flop
 of their domain. Their delay is meaningless until the placer buffers them, so
@@ -98,11 +129,20 @@ crossing then gets an exception:
 
 These paths get a maximum data-path delay of 3,200 ps, one core period, so
 that the bits of a Gray pointer arrive within one period of the faster clock
-of any pair and FIFO data settles before the pointer that covers it. Their
-hold check is removed, because two unrelated clocks have no hold relation. A
-crossing without an exception stays timed against the clock edges, which
-catches one that was added without a synchronizer only when it misses that
-relation. A structural clock-crossing check is not part of this flow.
+of any pair and FIFO data settles before the pointer that covers it. The
+hold check is removed on every path between two different clocks, because
+unrelated clocks have no hold relation, and is kept on every path within one
+clock. A crossing without an exception keeps its setup check against the
+clock edges, which catches one that was added without a synchronizer only
+when it misses that relation. A structural clock-crossing check is not part
+of this flow.
+
+Yosys maps both stages of a ``bf_sync`` (``stage[0]`` and ``stage[1]``) to
+one register named ``stage[0]`` of twice the width, so the name pattern of
+the first stage also selects the second. The path between the two stages
+then has the 3,200 ps limit for setup, which is tighter than the XGMII
+period, and keeps its hold check, since the hold exceptions go by clock pair
+and not by cell.
 
 Every input of a domain has a maximum delay of 1,000 ps (core) or 2,000 ps
 (XGMII) and a minimum delay of 100 ps or 200 ps from its clock edge. Every
@@ -168,8 +208,8 @@ select and the sense amplifiers are inside the macro.
 Timing risks
 ------------
 
-No slack figure exists yet, so these paths are known only from reading the
-RTL. The cell RAM and the frame status RAMs of ``bf_buf`` have been
+These were the risks known from reading the RTL before the first timing
+report. The cell RAM and the frame status RAMs of ``bf_buf`` have been
 restructured for the core clock:
 
 - The cell RAM read registers the first level of its row mux. With
@@ -180,7 +220,9 @@ restructured for the core clock:
   output register, so the maximum SDU compare, the drop decision and the
   cell count of a free start at a flop.
 
-These paths remain to be checked once a timing report exists:
+These paths were to be checked once a timing report existed. The results
+below answer the first one for the status RAMs but not yet for the cell
+RAM, whose paths are hidden behind the worse ones:
 
 - The cell RAM read address is chosen from the 17 readers by the wheel and
   drives the address pins of all 2,304 tiles in the same cycle, and the
@@ -195,45 +237,208 @@ These paths remain to be checked once a timing report exists:
 Results
 -------
 
-No full-size run of ``make synth`` has finished yet, so there is no slack
-figure. The first partitioned run shared an overloaded machine (load 25 to
-38 on eight cores, memory pressure above 90 %), where every process got about
-a quarter of a core. It ran for 75 minutes and was then cut off with seven
-of thirteen designs still in ABC and two not started. The designs that
-finished gave these counts. A second run on the merged design, on a quieter
-machine with tests running beside it, gave the same counts for the cell RAM
-(10 minutes) and ``bf_buf`` (18 minutes), finished ``bf_edit``, and was
-stopped with ``bf_mac``, ``bf_sched`` and ``bf_qm`` in ABC and six designs
-and the top not started.
+One full-size ``make synth`` has finished, on the design as it stood before
+the timing fixes, with ``SYNTH_JOBS=4`` on a shared eight-core machine (load
+12 to 18). The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
+(19 minutes, most of it in ABC) and the cell RAM array (14 minutes), and the
+timing of all units at both corners took 8 minutes. No partition needed more
+than 1.2 GB and no timing run more than 4.2 GB.
+
+.. list-table:: Cells per unit, with every copy of its partitions counted
+   :header-rows: 1
+
+   * - unit
+     - standard cells
+     - ``fakeregfile_128x64`` macros
+   * - ``bf_mac``
+     - 1,422,016
+     - 0
+   * - ``bf_psfp``
+     - 1,285,176
+     - 32
+   * - ``bf_buf``
+     - 608,924
+     - 2,624
+   * - ``bf_parse``
+     - 404,526
+     - 256
+   * - ``bf_sched``
+     - 339,474
+     - 48
+   * - ``bf_qm``
+     - 297,391
+     - 1,092
+   * - ``bf_csr``
+     - 176,609
+     - 128
+   * - ``bf_edit``
+     - 115,104
+     - 0
+   * - ``bf_fdb``
+     - 52,201
+     - 100
+   * - ``bf_time``
+     - 37,599
+     - 32
+   * - ``bf_frer``
+     - 11,699
+     - 20
+   * - total
+     - 4,750,722
+     - 4,332
+
+The other two macro kinds are not used. The largest single partitions are
+the cell RAM array (231,181 cells and 2,304 macros), ``bf_csr`` (176,609),
+the MAC port slice (158,252 cells, eight copies) and ``bf_parse`` without its
+header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
+21,797 cells each plus 15,398 in their executor.
+
+.. list-table:: Worst slack, total negative slack and failing endpoints, in ps
+   :header-rows: 1
+
+   * - clock
+     - corner
+     - setup WNS
+     - setup TNS (endpoints)
+     - hold WNS
+     - hold TNS (endpoints)
+   * - ``clk_core``
+     - WC
+     - -3,219,920
+     - -30,504,416,353 (233,864)
+     - -17.4
+     - -75,391 (4,357)
+   * - ``clk_core``
+     - BC
+     - -10,763,905
+     - -89,531,093,475 (215,173)
+     - -26.9
+     - -35,144 (4,422)
+   * - each ``xgmii_rx_clk_<p>``
+     - WC
+     - 1,558.4
+     - 0
+     - 76.0
+     - 0
+   * - each ``xgmii_rx_clk_<p>``
+     - BC
+     - 1,581.3
+     - 0
+     - 37.6
+     - 0
+   * - each ``xgmii_tx_clk_<p>``
+     - WC
+     - 1,129.0
+     - 0
+     - -112.2
+     - -8,081 (72)
+   * - each ``xgmii_tx_clk_<p>``
+     - BC
+     - 1,581.3
+     - 0
+     - -156.8
+     - -11,289 (72)
+
+The eight ports give the same figures. The core clock figures are dominated
+by nets that synthesis leaves unbuffered. Yosys does not build buffer trees,
+and the flow only does so during placement, so a net that drives thousands of
+pins has a slew far outside the library tables and a delay of microseconds.
+These delays only say that a net must be buffered, and the fast corner
+extrapolates them worse than the slow one. Setting a maximum fanout and
+running the resizer of OpenROAD on the unplaced netlist was tried on
+``bf_fdb``. It resized 27 cells and inserted no buffer, so it was not added
+to the flow.
+
+The worst setup path of each unit at the slow corner, with the largest fanout
+on it and the arrival time at the input of that net:
 
 .. list-table::
    :header-rows: 1
 
-   * - design
-     - standard cells
-     - macros
-     - wall time (CPU time)
-   * - cell RAM (``u_buf.u_cells``)
-     - 263,749
-     - 2,304 ``fakeregfile_128x64``
-     - 48 min (9 min)
-   * - ``bf_buf`` without the cell RAM
-     - 342,292
-     - 320 ``fakeregfile_128x64``
-     - about 80 min
+   * - unit
+     - slack
+     - path
+     - largest fanout
+     - arrival before it
+   * - ``bf_buf``
+     - -3,219,920
+     - ``g_writer[14].write_ready``, slot arbiter (``write_take``),
+       ``g_writer[2].retire_valid``, ``status_waddr``, write mask of the
+       ``u_status_front`` tiles, 45 levels
+     - 8,195
+     - 1,811
    * - ``bf_fdb``
-     - 36,978
-     - 100 ``fakeregfile_128x64``
-     - 6 min (1.5 min)
+     - -46,879
+     - ``beat_in.beat[837]`` (unit input) to the write mask of the
+       ``u_static`` and ``u_vlan`` tiles
+     - 499
+     - 1,621
+   * - ``bf_qm``
+     - -11,340
+     - ``u_refcount.stage_update`` through the write mask of the count RAM to
+       the free queue of ``u_refcount``, 17 levels
+     - 257
+     - 3,327
+   * - ``bf_parse``
+     - -5,418
+     - ``u_sid.s2_beat`` to the write address of the way RAMs
+     - 256
+     - 364
    * - ``bf_frer``
-     - 11,764
-     - 20 ``fakeregfile_128x64``
-     - 1.5 min (0.4 min)
-   * - ``bf_edit`` with the prefix-count chunk stage
-     - 193,826
+     - -3,904
+     - ``init_busy`` to the write mask and address of ``u_gen`` and ``u_rec``
+     - 84
+     - 2,373
+   * - ``bf_sched``
+     - -1,073
+     - ``time_base.tick`` (unit input) through ``u_port`` (``may_start``) and
+       ``u_select`` to ``egress[0].deq_class``, 27 levels (up to 48 levels
+       into ``backlog_*`` and ``sending`` of ``u_port``)
+     - 63
+     - none above 63
+   * - ``bf_edit``
+     - -354
+     - ``tx[16].ready`` to ``eg[16].ready``, combinational through the host
+       egress context
+     - 10
      - none
-     - 23 min (17 min), second run
+   * - ``bf_psfp``
+     - 276.8
+     - ``u_filter`` read row to the meter operand ``u_meter.op1``
+     - 25
+     - 1,945
+   * - ``bf_time``
+     - 646.1
+     - ``regs.addr`` (unit input) to ``u_regs.rx_latency``
+     - 10
+     - none
+   * - ``bf_csr``
+     - 1,023.0
+     - ``mgmt_done.beat`` (unit input) to ``u_global.table_data``
+     - 10
+     - none
+   * - ``bf_mac``
+     - 2,111.0
+     - ``u_event_fifo`` storage of a port slice, in the crossing group
+     - 10
+     - none
 
-The cell RAM's read mux and write fan-out alone are a quarter of a million
-cells, 2,304 macros and ABC's longest job, which is the mux cost stated
-above. The elaboration counts 4,220 ``fakeregfile_128x64`` tiles in all.
+Read this way, the RAM write controls are the main problem. Every tile array
+shares one write address, mask and enable across all its tiles, so each of
+those nets fans out to every tile, and in ``bf_buf``, ``bf_fdb``,
+``bf_frer`` and ``bf_qm`` they are driven by logic that already uses half a
+cycle or more. The status write of ``bf_buf`` and the count RAM write of
+``bf_qm`` fail on logic depth alone, before any fanout. The scheduler's
+selection is 27 to 48 levels deep from the local tick and only passes if the
+tick leaves a flop early in the cycle. The hold failures are the XGMII
+transmit outputs, which leave a flop straight to the port against the
+-200 ps minimum output delay, and unit inputs, whose 0 ps minimum delay at a
+unit port is pessimistic, into RAM enables and flops. None of these paths
+has been fixed yet, so ``make synth`` fails on negative slack.
+
+The twenty worst paths of every run, one per pair of start and end bus, are
+in the output of ``make synth``. The crossing exceptions of the SDC matched
+2,808 flops of synchronizer stages (both stages, see Constraints), 212,128
+FIFO storage flops and 288 held-word flops, all in ``bf_mac``. The figures
+above were taken with an earlier form of the SDC that removed the hold check
+on the synchronizer cells themselves, and so also between their two stages.
