@@ -1,10 +1,11 @@
-// Header edit of one egress context. Each input word is turned into a chunk
-// of up to 18 bytes (tag bytes dropped, VLAN tag and R-TAG bytes inserted,
-// PCP rewritten) and registered. The next stage appends the chunk to a byte
-// buffer, which emits one eight-byte word per cycle. Frames shorter than the
-// minimum after the edit are padded with zeros when the buffer drains.
+// Header edit of one egress context. Every edit is a splice near the front
+// of the frame, so two realigners in a row do the work: the first inserts or
+// removes the VLAN tag at byte 12, the second inserts or removes the R-TAG
+// behind the tag as sent and pads short frames. A kept tag has its PCP, DEI
+// and VID rewritten in place on the way into the first realigner.
 module bf_edit_ctx
   import bf_pkg::*;
+  import bf_edit_pkg::*;
 #(
     parameter bit PASS_THROUGH = 1'b0
 ) (
@@ -37,379 +38,194 @@ module bf_edit_ctx
     output host_rec_t                       out_host_rec
 );
 
-  localparam int BufBytes = 32;
-  localparam int ChunkBytes = 18;
-  localparam int CountW = $clog2(BufBytes + 1);
-  localparam int ChunkW = $clog2(ChunkBytes + 1);
-  localparam int WordIndexW = 3;
-  localparam int PadBytes = MinFrameLen - 4;
-  localparam logic [WordIndexW-1:0] LastEditWord = WordIndexW'(7);
-  localparam logic [CountW-1:0] AcceptLimit = CountW'(BufBytes - ChunkBytes);
+  localparam int VlanBytes = 4;
+  localparam int RtagBytes = 6;
+  localparam logic [5:0] VlanAt = 6'd12;
 
-  // Frame state
-  logic [BufBytes-1:0][7:0] buffer;
-  logic [CountW-1:0] count;
-  logic [WordIndexW-1:0] word_index;
-  logic draining;
-  logic stomp_held;
-  logic sop_pending;
-  logic [LenW-1:0] emitted;
+  typedef struct packed {
+    logic ct;
+    logic ts_request;
+    logic [15:0] ts_tag;
+    host_rec_t host_rec;
+  } frame_side_t;
 
-  // Chunk register
-  logic chunk_valid;
-  logic [ChunkBytes-1:0][7:0] chunk_bytes;
-  logic [ChunkW-1:0] chunk_count;
-  logic chunk_sop;
-  logic chunk_eop;
-  logic chunk_stomp;
-  logic chunk_ct;
-  logic chunk_ts_request;
-  logic [15:0] chunk_ts_tag;
-  host_rec_t chunk_host_rec;
+  typedef struct packed {
+    edit_splice_e rtag_splice;
+    logic [5:0] rtag_at;
+    seq_t seq;
+    frame_side_t frame;
+  } vlan_side_t;
 
-  // Edit plan, fixed at sop
+  // Edit plan of the sop word
   logic tag_in;
   logic tag_out;
-  logic rtag_insert;
-  logic rtag_strip;
-  logic [5:0] strip_at;
   logic [2:0] pcp;
-  logic yellow;
-  vid_t vid;
-  logic [15:0] seq;
-  logic ct_held;
-  logic ts_request_held;
-  logic [15:0] ts_tag_held;
-  host_rec_t host_rec_held;
-  logic accept;
-  logic take;
+  logic [15:0] tci;
+  edit_splice_e vlan_splice;
+  edit_splice_e rtag_splice;
+  logic [5:0] strip_at;
+  logic [5:0] rtag_at;
+  logic strip_ok;
+  vlan_side_t vlan_side;
 
-  // Plan of the word in hand, from the sop word or the registers
-  logic plan_tag_in;
-  logic plan_tag_out;
-  logic plan_insert;
-  logic plan_strip;
-  logic [5:0] plan_strip_at;
-  logic [2:0] plan_pcp;
-  logic plan_yellow;
-  vid_t plan_vid;
-  logic [15:0] plan_seq;
+  assign tag_in = !PASS_THROUGH && in_meta.vlan_valid;
+  assign tag_out = !PASS_THROUGH && !in_meta.untag;
+  assign pcp = remap[in_meta.prio];
+  assign tci = {pcp, in_meta.yellow, in_meta.vid};
 
   // l2_len is the offset of the L3 header, so a received R-TAG ends two bytes
-  // before it, in front of the final EtherType.
+  // before it, in front of the final EtherType. An R-TAG placed in front of
+  // the end of a received VLAN tag is not stripped.
+  assign strip_at = in_meta.l2_len - 6'd8;
+  assign strip_ok = in_meta.l2_len >= (tag_in ? 6'd24 : 6'd20);
+
   always_comb begin
-    if (in_sop) begin
-      plan_tag_in   = !PASS_THROUGH && in_meta.vlan_valid;
-      plan_tag_out  = !PASS_THROUGH && !in_meta.untag;
-      plan_insert   = !PASS_THROUGH && (in_meta.rtag_op == RTAG_INSERT);
-      plan_strip    = !PASS_THROUGH && (in_meta.rtag_op == RTAG_STRIP) && (in_meta.l2_len >= 6'd20);
-      plan_strip_at = in_meta.l2_len - 6'd8;
-      plan_pcp      = remap[in_meta.prio];
-      plan_yellow   = !PASS_THROUGH && in_meta.yellow;
-      plan_vid      = in_meta.vid;
-      plan_seq      = in_meta.seq;
-    end else begin
-      plan_tag_in   = tag_in;
-      plan_tag_out  = tag_out;
-      plan_insert   = rtag_insert;
-      plan_strip    = rtag_strip;
-      plan_strip_at = strip_at;
-      plan_pcp      = pcp;
-      plan_yellow   = yellow;
-      plan_vid      = vid;
-      plan_seq      = seq;
+    vlan_splice = SPLICE_NONE;
+    if (tag_out && !tag_in) begin
+      vlan_splice = SPLICE_INSERT;
+    end else if (tag_in && !tag_out) begin
+      vlan_splice = SPLICE_REMOVE;
     end
-    if (PASS_THROUGH) begin
-      plan_tag_out = plan_tag_in;
+
+    rtag_splice = SPLICE_NONE;
+    rtag_at     = tag_out ? 6'd16 : 6'd12;
+    if (!PASS_THROUGH && in_meta.rtag_op == RTAG_INSERT) begin
+      rtag_splice = SPLICE_INSERT;
+    end else if (!PASS_THROUGH && in_meta.rtag_op == RTAG_STRIP && strip_ok) begin
+      rtag_splice = SPLICE_REMOVE;
+      case (vlan_splice)
+        SPLICE_INSERT: rtag_at = strip_at + 6'd4;
+        SPLICE_REMOVE: rtag_at = strip_at - 6'd4;
+        default:       rtag_at = strip_at;
+      endcase
     end
   end
 
-  // Chunk of the input word
-  // Each kept byte and each inserted byte gets its slot in the chunk from a
-  // count of the kept bytes ahead of it, and every slot then selects its one
-  // source. A running chunk length through the bytes would chain eighteen
-  // adders and muxes.
-  logic [ChunkBytes-1:0][7:0] chunk;
-  logic [ChunkW-1:0] chunk_len;
+  assign vlan_side = '{
+          rtag_splice: rtag_splice,
+          rtag_at: rtag_at,
+          seq: in_meta.seq,
+          frame: '{
+              ct: in_meta.ct,
+              ts_request: in_meta.ts_request,
+              ts_tag: in_meta.ts_tag,
+              host_rec: in_host_rec
+          }
+      };
 
-  always_comb begin
-    logic [9:0][7:0] insert_bytes;
-    logic [3:0] insert_len;
-    logic [5:0] insert_at;
-    logic [WordIndexW-1:0] index;
-    logic editing;
-    logic [7:0] keep;
-    logic [7:0] insert_here;
-    logic [7:0][7:0] value;
-    logic [7:0][3:0] kept_before;
-    logic [7:0][ChunkW-1:0] slot;
-    logic [3:0] kept_total;
-    logic [3:0] insert_base;
-    logic inserted;
+  // Kept tag rewritten in place
+  logic [1:0] word_seen;
+  logic rewrite;
+  logic [15:0] rewrite_tci;
+  logic [63:0] rewritten;
 
-    insert_bytes = '0;
-    insert_len   = '0;
-    if (plan_tag_out && !plan_tag_in) begin
-      insert_bytes[0] = 8'h81;
-      insert_bytes[1] = 8'h00;
-      insert_bytes[2] = {plan_pcp, plan_yellow, plan_vid[11:8]};
-      insert_bytes[3] = plan_vid[7:0];
-      insert_len      = 4'd4;
-    end
-    if (plan_insert) begin
-      insert_bytes[insert_len+0] = rtag_ethertype[15:8];
-      insert_bytes[insert_len+1] = rtag_ethertype[7:0];
-      insert_bytes[insert_len+2] = 8'h00;
-      insert_bytes[insert_len+3] = 8'h00;
-      insert_bytes[insert_len+4] = plan_seq[15:8];
-      insert_bytes[insert_len+5] = plan_seq[7:0];
-      insert_len                 = insert_len + 4'd6;
-    end
-    insert_at = plan_tag_in ? 6'd16 : 6'd12;
-    index     = in_sop ? '0 : word_index;
-    // Edits stop after byte 63, where the index saturates
-    editing   = index != LastEditWord;
-
-    // Bytes kept, bytes rewritten and the insertion point
-    for (int b = 0; b < 8; b++) begin
-      logic [5:0] position;
-      logic present;
-      logic drop;
-      position = {index, 3'(b)};
-      present = 4'(b) < in_nbytes || !in_eop;
-      value[b] = in_data[8*b+:8];
-      drop = (plan_tag_in && !plan_tag_out && position >= 6'd12 && position < 6'd16) ||
-          (plan_strip && position >= plan_strip_at && position < plan_strip_at + 6'd6);
-      insert_here[b] = present && editing && position == insert_at;
-      keep[b] = present && !(editing && drop);
-      // A kept tag carries the classified VID, which differs from the
-      // received one only for a priority-tagged frame
-      if (editing && plan_tag_in && plan_tag_out && position == 6'd14) begin
-        value[b][7:5] = plan_pcp;
-        value[b][4]   = value[b][4] || plan_yellow;
-        value[b][3:0] = plan_vid[11:8];
-      end
-      if (editing && plan_tag_in && plan_tag_out && position == 6'd15) begin
-        value[b] = plan_vid[7:0];
-      end
-    end
-
-    // Slots
-    kept_total  = '0;
-    insert_base = '0;
-    inserted    = 1'b0;
-    for (int b = 0; b < 8; b++) begin
-      kept_before[b] = kept_total;
-      kept_total = kept_total + 4'(keep[b]);
-      if (insert_here[b]) begin
-        insert_base = kept_before[b];
-      end
-      inserted = inserted || insert_here[b];
-      slot[b]  = ChunkW'(kept_before[b]) + (inserted ? ChunkW'(insert_len) : '0);
-    end
-    chunk_len = ChunkW'(kept_total) + (inserted ? ChunkW'(insert_len) : '0);
-
-    // Each slot takes its source
-    for (int j = 0; j < ChunkBytes; j++) begin
-      chunk[j] = '0;
-      for (int b = 0; b < 8; b++) begin
-        if (keep[b] && slot[b] == ChunkW'(j)) begin
-          chunk[j] = chunk[j] | value[b];
-        end
-      end
-      for (int x = 0; x < 10; x++) begin
-        if (inserted && 4'(x) < insert_len && ChunkW'(insert_base) + ChunkW'(x) == ChunkW'(j)) begin
-          chunk[j] = chunk[j] | insert_bytes[x];
-        end
-      end
-    end
-  end
-
-  // Emission from the buffer
-  logic out_free;
-  logic [LenW-1:0] pad_left;
-  logic [CountW-1:0] flush_count;
-  logic emit;
-  logic emit_last;
-  logic [CountW-1:0] kept;
-
-  assign out_free = !out_valid || out_ready;
-  assign pad_left = (!PASS_THROUGH && emitted < LenW'(PadBytes)) ? LenW'(PadBytes) - emitted : '0;
-
-  // While draining, the bytes past count are zero, so they serve as padding.
-  // Padding is constant zero in the pass-through instance.
-  /* verilator lint_off UNSIGNED */
-  always_comb begin
-    flush_count = count;
-    if (draining && pad_left > LenW'(count)) begin
-      flush_count = (pad_left > LenW'(8)) ? CountW'(8) : CountW'(pad_left);
-    end
-    // A frame whose bytes were all removed still closes with one byte
-    if (draining && flush_count == '0) begin
-      flush_count = CountW'(1);
-    end
-    emit      = out_free && (count >= CountW'(8) || (draining && flush_count != '0));
-    emit_last = emit && draining && flush_count <= CountW'(8) && pad_left <= LenW'(8);
-    kept      = (emit && count >= CountW'(8)) ? count - CountW'(8) : (emit ? '0 : count);
-  end
-  /* verilator lint_on UNSIGNED */
-
-  // Chunk placed behind the kept bytes, by one shift instead of a write per byte
-  logic [ChunkBytes-1:0] chunk_mask;
-  logic [BufBytes-1:0] placed_mask;
-  logic [BufBytes-1:0][7:0] placed;
-
-  always_comb begin
-    for (int x = 0; x < ChunkBytes; x++) begin
-      chunk_mask[x] = CountW'(x) < CountW'(chunk_count);
-    end
-  end
-
-  assign placed_mask = BufBytes'((BufBytes + ChunkBytes)'(chunk_mask) << kept);
-  assign placed = (8 * BufBytes)'((8 * (BufBytes + ChunkBytes))'(chunk_bytes) << {kept, 3'b000});
-
-  assign take     = chunk_valid && !draining && (kept <= AcceptLimit);
-  assign in_ready = !rst && (!chunk_valid || take);
-  assign accept   = in_valid && in_ready;
-
-  // Chunk stage
   always_ff @(posedge clk) begin
     if (rst) begin
-      chunk_valid      <= 1'b0;
-      chunk_bytes      <= '0;
-      chunk_count      <= '0;
-      chunk_sop        <= 1'b0;
-      chunk_eop        <= 1'b0;
-      chunk_stomp      <= 1'b0;
-      chunk_ct         <= 1'b0;
-      chunk_ts_request <= 1'b0;
-      chunk_ts_tag     <= '0;
-      chunk_host_rec   <= '0;
-      word_index       <= '0;
-      tag_in           <= 1'b0;
-      tag_out          <= 1'b0;
-      rtag_insert      <= 1'b0;
-      rtag_strip       <= 1'b0;
-      strip_at         <= '0;
-      pcp              <= '0;
-      yellow           <= 1'b0;
-      vid              <= '0;
-      seq              <= '0;
-    end else begin
-      if (take) begin
-        chunk_valid <= 1'b0;
-      end
-      if (accept) begin
-        chunk_valid      <= 1'b1;
-        chunk_bytes      <= chunk;
-        chunk_count      <= chunk_len;
-        chunk_sop        <= in_sop;
-        chunk_eop        <= in_eop;
-        chunk_stomp      <= in_eop && in_stomp;
-        chunk_ct         <= in_meta.ct;
-        chunk_ts_request <= in_meta.ts_request;
-        chunk_ts_tag     <= in_meta.ts_tag;
-        chunk_host_rec   <= in_host_rec;
-        if (in_sop) begin
-          tag_in      <= plan_tag_in;
-          tag_out     <= plan_tag_out;
-          rtag_insert <= plan_insert;
-          rtag_strip  <= plan_strip;
-          strip_at    <= plan_strip_at;
-          pcp         <= plan_pcp;
-          yellow      <= plan_yellow;
-          vid         <= plan_vid;
-          seq         <= plan_seq;
-          word_index  <= WordIndexW'(1);
-        end else if (word_index != LastEditWord) begin
-          word_index <= word_index + 1'b1;
-        end
+      word_seen   <= '0;
+      rewrite     <= 1'b0;
+      rewrite_tci <= '0;
+    end else if (in_valid && in_ready) begin
+      if (in_sop) begin
+        word_seen   <= 2'd1;
+        rewrite     <= tag_in && tag_out;
+        rewrite_tci <= tci;
+      end else if (word_seen != 2'd2) begin
+        word_seen <= word_seen + 1'b1;
       end
     end
   end
 
-  // Buffer stage
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      buffer          <= '0;
-      count           <= '0;
-      draining        <= 1'b0;
-      stomp_held      <= 1'b0;
-      sop_pending     <= 1'b0;
-      emitted         <= '0;
-      ct_held         <= 1'b0;
-      ts_request_held <= 1'b0;
-      ts_tag_held     <= '0;
-      host_rec_held   <= '0;
-      out_valid       <= 1'b0;
-      out_sop         <= 1'b0;
-      out_eop         <= 1'b0;
-      out_data        <= '0;
-      out_nbytes      <= '0;
-      out_stomp       <= 1'b0;
-      out_ct          <= 1'b0;
-      out_ts_request  <= 1'b0;
-      out_ts_tag      <= '0;
-      out_host_rec    <= '0;
-    end else begin
-      logic [BufBytes-1:0][7:0] next_buffer;
-
-      // Output word
-      if (out_ready) begin
-        out_valid <= 1'b0;
-      end
-      if (emit) begin
-        out_valid      <= 1'b1;
-        out_sop        <= sop_pending;
-        out_eop        <= emit_last;
-        out_data       <= buffer[7:0];
-        out_nbytes     <= emit_last ? 4'(flush_count) : 4'd8;
-        out_stomp      <= emit_last && stomp_held;
-        out_ct         <= ct_held;
-        out_ts_request <= ts_request_held;
-        out_ts_tag     <= ts_tag_held;
-        out_host_rec   <= host_rec_held;
-        sop_pending    <= 1'b0;
-        emitted        <= emitted + LenW'(emit_last ? flush_count : CountW'(8));
-        if (emit_last) begin
-          draining <= 1'b0;
-        end
-      end
-
-      // Buffer shift and append
-      next_buffer = buffer;
-      if (emit) begin
-        next_buffer = {64'd0, buffer[BufBytes-1:8]};
-        if (emit_last) begin
-          next_buffer = '0;
-        end
-      end
-      if (take) begin
-        for (int x = 0; x < BufBytes; x++) begin
-          if (placed_mask[x]) begin
-            next_buffer[x] = placed[x];
-          end
-        end
-      end
-      buffer <= next_buffer;
-      count  <= emit_last ? '0 : kept + (take ? CountW'(chunk_count) : '0);
-
-      // Frame bookkeeping
-      if (take) begin
-        if (chunk_sop) begin
-          ct_held         <= chunk_ct;
-          ts_request_held <= chunk_ts_request;
-          ts_tag_held     <= chunk_ts_tag;
-          host_rec_held   <= chunk_host_rec;
-          sop_pending     <= 1'b1;
-          emitted         <= '0;
-        end
-        if (chunk_eop) begin
-          draining   <= 1'b1;
-          stomp_held <= chunk_stomp;
-        end
-      end
+  // Bytes 14 and 15 are lanes 6 and 7 of the second word. The received DEI
+  // stays set, and a yellow frame sets it.
+  always_comb begin
+    rewritten = in_data;
+    if (!in_sop && word_seen == 2'd1 && rewrite) begin
+      rewritten[55:48] = {rewrite_tci[15:13], rewrite_tci[12] | in_data[52], rewrite_tci[11:8]};
+      rewritten[63:56] = rewrite_tci[7:0];
     end
   end
+
+  // VLAN tag
+  logic mid_valid;
+  logic mid_ready;
+  logic mid_sop;
+  logic mid_eop;
+  logic [63:0] mid_data;
+  logic [3:0] mid_nbytes;
+  logic mid_stomp;
+  vlan_side_t mid_side;
+
+  bf_edit_align #(
+      .INSERT_BYTES(VlanBytes),
+      .REMOVE_BYTES(VlanBytes),
+      .SIDE_W      ($bits(vlan_side_t)),
+      .PAD         (1'b0)
+  ) u_vlan (
+      .clk         (clk),
+      .rst         (rst),
+      .in_valid    (in_valid),
+      .in_ready    (in_ready),
+      .in_sop      (in_sop),
+      .in_eop      (in_eop),
+      .in_data     (rewritten),
+      .in_nbytes   (in_nbytes),
+      .in_stomp    (in_stomp),
+      .in_splice   (vlan_splice),
+      .in_splice_at(VlanAt),
+      .in_insert   ({tci[7:0], tci[15:8], 8'h00, 8'h81}),
+      .in_side     (vlan_side),
+      .out_valid   (mid_valid),
+      .out_ready   (mid_ready),
+      .out_sop     (mid_sop),
+      .out_eop     (mid_eop),
+      .out_data    (mid_data),
+      .out_nbytes  (mid_nbytes),
+      .out_stomp   (mid_stomp),
+      .out_side    (mid_side)
+  );
+
+  // R-TAG and padding
+  frame_side_t out_side;
+
+  bf_edit_align #(
+      .INSERT_BYTES(RtagBytes),
+      .REMOVE_BYTES(RtagBytes),
+      .SIDE_W      ($bits(frame_side_t)),
+      .PAD         (!PASS_THROUGH)
+  ) u_rtag (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(mid_valid),
+      .in_ready(mid_ready),
+      .in_sop(mid_sop),
+      .in_eop(mid_eop),
+      .in_data(mid_data),
+      .in_nbytes(mid_nbytes),
+      .in_stomp(mid_stomp),
+      .in_splice(mid_side.rtag_splice),
+      .in_splice_at(mid_side.rtag_at),
+      .in_insert({
+        mid_side.seq[7:0],
+        mid_side.seq[15:8],
+        8'h00,
+        8'h00,
+        rtag_ethertype[7:0],
+        rtag_ethertype[15:8]
+      }),
+      .in_side(mid_side.frame),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_sop(out_sop),
+      .out_eop(out_eop),
+      .out_data(out_data),
+      .out_nbytes(out_nbytes),
+      .out_stomp(out_stomp),
+      .out_side(out_side)
+  );
+
+  assign out_ct         = out_side.ct;
+  assign out_ts_request = out_side.ts_request;
+  assign out_ts_tag     = out_side.ts_tag;
+  assign out_host_rec   = out_side.host_rec;
 
 endmodule

@@ -9,7 +9,7 @@ module tb_edit;
   // The preemptable context of the same port, run at the same time
   localparam int PreCtx = Ctx + 1;
   localparam int Port = Ctx / 2;
-  localparam int WatchdogCycles = 200000;
+  localparam int WatchdogCycles = 1500000;
   localparam logic [15:0] RtagType = 16'hF1C1;
 
   `include "bf_unit_tb.svh"
@@ -54,44 +54,52 @@ module tb_edit;
   longint out_words = 0;
   longint busy_cycles = 0;
 
-  // Expected frame from the edit rules
+  // Expected frame from the edit rules, on the byte list of the received frame
   function automatic void model(input frame_t f, output byte unsigned want[$]);
+    int length;
     int rest;
+    int strip_from;
     bit tag_in;
     bit tag_out;
+    byte unsigned tci[2];
     want = {};
+    length = f.payload.size();
     tag_in = f.meta.vlan_valid;
     tag_out = !f.meta.untag;
-    for (int i = 0; i < 12; i++) want.push_back(f.payload[i]);
-    if (tag_out) begin
-      if (tag_in) begin
-        want.push_back(f.payload[12]);
-        want.push_back(f.payload[13]);
-        // Kept tag: own TPID and DEI, remapped PCP, classified VID
-        want.push_back({remap[f.meta.prio], f.payload[14][4], f.meta.vid[11:8]});
-        want.push_back(f.meta.vid[7:0]);
-      end else begin
+    rest = tag_in ? 16 : 12;
+    strip_from = -1;
+    if (f.meta.rtag_op == RTAG_STRIP && int'(f.meta.l2_len) >= (tag_in ? 24 : 20)) begin
+      strip_from = int'(f.meta.l2_len) - 8;
+    end
+    tci[0] = {remap[f.meta.prio], f.meta.yellow, f.meta.vid[11:8]};
+    tci[1] = f.meta.vid[7:0];
+    for (int i = 0; i < length && i < 12; i++) want.push_back(f.payload[i]);
+    if (length > 12) begin
+      if (tag_in && tag_out) begin
+        // Kept tag: own TPID, remapped PCP, DEI kept or set, classified VID
+        for (int i = 12; i < length && i < 16; i++) begin
+          if (i == 14) want.push_back(tci[0] | (f.payload[14] & 8'h10));
+          else if (i == 15) want.push_back(tci[1]);
+          else want.push_back(f.payload[i]);
+        end
+      end else if (!tag_in && tag_out) begin
         want.push_back(8'h81);
         want.push_back(8'h00);
-        want.push_back({remap[f.meta.prio], 1'b0, f.meta.vid[11:8]});
-        want.push_back(f.meta.vid[7:0]);
+        want.push_back(tci[0]);
+        want.push_back(tci[1]);
       end
-    end
-    rest = tag_in ? 16 : 12;
-    if (f.meta.rtag_op == RTAG_INSERT) begin
-      want.push_back(RtagType[15:8]);
-      want.push_back(RtagType[7:0]);
-      want.push_back(8'h00);
-      want.push_back(8'h00);
-      want.push_back(f.meta.seq[15:8]);
-      want.push_back(f.meta.seq[7:0]);
-    end
-    for (int i = rest; i < f.payload.size(); i++) begin
-      // The received R-TAG sits right behind the received VLAN tag
-      if (f.meta.rtag_op == RTAG_STRIP && i >= rest && i < rest + 6) begin
-        continue;
+      if (f.meta.rtag_op == RTAG_INSERT && length > rest) begin
+        want.push_back(RtagType[15:8]);
+        want.push_back(RtagType[7:0]);
+        want.push_back(8'h00);
+        want.push_back(8'h00);
+        want.push_back(f.meta.seq[15:8]);
+        want.push_back(f.meta.seq[7:0]);
       end
-      want.push_back(f.payload[i]);
+      for (int i = rest; i < length; i++) begin
+        if (strip_from >= 0 && i >= strip_from && i < strip_from + 6) continue;
+        want.push_back(f.payload[i]);
+      end
     end
     while (want.size() < 60) want.push_back(8'h00);
   endfunction
@@ -305,6 +313,7 @@ module tb_edit;
     f.meta.l2_len = 6'(l2 + 2);
     f.meta.rtag_op = op;
     f.meta.seq = 16'($urandom);
+    f.meta.yellow = 1'($urandom);
     f.meta.ct = 1'($urandom);
     f.meta.ts_request = 1'($urandom);
     f.meta.ts_tag = 16'($urandom);
@@ -313,10 +322,18 @@ module tb_edit;
     return f;
   endfunction
 
+  function automatic frame_t cut_frame(input frame_t f, input int length);
+    frame_t g;
+    g = f;
+    g.payload = f.payload[0:length-1];
+    return g;
+  endfunction
+
   initial begin
     logic [31:0] rdata;
     logic err;
     int cases;
+    int sweep_frames;
     longint words_in;
 
     void'($urandom(32'd7));
@@ -341,6 +358,7 @@ module tb_edit;
 
     // Every edit case at short and random lengths, with stalls
     cases = 0;
+    sweep_frames = 0;
     for (int round = 0; round < 3; round++) begin
       stall_percent = (round == 0) ? 0 : 30;
       for (int tag_in = 0; tag_in < 2; tag_in++) begin
@@ -359,6 +377,38 @@ module tb_edit;
         end
       end
     end
+
+    // Every splice offset and frame end. All edit cases at every length up to
+    // 96 bytes, then R-TAG strips at every l2_len with the frame ending before,
+    // inside and behind the R-TAG. The second pass adds stalls and gaps.
+    for (int pass = 0; pass < 2; pass++) begin
+      stall_percent = (pass == 0) ? 0 : 25;
+      for (int tag_in = 0; tag_in < 2; tag_in++) begin
+        for (int untag = 0; untag < 2; untag++) begin
+          for (int op = 0; op < 3; op++) begin
+            for (int length = 1; length <= 96; length++) begin
+              frame_t f;
+              f = cut_frame(make_frame(1'(tag_in), 1'(untag), rtag_op_e'(op), 96), length);
+              port_frames.push_back(f);
+              send(Ctx, f, (pass == 0) ? 0 : 20);
+              sweep_frames++;
+            end
+          end
+          for (int l2 = 18; l2 < 64; l2++) begin
+            for (int length = l2 - 12; length <= l2 + 10; length++) begin
+              frame_t f;
+              f = make_frame(1'(tag_in), 1'(untag), RTAG_STRIP, 96);
+              f.meta.l2_len = 6'(l2);
+              f = cut_frame(f, length);
+              port_frames.push_back(f);
+              send(Ctx, f, (pass == 0) ? 0 : 20);
+              sweep_frames++;
+            end
+          end
+        end
+      end
+    end
+    $display("offset sweep: %0d frames of 1 to 96 bytes", sweep_frames);
 
     // Throughput: back-to-back frames without stalls
     stall_percent = 0;
