@@ -4,8 +4,8 @@ module bf_mac
   import bf_pkg::*;
   import bf_mac_pkg::*;
 #(
-    parameter int TX_FIFO_DEPTH_LOG2 = 6,
-    parameter int RX_FIFO_DEPTH_LOG2 = 6
+    parameter int TX_FIFO_DEPTH_LOG2 = 5,
+    parameter int RX_FIFO_DEPTH_LOG2 = 3
 ) (
     input  logic                                 clk,
     input  logic                                 rst,
