@@ -14,7 +14,8 @@ module bf_edit_align_chk (
     input logic [3:0] out_nbytes,
     input logic       held_valid,
     input logic       held_eop,
-    input logic       skip
+    input logic       skip,
+    input logic       emit
 );
 
   a_hold_while_stalled :
@@ -43,6 +44,11 @@ module bf_edit_align_chk (
   assert property (@(posedge clk) disable iff (rst)
       (in_valid && in_ready) |-> (in_sop == !held_valid))
   else $error("bf_edit_align: sop out of place");
+
+  // The side fields are registered only with the first output word
+  a_first_word_with_sop :
+  assert property (@(posedge clk) disable iff (rst) (in_valid && in_ready && !held_valid) |-> emit)
+  else $error("bf_edit_align: sop word taken without its output word");
 
   a_no_input_while_draining :
   assert property (@(posedge clk) disable iff (rst) held_eop |-> !in_ready)

@@ -15,5 +15,6 @@ bind bf_edit_align bf_edit_align_chk u_chk (
     .out_nbytes    (out_nbytes),
     .held_valid    (held_valid),
     .held_eop      (held_eop),
-    .skip          (skip)
+    .skip          (skip),
+    .emit          (emit)
 );

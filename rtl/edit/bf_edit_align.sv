@@ -60,7 +60,6 @@ module bf_edit_align
   edit_splice_e                         splice;
   logic         [             5:0]      splice_at;
   logic         [INSERT_BYTES-1:0][7:0] insert;
-  logic         [      SIDE_W-1:0]      side;
 
   // Splice of the word in hand, from the sop word or the registers
   logic                                 idle;
@@ -203,7 +202,6 @@ module bf_edit_align
       splice      <= SPLICE_NONE;
       splice_at   <= '0;
       insert      <= '0;
-      side        <= '0;
       out_valid   <= 1'b0;
       out_sop     <= 1'b0;
       out_eop     <= 1'b0;
@@ -227,7 +225,6 @@ module bf_edit_align
           splice    <= in_splice;
           splice_at <= in_splice_at;
           insert    <= in_insert;
-          side      <= in_side;
         end
       end
       if (skip && take) begin
@@ -242,7 +239,11 @@ module bf_edit_align
         out_data   <= lanes;
         out_nbytes <= emit_last ? 4'(final_left) : 4'd8;
         out_stomp  <= emit_last && (held_eop ? held_stomp : in_stomp);
-        out_side   <= idle ? in_side : side;
+        // The first output word goes out in the cycle the sop word is
+        // taken, so the side fields need no copy of their own
+        if (idle) begin
+          out_side <= in_side;
+        end
         if (word_index != LastWordIndex) begin
           word_index <= word_index + 1'b1;
         end
