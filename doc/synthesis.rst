@@ -237,3 +237,24 @@ and the top not started.
 The cell RAM's read mux and write fan-out alone are a quarter of a million
 cells, 2,304 macros and ABC's longest job, which is the mux cost stated
 above. The elaboration counts 4,220 ``fakeregfile_128x64`` tiles in all.
+
+``bf_edit`` has since replaced its chunk stage and byte buffer by two
+realigners per context (``bf_edit`` unit document, Datapath), and has not been
+through the flow again. Both versions were counted with generic Yosys cells
+on one context at full size, from the repository root::
+
+  yosys -p "read_slang -f rtl/pkg/pkg.f -f rtl/if/if.f -f rtl/edit/edit.f \
+    --top bf_edit_ctx -G PASS_THROUGH=0; synth -flatten -top bf_edit_ctx; stat"
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bf_edit_ctx``
+     - editing context (``PASS_THROUGH=0``)
+     - host context (``PASS_THROUGH=1``)
+   * - chunk stage and 32-byte buffer
+     - 5,968
+     - 4,600
+   * - two realigners
+     - 3,636
+     - 3,511

@@ -492,6 +492,86 @@ results together with the frame they belong to, and no toggle left over from
 before the reset can make a false count. The checker asserts that no result
 ever waits for a write.
 
+Clock-crossing FIFO depths
+--------------------------
+
+Each port has four data FIFOs, one per context and direction, and a small
+result FIFO (four entries) beside them. ``bf_cdc_fifo`` uses Gray pointers,
+so a depth is a power of two. Each depth is the smallest power of two that
+covers the most words its rule can ever put in the FIFO. The FIFOs are flop
+arrays, so together they hold 8 x (2 x 8 x 116 + 2 x 32 x 89) = 60,416 bits,
+where they held 209,920 bits at 64 words each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - word
+     - depth
+     - most words in it
+     - rule that bounds it
+   * - receive, express
+     - 116 bits (``rx_word_t``)
+     - 8 (``RX_FIFO_DEPTH_LOG2`` 3)
+     - 6
+     - the core side reads every word it sees
+   * - receive, preemptable
+     - 116 bits
+     - 8
+     - 6
+     - same
+   * - transmit, express
+     - 89 bits (``tx_word_t``)
+     - 32 (``TX_FIFO_DEPTH_LOG2`` 5)
+     - 24
+     - ``ExpressAheadWords`` on the write side
+   * - transmit, preemptable
+     - 89 bits
+     - 32
+     - 32
+     - ``PreemptStartWords`` less the look-ahead needs 24
+
+Receive. The receive side writes at most one word per receive cycle, and the
+core side reads a word in the cycle it sees it (``fifo_ready`` is only low in
+core reset, when the FIFO is inactive anyway). Take a word written at a
+receive clock edge. Its write pointer passes the two-flop synchronizer of the
+core side within three core cycles, the word is read in that cycle, the read
+pointer moves one core cycle later (9.6 ns after the write), and it passes
+the two flops of the receive side within three receive cycles. The write
+side therefore sees the slot free again at most 28.8 ns, under five receive
+cycles, after the write, and never counts more than six words, the current
+one included. The core clock is twice the receive clock, so the ±100 ppm
+offsets do not add up over a frame. Eight words leave two words of margin,
+and the checker still asserts that the FIFO never fills while both sides
+run.
+
+Transmit, express. The core side stops taking words when the level it sees
+reaches 24 (Transmit path). That level counts words that the transmit side
+has already read until their pointer crosses back, so it is never below the
+true fill, and the FIFO never holds more than 24 words. The release of a
+cut-through frame at its 12th word (Transmit path) fits below that, and 32 is
+the next power of two. The write side never sees the FIFO full.
+
+Transmit, preemptable. A fragment that may be cut starts or resumes only when
+the frame's eop is in hand or the FIFO read level and the eight-word
+look-ahead of ``bf_mac_merge_tx`` together reach 32 words (Merge sublayer).
+With a full look-ahead the read level must reach 24, so the depth must be at
+least 24, and 32 is the next power of two. A deeper FIFO does not start a
+fragment earlier or give it more words, because the start only waits for the
+32 words. The 32 words in hand cover the express reads that can stop the
+refill of a running fragment (Merge sublayer), so a fragment never runs dry
+at this depth either. Nor does the depth slow the refill of a full FIFO. From
+the transmit side taking a word to new words arriving there, the loop is the
+read pointer crossing (9.6 ns), the slot wait and cell read (12 core cycles,
+38.4 ns), the eight words of the cell (25.6 ns) and the write pointer
+crossing (19.2 ns), about 93 ns or 15 transmit cycles, while 32 words last
+32.
+
+A FIFO that is shallower than these figures shows as a stall of the write
+side on the receive path (a frame cut as truncated) or as a preemptable frame
+that never starts, and ``make unit-mac_preempt``, ``make unit-mac_top`` and
+the top-level preemption tests run at these depths.
+
 Host stream adapter
 -------------------
 
