@@ -53,6 +53,10 @@ module tb_edit;
   int stall_percent = 0;
   longint out_words = 0;
   longint busy_cycles = 0;
+  longint cycle = 0;
+  longint sop_cycles[$];
+  longint latency_min = -1;
+  longint latency_max = -1;
 
   // Expected frame from the edit rules, on the byte list of the received frame
   function automatic void model(input frame_t f, output byte unsigned want[$]);
@@ -241,9 +245,15 @@ module tb_edit;
   always @(posedge clk) begin
     if (!rst) begin
       if (tx[Ctx].valid || in_port) busy_cycles++;
+      cycle++;
+      if (eg[Ctx].valid && eg_ready[Ctx] && eg[Ctx].sop) sop_cycles.push_back(cycle);
       if (tx[Ctx].valid && tx[Ctx].ready) begin
         out_words++;
         if (tx[Ctx].sop) begin
+          longint latency;
+          latency = cycle - sop_cycles.pop_front();
+          if (latency_min < 0 || latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
           if (in_port) fail("sop inside a frame");
           now_port.bytes = {};
           now_port.meta = '0;
@@ -417,6 +427,8 @@ module tb_edit;
     out_words = 0;
     busy_cycles = 0;
     words_in = 0;
+    latency_min = -1;
+    latency_max = -1;
     for (int i = 0; i < 40; i++) begin
       frame_t f;
       f = make_frame(1'($urandom), 1'($urandom), rtag_op_e'($urandom_range(0, 2)),
@@ -429,6 +441,9 @@ module tb_edit;
     $display("throughput: %0d words in, %0d words out in %0d busy cycles over 40 frames", words_in,
              out_words, busy_cycles);
     if (busy_cycles > out_words + 2 * 40) fail("more than two idle cycles per frame");
+    // The first word of a frame that finds the context idle
+    $display("sop latency: %0d to %0d cycles from input to output", latency_min, latency_max);
+    if (latency_min != 2) fail("sop latency of an idle context is not two cycles");
 
     // Both contexts of the port at once, each with its own frames and stalls
     stall_percent = 20;
