@@ -442,3 +442,24 @@ in the output of ``make synth``. The crossing exceptions of the SDC matched
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``. The figures
 above were taken with an earlier form of the SDC that removed the hold check
 on the synchronizer cells themselves, and so also between their two stages.
+
+``bf_edit`` has since replaced its chunk stage and byte buffer by two
+realigners per context (``bf_edit`` unit document, Datapath), and has not been
+through the flow again. Both versions were counted with generic Yosys cells
+on one context at full size, from the repository root::
+
+  yosys -p "read_slang -f rtl/pkg/pkg.f -f rtl/if/if.f -f rtl/edit/edit.f \
+    --top bf_edit_ctx -G PASS_THROUGH=0; synth -flatten -top bf_edit_ctx; stat"
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``bf_edit_ctx``
+     - editing context (``PASS_THROUGH=0``)
+     - host context (``PASS_THROUGH=1``)
+   * - chunk stage and 32-byte buffer
+     - 5,968
+     - 4,600
+   * - two realigners
+     - 3,636
+     - 3,511
