@@ -78,16 +78,18 @@ FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
 RAM read (16 x 576 bits) are flop arrays.
 
 The whole netlist cannot be timed in one OpenSTA run on the shared machine.
-At 4.75 million cells it needs about 14 GB (a first attempt was stopped at
-11 GB while still linking), so every unit is linked and timed alone with its
-child partitions. The SDC then sees the unit's ports: ``clk`` is ``clk_core``,
+At 4.75 million cells it would need about 14 GB, going by the 3 KB per cell
+that OpenSTA took on ``bf_csr`` alone, and a first attempt was stopped at
+11 GB before it had timed a path. Every unit is therefore linked and timed
+alone with its child partitions. The SDC then sees the unit's ports: ``clk`` is ``clk_core``,
 the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
 every other input and output gets a maximum delay of half a core period
 (1,600 ps) and a minimum of 0. A path from one unit to another passes when
 each half fits its budget, which is sufficient but not necessary, so a unit
 port can show a failure that the whole netlist would not have. A
 combinational path from a unit input to a unit output always fails this way.
-The top level itself holds three tie cells and no path.
+The top level itself holds a tie cell and two OR4 gates, which gather the
+units' ``init_busy`` flags, and these are not timed.
 
 Before placement the reset nets are single wires from the ports to every flop
 of their domain. Their delay is meaningless until the placer buffers them, so
@@ -221,8 +223,9 @@ restructured for the core clock:
   cell count of a free start at a flop.
 
 These paths were to be checked once a timing report existed. The results
-below answer the first one for the status RAMs but not yet for the cell
-RAM, whose paths are hidden behind the worse ones:
+below do not show them yet, because in ``bf_buf`` the unbuffered write
+controls of the status RAMs fail by far more and fill the list of worst
+paths:
 
 - The cell RAM read address is chosen from the 17 readers by the wheel and
   drives the address pins of all 2,304 tiles in the same cycle, and the
@@ -237,8 +240,8 @@ RAM, whose paths are hidden behind the worse ones:
 Results
 -------
 
-One full-size ``make synth`` has finished, on the design as it stood before
-the timing fixes, with ``SYNTH_JOBS=4`` on a shared eight-core machine (load
+The full-size ``make synth`` has finished on the present design, in which no
+path has been changed for timing yet, with ``SYNTH_JOBS=4`` on a shared eight-core machine (load
 12 to 18). The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
 (19 minutes, most of it in ABC) and the cell RAM array (14 minutes), and the
 timing of all units at both corners took 8 minutes. No partition needed more
@@ -318,13 +321,13 @@ header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
      - WC
      - 1,558.4
      - 0
-     - 76.0
+     - 73.8
      - 0
    * - each ``xgmii_rx_clk_<p>``
      - BC
      - 1,581.3
      - 0
-     - 37.6
+     - 36.7
      - 0
    * - each ``xgmii_tx_clk_<p>``
      - WC
@@ -426,9 +429,13 @@ on it and the arrival time at the input of that net:
 Read this way, the RAM write controls are the main problem. Every tile array
 shares one write address, mask and enable across all its tiles, so each of
 those nets fans out to every tile, and in ``bf_buf``, ``bf_fdb``,
-``bf_frer`` and ``bf_qm`` they are driven by logic that already uses half a
-cycle or more. The status write of ``bf_buf`` and the count RAM write of
-``bf_qm`` fail on logic depth alone, before any fanout. The scheduler's
+``bf_frer`` and ``bf_qm`` they are driven by logic (or, in ``bf_fdb``, a unit
+input) that already uses half a cycle or more. A buffer tree alone will not
+rescue those, so a register in front of the write controls is the likely
+fix. The count RAM write of ``bf_qm`` fails on logic depth alone, at 3.3 ns
+before any fanout, and the status write of ``bf_buf`` reaches its fanout net
+at 1.8 ns after a path from one writer through the slot arbiter into
+another writer's retire logic. The scheduler's
 selection is 27 to 48 levels deep from the local tick and only passes if the
 tick leaves a flop early in the cycle. The hold failures are the XGMII
 transmit outputs, which leave a flop straight to the port against the
@@ -439,6 +446,4 @@ has been fixed yet, so ``make synth`` fails on negative slack.
 The twenty worst paths of every run, one per pair of start and end bus, are
 in the output of ``make synth``. The crossing exceptions of the SDC matched
 2,808 flops of synchronizer stages (both stages, see Constraints), 212,128
-FIFO storage flops and 288 held-word flops, all in ``bf_mac``. The figures
-above were taken with an earlier form of the SDC that removed the hold check
-on the synchronizer cells themselves, and so also between their two stages.
+FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
