@@ -430,9 +430,9 @@ Read this way, the RAM write controls are the main problem. Every tile array
 shares one write address, mask and enable across all its tiles, so each of
 those nets fans out to every tile, and in ``bf_buf``, ``bf_fdb``,
 ``bf_frer`` and ``bf_qm`` they are driven by logic (or, in ``bf_fdb``, a unit
-input) that already uses half a cycle or more. A buffer tree alone will not
-rescue those, so a register in front of the write controls is the likely
-fix. The count RAM write of ``bf_qm`` fails on logic depth alone, at 3.3 ns
+input) that already uses half a cycle or more. A buffer tree of several
+levels and its wires come on top of that, so a register in front of the
+write controls is the safer fix. The count RAM write of ``bf_qm`` fails on logic depth alone, at 3.3 ns
 before any fanout, and the status write of ``bf_buf`` reaches its fanout net
 at 1.8 ns after a path from one writer through the slot arbiter into
 another writer's retire logic. The scheduler's
