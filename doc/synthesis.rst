@@ -402,7 +402,7 @@ on it and the arrival time at the input of that net:
    * - ``bf_edit``
      - -354
      - ``tx[16].ready`` to ``eg[16].ready``, combinational through the host
-       egress context
+       egress context, unit input to unit output
      - 10
      - none
    * - ``bf_psfp``
@@ -421,9 +421,11 @@ on it and the arrival time at the input of that net:
      - 10
      - none
    * - ``bf_mac``
-     - 2,111.0
-     - ``u_event_fifo`` storage of a port slice, in the crossing group
-     - 10
+     - -86.7
+     - ``m_axis_tready`` to ``txts.ready``, and ``tx[16].valid`` to
+       ``tx[16].ready``, both combinational from a unit input to a unit
+       output through the host adapters
+     - not read
      - none
 
 Read this way, the RAM write controls are the main problem. Every tile array
