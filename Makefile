@@ -80,9 +80,9 @@ elab:
 model:
 	bash model/run.sh
 
-# Synthesis of the full-size design in the OpenROAD flow, partitioned by
-# unit, then timing of the whole netlist at the slow and fast corners
-# (doc/synthesis.rst). The flow runs outside CI and needs FLOW_HOME.
+# Synthesis of the full-size design in the OpenROAD flow, one partition per
+# unique repeated module and unit, then timing unit by unit at the slow and
+# fast corners. The flow runs outside CI and needs FLOW_HOME.
 # SYNTH_SIZE=small synthesizes the reduced build into build/synth-small.
 SYNTH_SIZE  ?= full
 SYNTH_DIR   := $(abspath $(BUILD)/$(if $(filter small,$(SYNTH_SIZE)),synth-small,synth))
