@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # Partitioned synthesis of bf_bridge in the stock OpenROAD flow, then static
-# timing of the whole netlist at the slow and fast corners. Run by make synth;
-# doc/synthesis.rst describes the steps and why they depart from the stock
-# single-process synthesis.
+# timing unit by unit at the slow and fast corners. Run by make synth.
 #
 # Environment: FLOW_HOME, SYNTH_DIR (work folder), SYNTH_JOBS (partitions
 # synthesized at once), SYNTH_MIN_FREE_GB (free memory needed to start one),
