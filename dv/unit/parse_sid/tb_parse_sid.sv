@@ -13,8 +13,6 @@ module tb_parse_sid;
   logic rst = 1'b1;
   int   cycle = 0;
 
-  // The watchdog stays in the cycle counter. As a process of its own it
-  // changes the order in which the race frames meet the table commands.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
@@ -52,11 +50,23 @@ module tb_parse_sid;
       .init_busy(init_busy)
   );
 
+  // Race frames of a round: the lead leaves the pipeline before the
+  // command is issued and the trail starts after the command has left, so
+  // every round has both outcomes. The frames between them meet the
+  // command and are judged by the order of the beats.
+  typedef enum int {
+    RACE_NONE,
+    RACE_FREE,
+    RACE_LEAD,
+    RACE_TRAIL
+  } race_e;
+
   class tb_frame;
     int ctx;
     int head;
     byte unsigned data[$];
     cap_t cap;
+    race_e race;
   endclass
 
   class tb_cmd;
@@ -74,7 +84,7 @@ module tb_parse_sid;
     bit   init_drop;
     bit   exp_valid;
     int   exp_sid;
-    bit   race;
+    race_e race;
     bit   alt_valid;
     int   alt_sid;
     int   req_cycle;
@@ -90,8 +100,11 @@ module tb_parse_sid;
   int init_expected[int];
   int init_counted[int];
   bit race_written = 0;
+  bit race_lead_out = 0;
   int race_old = 0;
   int race_new = 0;
+  int race_free_old = 0;
+  int race_free_new = 0;
   int frames_checked = 0;
   int hits = 0;
   int cmds_checked = 0;
@@ -135,6 +148,10 @@ module tb_parse_sid;
       forever begin
         wait (ctx_queue[c].size() > 0);
         @(posedge clk);
+        if (ctx_queue[c][0].race == RACE_TRAIL) begin
+          wait (race_written);
+          @(posedge clk);
+        end
         // The two contexts of a port share its wire
         while (port_owner[c/2] != -1) @(posedge clk);
         port_owner[c/2] = c;
@@ -204,6 +221,10 @@ module tb_parse_sid;
     forever begin
       wait (cmd_queue.size() > 0);
       cmd = cmd_queue.pop_front();
+      if (cmd.race) begin
+        wait (race_lead_out);
+        @(posedge clk);
+      end
       repeat (cmd.delay) @(posedge clk);
       mgmt_host.valid <= 1'b1;
       mgmt_host.mgmt  <= cmd.mgmt;
@@ -307,15 +328,20 @@ module tb_parse_sid;
           fail($sformatf("head %h: stage latency is not eight cycles", key));
         want_valid = e.exp_valid;
         want_sid   = e.exp_sid;
-        if (e.race) begin
+        if (e.race == RACE_LEAD && race_written) fail($sformatf("head %h: lead frame after its command", key));
+        if (e.race == RACE_TRAIL && !race_written) fail($sformatf("head %h: trail frame before its command", key));
+        if (e.race != RACE_NONE) begin
           if (race_written) begin
             want_valid = e.alt_valid;
             want_sid   = e.alt_sid;
             race_new++;
+            race_free_new += e.race == RACE_FREE;
           end else begin
             race_old++;
+            race_free_old += e.race == RACE_FREE;
           end
         end
+        if (e.race == RACE_LEAD) race_lead_out = 1;
         if (e.init_drop) begin
           if (b.frame.drop != DROP_INIT || b.frame.sid_valid)
             fail($sformatf("head %h: frame during initialization not dropped", key));
@@ -373,6 +399,11 @@ module tb_parse_sid;
     string tag;
     bit next_init;
     int head_count;
+    bit lead_wanted;
+    int last_race_head;
+    tb_frame last_race_frame;
+    lead_wanted = 0;
+    last_race_frame = null;
     fd = $fopen("vectors.txt", "r");
     if (fd == 0) fail("no vectors.txt");
     next_init = 0;
@@ -389,6 +420,13 @@ module tb_parse_sid;
     end
     forever begin
       if ($fscanf(fd, "%s", tag) != 1) fail("vector file ends without END");
+      if (tag != "F" && last_race_frame != null) begin
+        if (last_race_frame.race == RACE_FREE) begin
+          last_race_frame.race = RACE_TRAIL;
+          pending[last_race_head].race = RACE_TRAIL;
+        end
+        last_race_frame = null;
+      end
       if (tag == "END") break;
       if (tag == "P") begin
         int p, ip, smac, nul, pvid, ct;
@@ -442,8 +480,12 @@ module tb_parse_sid;
         cmd.check_data = tag == "R" && err == 0;
         cmd.expect_error = err[0];
         cmd.race = tag == "X";
-        cmd.delay = delay;
-        if (tag == "X") race_written = 0;
+        cmd.delay = tag == "X" ? delay % 4 : delay;
+        if (tag == "X") begin
+          race_written  = 0;
+          race_lead_out = 0;
+          lead_wanted   = 1;
+        end
         cmd_queue.push_back(cmd);
       end else if (tag == "F") begin
         tb_frame f;
@@ -455,12 +497,18 @@ module tb_parse_sid;
         f.ctx = ctx;
         f.head = head;
         f.cap = {$urandom, 2'($urandom)};
+        f.race = race == 0 ? RACE_NONE : lead_wanted ? RACE_LEAD : RACE_FREE;
+        if (f.race == RACE_LEAD) lead_wanted = 0;
+        if (f.race == RACE_FREE) begin
+          last_race_frame = f;
+          last_race_head  = head;
+        end
         for (int i = 0; i < length; i++) begin
           logic [7:0] value;
           void'($fscanf(fd, "%h", value));
           f.data.push_back(value);
         end
-        e = '{ctx, f.cap, next_init, ev[0], es, race[0], av[0], as_, 0};
+        e = '{ctx, f.cap, next_init, ev[0], es, f.race, av[0], as_, 0};
         next_init = 0;
         pending[head] = e;
         ctx_queue[ctx].push_back(f);
@@ -505,8 +553,9 @@ module tb_parse_sid;
     if (race_old == 0 || race_new == 0)
       fail($sformatf("race not exercised (%0d old, %0d new)", race_old, race_new));
     $display(
-        "checked %0d frames (%0d hits), %0d commands, %0d passed through, race %0d old %0d new",
-        frames_checked, hits, cmds_checked, others_checked, race_old, race_new);
+        "checked %0d frames (%0d hits), %0d commands, %0d passed through, race %0d old %0d new (%0d old and %0d new between lead and trail)",
+        frames_checked, hits, cmds_checked, others_checked, race_old, race_new, race_free_old,
+        race_free_new);
     pass();
   end
 
