@@ -207,6 +207,8 @@ package bf_ref_pkg;
     int rx_frames[NumDest];
     int learn_inserts = 0;
     int learn_moves = 0;
+    int learn_drops[NumDest];
+    int mac_buckets = 2048;
     int drops[NumDest][drop_e];
     int forwarded_copies[NumDest];
 
@@ -354,13 +356,36 @@ package bf_ref_pkg;
       mac_table.delete();
       learn_inserts = 0;
       learn_moves   = 0;
+      foreach (learn_drops[p]) learn_drops[p] = 0;
       foreach (ports[p]) ports[p] = new;
     endfunction
 
+    // Bucket of (FID, MAC): CRC-32 over the FID as two bytes and the MAC
+    function automatic int mac_bucket_of(bit [59:0] key);
+      byte unsigned bytes[$];
+      bytes.push_back(8'(key[59:56]));
+      bytes.push_back(key[55:48]);
+      for (int k = 0; k < 6; k++) bytes.push_back(key[47-8*k-:8]);
+      return int'(crc32(bytes, 8) % mac_buckets);
+    endfunction
+
+    function automatic int bucket_fill(bit [59:0] key);
+      int bucket = mac_bucket_of(key);
+      int count = 0;
+      foreach (mac_table[other]) if (other != key && mac_bucket_of(other) == bucket) count++;
+      return count;
+    endfunction
+
+    // A new address whose bucket holds four other entries is not learnt,
+    // and the request counts as a learn drop of its port
     function automatic void learn(int fid, bit [47:0] mac, int port, real now_ps);
       bit [59:0] key = {12'(fid), mac};
       if (mac[40]) return;
       if (mac_table.exists(key) && mac_table[key].is_static) return;
+      if (!mac_table.exists(key) && bucket_fill(key) >= 4) begin
+        learn_drops[port]++;
+        return;
+      end
       if (!mac_table.exists(key)) begin
         mac_table[key] = new;
         learn_inserts++;

@@ -289,6 +289,7 @@ endfunction
 function automatic counter_range_t expected_port_range(int code, int index);
   if (index == HostPort) return expected_host_counter(code);
   if (code == 19) return expected_tx_fragments(index);
+  if (code == 16) return '{model.learn_drops[index], model.learn_drops[index]};
   if (code inside {7, 8, 9, 10}) return expected_tx_counter(code, index);
   return expected_rx_counter(code, index);
 endfunction

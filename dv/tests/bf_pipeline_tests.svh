@@ -643,6 +643,7 @@ task automatic test_pipe_stream_1024();
   // counted as a learn drop
   begin
     longint unsigned drops = 0;
+    longint unsigned bucket_drops = 0;
     longint unsigned value;
     bit [31:0] learned;
     drain();
@@ -651,9 +652,10 @@ task automatic test_pipe_stream_1024();
       drops += value;
     end
     reg_read(RegFdbLearned, learned);
-    if (longint'(learned) + drops != longint'(model.learn_inserts))
+    for (int p = 0; p < NumPorts; p++) bucket_drops += model.learn_drops[p];
+    if (longint'(learned) + drops != longint'(model.learn_inserts) + bucket_drops)
       tb_error($sformatf("%0d addresses learnt and %0d learn drops, the model saw %0d new addresses",
-                         learned, drops, model.learn_inserts));
+                         learned, drops, longint'(model.learn_inserts) + bucket_drops));
   end
   counter_not_predicted(16, -1, "the learn queue overflows in the burst; learnt plus dropped is checked above");
   counter_not_predicted(CodeLearnCounters, 0, "the learn queue overflows in the burst; learnt plus dropped is checked above");
@@ -927,6 +929,493 @@ task automatic test_pipe_sdu_sf();
 endtask
 
 
+// Error paths under traffic
+
+localparam bit [19:0] RegHighWater = 20'h7_0008;
+localparam bit [19:0] RegQmPortMax = 20'h8_0040;
+localparam bit [19:0] RegQmSharedSize = 20'h8_0900;
+localparam int ThresholdLimit = 'hFFFF;
+localparam int CounterGoodFrames = 0;
+localparam int CounterGoodBytes = 1;
+localparam int CounterTxStomped = 10;
+localparam int CounterLearnDrop = 16;
+localparam int CounterDropNoCell = 18;
+localparam int CellBytes = 64;
+
+// Cells that the receive contexts may hold for their next frames. They
+// count as free, but another context cannot take them.
+localparam int PreallocatedCells = 2 * 17;
+
+function automatic int cells_of(int length_with_fcs);
+  return (length_with_fcs - 4 + CellBytes - 1) / CellBytes;
+endfunction
+
+task automatic raise_thresholds(int destination);
+  for (int c = 0; c < NumClasses; c++) begin
+    reg_write(qm_address(RegQmClassMax, destination, c), ThresholdLimit);
+  end
+  reg_write(qm_address(RegQmPortMax, destination), ThresholdLimit);
+endtask
+
+// The buffer runs out of cells. Five ports fill it with long frames for
+// port 4, whose class 0 gate is closed, until a known number of cells is
+// left. Port 0 then sends long cut-through frames to port 4 and to the
+// idle port 5: the first ones fit, one is truncated and the rest find no
+// cell. A transmit reset of port 4 with its gate open then empties the
+// buffer, and every cell must come back.
+localparam int NoCellFillPorts = 5;
+localparam int NoCellFillFrames = 260;
+localparam int NoCellLastFrames = 72;
+localparam int NoCellFrameLength = 1518;
+
+task automatic test_err_no_cell();
+  int fill_ports[NoCellFillPorts] = '{1, 2, 3, 6, 7};
+  bf_gate_list closed = new;
+  bf_gate_list open = new;
+  longint change_at;
+  bit [47:0] group = 48'h0100_5E00_0C05;
+  int frame_cells = cells_of(NoCellFrameLength);
+  int held_cells;
+  int left_cells;
+  int fit_low;
+  int fit_high;
+  int first_sent;
+  int first_result;
+  int complete = 0;
+  int port5_stomped = 0;
+  int port4_stomped = 0;
+  int order_breaks = 0;
+  bit [31:0] cells;
+  bit [31:0] in_use;
+  bit [31:0] high_water;
+  bit [31:0] entries;
+  longint unsigned truncated;
+  longint unsigned no_cell;
+  longint unsigned rx_frames;
+  longint unsigned tx_reset_drops;
+  watchdog_cycles = 3_000_000;
+  sched_setup(1, 8'b0010_0001);
+  reg_read(RegCells, cells);
+  write_multicast_mac(1, group, 5, 9'h030);
+  raise_thresholds(4);
+  raise_thresholds(5);
+  reg_write(RegQmSharedSize, ThresholdLimit);
+
+  closed.add(8'hFE, 1000);
+  closed.cycle_time = 1000;
+  closed.base_time  = u_gate_monitor.phc_now + 5000;
+  sched_change(4, closed, change_at);
+  sched_wait_change(4, change_at);
+
+  // Fill to a known level
+  foreach (fill_ports[k]) begin
+    for (int i = 0; i < NoCellFillFrames; i++) begin
+      send(fill_ports[k], build_frame(station(4), station(fill_ports[k]), NoCellFrameLength, -1, 0,
+                                      16'h8100, i));
+    end
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (2000) @(posedge clk_core);
+  held_cells = NoCellFillPorts * NoCellFillFrames * frame_cells;
+  reg_read(RegCellsInUse, in_use);
+  tb_note($sformatf("err_no_cell: %0d frames of %0d cells held, CELLS_IN_USE %0d of %0d",
+                    NoCellFillPorts * NoCellFillFrames, frame_cells, in_use, cells));
+  check_count("CELLS_IN_USE with the fill held at port 4", int'(in_use), held_cells);
+
+  // Port 0 runs into the end of the buffer. Its copies are judged below.
+  left_cells = int'(cells) - held_cells;
+  fit_low = (left_cells - PreallocatedCells) / frame_cells;
+  fit_high = left_cells / frame_cells;
+  first_sent = sent_log[0].size();
+  first_result = scoreboard.results.size();
+  optional_start_ps = $realtime;
+  optional_end_ps = 1.0e15;
+  for (int i = 0; i < NoCellLastFrames; i++) begin
+    send(0, build_frame(group, station(0), NoCellFrameLength, -1, 0, 16'h8100, 1000 + i));
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (4000) @(posedge clk_core);
+  optional_end_ps = $realtime;
+  reg_read(RegCellsInUse, in_use);
+  reg_read(RegHighWater, high_water);
+  read_counter(CounterRxTruncated, 0, truncated);
+  read_counter(CounterDropNoCell, 0, no_cell);
+  read_counter(CounterGoodFrames, 0, rx_frames);
+  for (int i = first_result; i < scoreboard.results.size(); i++) begin
+    bf_match found = scoreboard.results[i];
+    if (found.copy.ingress != 0 || found.seen.port != 5) continue;
+    if (found.stomped) port5_stomped++;
+  end
+  for (int i = first_sent; i < sent_log[0].size(); i++) begin
+    bit whole = 0;
+    for (int r = first_result; r < scoreboard.results.size(); r++) begin
+      bf_match found = scoreboard.results[r];
+      if (found.copy.ingress == 0 && found.seen.port == 5 && !found.stomped &&
+          found.copy.ingress_start_ps == sent_log[0][i].start_ps)
+        whole = 1;
+    end
+    if (whole && complete != i - first_sent) order_breaks++;
+    complete += whole;
+  end
+  tb_note($sformatf(
+          "err_no_cell: %0d cells left for port 0 (%0d to %0d frames fit), %0d whole, %0d truncated, %0d without a cell, %0d stomped on port 5, CELLS_IN_USE %0d, HIGH_WATER %0d",
+          left_cells, fit_low, fit_high, complete, truncated, no_cell, port5_stomped, in_use,
+          high_water));
+  if (complete < fit_low || complete > fit_high) begin
+    tb_error($sformatf("%0d frames of port 0 passed whole, the free cells allow %0d to %0d",
+                       complete, fit_low, fit_high));
+  end
+  check_count("whole frames of port 0 that came after a dropped one", order_breaks, 0);
+  check_count("truncated frames of port 0", int'(truncated), 1);
+  check_count("frames of port 0 dropped for no cell", int'(no_cell),
+              NoCellLastFrames - complete - int'(truncated));
+  check_count("stomped cut-through copies on port 5", port5_stomped, int'(truncated));
+  if (in_use + PreallocatedCells < cells || in_use > cells) begin
+    tb_error($sformatf("CELLS_IN_USE is %0d with the buffer exhausted, %0d cells", in_use, cells));
+  end
+  if (high_water != in_use) begin
+    tb_error($sformatf("HIGH_WATER is %0d and CELLS_IN_USE %0d while nothing leaves", high_water,
+                       in_use));
+  end
+
+  // Open the gate under a transmit reset of port 4, which discards the
+  // whole backlog at dequeue
+  fork
+    reset_tx(4, 8000);
+  join_none
+  while (!tx_reset_active[4]) @(posedge clk_core);
+  open.add(8'hFF, 1000);
+  open.cycle_time = 1000;
+  open.base_time  = u_gate_monitor.phc_now + 5000;
+  sched_change(4, open, change_at);
+  sched_wait_change(4, change_at);
+  while (tx_reset_active[4]) @(posedge clk_core);
+  wait_egress_quiet(5_000_000.0);
+  reg_read(qm_address(RegQmEntriesUsed, 4), entries);
+  check_count("QM_ENTRIES_USED of port 4 after the transmit reset", int'(entries), 0);
+  for (int i = first_result; i < scoreboard.results.size(); i++) begin
+    if (scoreboard.results[i].seen.port == 4 && scoreboard.results[i].stomped) port4_stomped++;
+  end
+  check_count("stomped copies on port 4, which start only after their frame ended", port4_stomped,
+              0);
+  read_counter(CounterDropTxReset, 4, tx_reset_drops);
+  tb_note($sformatf("err_no_cell: CNT_DROP_TX_RESET of port 4 is %0d", tx_reset_drops));
+  if (tx_reset_drops < NoCellFillPorts * NoCellFillFrames + complete ||
+      tx_reset_drops > NoCellFillPorts * NoCellFillFrames + complete + truncated) begin
+    tb_error($sformatf("CNT_DROP_TX_RESET of port 4 is %0d for %0d held copies and %0d truncated",
+                       tx_reset_drops, NoCellFillPorts * NoCellFillFrames + complete, truncated));
+  end
+  if (rx_frames < NoCellLastFrames + 1 - truncated || rx_frames > NoCellLastFrames + 1) begin
+    tb_error($sformatf("CNT_RX_FRAMES of port 0 is %0d for %0d frames, %0d truncated", rx_frames,
+                       NoCellLastFrames + 1, truncated));
+  end
+  counter_not_predicted(CounterGoodFrames, 0,
+                        "the test bounds it: a frame truncated for want of a cell may count");
+  counter_not_predicted(CounterGoodBytes, 0, "it follows CNT_RX_FRAMES of port 0");
+  counter_not_predicted(CounterRxTruncated, 0, "the test compares it with the cells left");
+  counter_not_predicted(CounterDropNoCell, 0, "the test compares it with the cells left");
+  counter_not_predicted(CounterDropTxReset, 4, "the test compares it with the held copies");
+  check_end_counters();
+endtask
+
+
+// A full MAC bucket. Six addresses share one bucket of FID 1, and a static
+// entry takes one of its ways. Three addresses are learnt, the next ones
+// are refused and counted at their ingress port, and a move of a learnt
+// address still lands. Frames to the refused addresses flood.
+localparam int BucketAddresses = 6;
+localparam int BucketSpacingCycles = 600;
+
+task automatic bucket_frame(int port, bit [47:0] destination, bit [47:0] source, int marker);
+  send(port, build_frame(destination, source, 64, -1, 0, 16'h8100, marker));
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (BucketSpacingCycles) @(posedge clk_core);
+endtask
+
+task automatic test_err_learn_bucket_full();
+  bit [47:0] addresses[$];
+  int found[int];
+  int bucket = -1;
+  int marker = 0;
+  watchdog_cycles = 600_000;
+  setup_basic();
+  learn_stations();
+
+  // Addresses of one bucket, searched with the bucket hash
+  for (int i = 0; bucket < 0; i++) begin
+    bit [47:0] mac = {8'h02, 8'hE7, 16'h0, 16'(i)};
+    int b = mac_bucket(1, mac);
+    found[b] = found.exists(b) ? found[b] + 1 : 1;
+    if (found[b] == BucketAddresses) bucket = b;
+  end
+  for (int i = 0; addresses.size() < BucketAddresses; i++) begin
+    bit [47:0] mac = {8'h02, 8'hE7, 16'h0, 16'(i)};
+    if (mac_bucket(1, mac) == bucket) addresses.push_back(mac);
+  end
+  foreach (addresses[k]) begin
+    if (model.bucket_fill({12'd1, addresses[k]}) != 0) begin
+      tb_error("a station already sits in the chosen bucket");
+    end
+  end
+  tb_note($sformatf("err_learn_bucket_full: bucket %0d", bucket));
+
+  // Static entry for port 3, then learning fills the other three ways
+  write_multicast_mac(1, addresses[0], 6, 9'h008);
+  for (int k = 1; k <= 3; k++) bucket_frame(1, station(6), addresses[k], marker++);
+  bucket_frame(1, station(6), addresses[4], marker++);
+  bucket_frame(2, station(6), addresses[5], marker++);
+  bucket_frame(1, station(6), addresses[4], marker++);
+  bucket_frame(2, station(6), addresses[1], marker++);
+  check_count("model learn drops of port 1", model.learn_drops[1], 2);
+  check_count("model learn drops of port 2", model.learn_drops[2], 1);
+  expect_counter("full bucket", CounterLearnDrop, 1, 2);
+  expect_counter("full bucket", CounterLearnDrop, 2, 1);
+  check_learned();
+
+  // Frames to every address of the bucket: learnt ones go to their port,
+  // the static one to port 3, refused ones flood
+  foreach (addresses[k]) bucket_frame(6, addresses[k], station(6), marker++);
+  wait_sent_and_received();
+  check_end_counters();
+endtask
+
+
+// PORT_MAX_FRAME of port 0 crosses into its receive clock while 100-byte
+// frames arrive back to back. The limit toggles between 64 (every frame
+// oversize) and 1522 (every frame passes). A frame that starts 16 receive
+// cycles or more after a write response sees the new limit, and one that
+// starts 4 cycles or more before the write sees the old one. A write made
+// during a receive reset is in place 32 cycles after the reset ends, and a
+// core reset brings back the reset value within 24 cycles after it ends.
+localparam int CrossingWrites = 16;
+localparam int CrossingFrameLength = 100;
+localparam int CrossingLongLimit = 1522;
+localparam int CrossingShortLimit = 64;
+localparam int CrossingWriteCycles = 16;
+localparam int CrossingBeforeCycles = 4;
+localparam int CrossingRxResetCycles = 32;
+localparam int CrossingCoreResetCycles = 24;
+
+typedef struct {
+  real issue_ps;
+  real response_ps;
+  int  limit;
+} limit_write_t;
+
+limit_write_t limit_writes[$];
+
+task automatic write_max_frame(int limit);
+  limit_write_t entry;
+  entry.issue_ps = $realtime;
+  entry.limit = limit;
+  reg_write(RegPortMaxFrame, 32'(limit));
+  entry.response_ps = $realtime;
+  limit_writes.push_back(entry);
+endtask
+
+// Limits that a frame starting at start_ps may see: the last write that
+// must have reached it and every later write that may have
+function automatic void limits_at(real start_ps, int first_limit, ref int limits[$]);
+  int definite = first_limit;
+  int maybe[$];
+  foreach (limit_writes[w]) begin
+    if (start_ps >= limit_writes[w].response_ps + CrossingWriteCycles * XgmiiPeriodPs) begin
+      definite = limit_writes[w].limit;
+      maybe.delete();
+    end else if (start_ps > limit_writes[w].issue_ps - CrossingBeforeCycles * XgmiiPeriodPs) begin
+      maybe.push_back(limit_writes[w].limit);
+    end
+  end
+  limits = maybe;
+  limits.push_back(definite);
+endfunction
+
+function automatic bit delivered_whole(int ingress, real start_ps);
+  foreach (scoreboard.results[i]) begin
+    if (scoreboard.results[i].copy.ingress == ingress && !scoreboard.results[i].stomped &&
+        scoreboard.results[i].copy.ingress_start_ps == start_ps)
+      return 1;
+  end
+  return 0;
+endfunction
+
+task automatic crossing_traffic(int frames, ref int marker);
+  for (int i = 0; i < frames; i++) begin
+    send(0, build_frame(station(1), station(0), CrossingFrameLength, -1, 0, 16'h8100, marker++));
+  end
+endtask
+
+// Judges the frames of port 0 from first_sent on, and gives the number
+// that had to pass, had to be dropped and could go either way
+function automatic void judge_crossing(string part, int first_sent, int last_sent, int first_limit,
+                                       output int must_pass, output int must_drop,
+                                       output int either, output int wrong);
+  must_pass = 0;
+  must_drop = 0;
+  either = 0;
+  wrong = 0;
+  for (int i = first_sent; i < last_sent; i++) begin
+    int limits[$];
+    int passes = 0;
+    bit whole;
+    limits_at(sent_log[0][i].start_ps, first_limit, limits);
+    foreach (limits[k]) passes += CrossingFrameLength <= limits[k];
+    whole = delivered_whole(0, sent_log[0][i].start_ps);
+    if (passes == limits.size()) begin
+      must_pass++;
+      if (!whole) begin
+        wrong++;
+        tb_error($sformatf("%s: frame from %.1f ns had to pass with limit %0d and was dropped",
+                           part, sent_log[0][i].start_ps / 1000.0, limits[0]));
+      end
+    end else if (passes == 0) begin
+      must_drop++;
+      if (whole) begin
+        wrong++;
+        tb_error($sformatf("%s: frame from %.1f ns had to be dropped as oversize and passed", part,
+                           sent_log[0][i].start_ps / 1000.0));
+      end
+    end else begin
+      either++;
+    end
+  end
+endfunction
+
+// Latest start that still showed the old limit and earliest that showed
+// the new one, in receive cycles from each write response
+function automatic void measure_crossing(int first_sent, int last_sent, output real latest_old,
+                                         output real earliest_new);
+  latest_old = -1.0e9;
+  earliest_new = 1.0e9;
+  for (int w = 1; w < limit_writes.size(); w++) begin
+    bit new_passes = CrossingFrameLength <= limit_writes[w].limit;
+    if ((CrossingFrameLength <= limit_writes[w-1].limit) == new_passes) continue;
+    for (int i = first_sent; i < last_sent; i++) begin
+      real start_ps = sent_log[0][i].start_ps;
+      real offset = (start_ps - limit_writes[w].response_ps) / XgmiiPeriodPs;
+      bit passed;
+      if (start_ps < limit_writes[w-1].response_ps + CrossingWriteCycles * XgmiiPeriodPs) continue;
+      if (w + 1 < limit_writes.size() && start_ps > limit_writes[w+1].issue_ps) continue;
+      passed = delivered_whole(0, start_ps);
+      if (passed != new_passes && offset > latest_old) latest_old = offset;
+      if (passed == new_passes && offset < earliest_new) earliest_new = offset;
+    end
+  end
+endfunction
+
+task automatic test_err_max_frame_crossing();
+  int marker = 0;
+  int first_sent;
+  int last_sent;
+  int must_pass;
+  int must_drop;
+  int either;
+  int wrong;
+  int after_reset_frames = 0;
+  int window_frames = 0;
+  real latest_old;
+  real earliest_new;
+  real reset_end_ps;
+  longint unsigned oversize_before;
+  longint unsigned oversize_after;
+  longint unsigned good_before;
+  longint unsigned good_after;
+  watchdog_cycles = 1_500_000;
+  setup_basic();
+  learn_stations();
+  limit_writes.delete();
+  optional_start_ps = $realtime;
+  optional_end_ps = 1.0e15;
+  model.ports[0].max_frame_len = 2000;
+  read_counter(CounterRxOversize, 0, oversize_before);
+  read_counter(CounterGoodFrames, 0, good_before);
+
+  // Writes under traffic
+  first_sent = sent_log[0].size();
+  crossing_traffic(420, marker);
+  repeat (300) @(posedge clk_core);
+  for (int w = 0; w < CrossingWrites; w++) begin
+    repeat ($urandom_range(300, 700)) @(posedge clk_core);
+    write_max_frame(w % 2 == 0 ? CrossingShortLimit : CrossingLongLimit);
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (3000) @(posedge clk_core);
+  last_sent = sent_log[0].size();
+  judge_crossing("writes under traffic", first_sent, last_sent, CrossingLongLimit, must_pass,
+                 must_drop, either, wrong);
+  measure_crossing(first_sent, last_sent, latest_old, earliest_new);
+  read_counter(CounterRxOversize, 0, oversize_after);
+  read_counter(CounterGoodFrames, 0, good_after);
+  tb_note($sformatf(
+          "err_max_frame_crossing: %0d writes, %0d frames had to pass, %0d had to be dropped, %0d either way; old limit seen up to %.1f receive cycles after a write response, new limit from %.1f (bounds: 4 before the write, 16 after)",
+          CrossingWrites, must_pass, must_drop, either, latest_old, earliest_new));
+  if (oversize_after - oversize_before < must_drop ||
+      oversize_after - oversize_before > must_drop + either) begin
+    tb_error($sformatf("CNT_RX_OVERSIZE of port 0 rose by %0d, the limits give %0d to %0d",
+                       oversize_after - oversize_before, must_drop, must_drop + either));
+  end
+  check_count("frames of port 0 counted good or oversize",
+              int'(oversize_after - oversize_before + good_after - good_before),
+              last_sent - first_sent);
+
+  // A write during a receive reset. The response must come inside the
+  // reset for the case to hold.
+  first_sent = sent_log[0].size();
+  crossing_traffic(120, marker);
+  repeat (1500) @(posedge clk_core);
+  fork
+    reset_rx(0, 300);
+  join_none
+  while (!rx_reset_active[0]) @(posedge clk_core);
+  repeat (20) @(posedge clk_core);
+  write_max_frame(CrossingShortLimit);
+  if (!rx_reset_active[0]) tb_error("the write response came after the receive reset");
+  while (rx_reset_active[0]) @(posedge clk_core);
+  reset_end_ps = rx_reset_end_ps[0];
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (3000) @(posedge clk_core);
+  last_sent = sent_log[0].size();
+  for (int i = first_sent; i < last_sent; i++) begin
+    real start_ps = sent_log[0][i].start_ps;
+    if (start_ps < reset_end_ps + CrossingRxResetCycles * XgmiiPeriodPs) continue;
+    after_reset_frames++;
+    if (delivered_whole(0, start_ps)) begin
+      tb_error($sformatf("frame from %.1f ns, %.1f receive cycles after the receive reset, passed the limit written during the reset",
+                         start_ps / 1000.0, (start_ps - reset_end_ps) / XgmiiPeriodPs));
+    end
+  end
+  tb_note($sformatf("err_max_frame_crossing: %0d frames started 32 receive cycles or more after the receive reset",
+                    after_reset_frames));
+  if (after_reset_frames == 0) tb_error("no frame came after the receive reset");
+
+  // Core reset with the short limit in place. Counters restart, so any
+  // oversize count comes from frames near the reset.
+  first_sent = sent_log[0].size();
+  crossing_traffic(150, marker);
+  repeat (2000) @(posedge clk_core);
+  reset_core(8);
+  wait_init_done();
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (3000) @(posedge clk_core);
+  last_sent = sent_log[0].size();
+  for (int i = first_sent; i < last_sent; i++) begin
+    real start_ps = sent_log[0][i].start_ps;
+    if (sent_log[0][i].end_ps >= core_reset_start_ps &&
+        start_ps < core_reset_end_ps + CrossingCoreResetCycles * XgmiiPeriodPs)
+      window_frames++;
+  end
+  read_counter(CounterRxOversize, 0, oversize_after);
+  tb_note($sformatf("err_max_frame_crossing: CNT_RX_OVERSIZE of port 0 is %0d after the core reset, %0d frames ran into the 24-cycle window",
+                    oversize_after, window_frames));
+  if (oversize_after > window_frames) begin
+    tb_error($sformatf("CNT_RX_OVERSIZE of port 0 is %0d after the core reset, only %0d frames started before the reset value was due",
+                       oversize_after, window_frames));
+  end
+  optional_end_ps = $realtime;
+  check_end_counters();
+endtask
+
+
 // One initial block per test, so that each test body becomes its own
 // coroutine and the generated C++ stays small enough to compile quickly
 `BF_TEST(pipe_vlan)
@@ -935,3 +1424,6 @@ endtask
 `BF_TEST(pipe_seqgen)
 `BF_TEST(pipe_table_race)
 `BF_TEST(pipe_sdu_sf)
+`BF_TEST(err_no_cell)
+`BF_TEST(err_learn_bucket_full)
+`BF_TEST(err_max_frame_crossing)
