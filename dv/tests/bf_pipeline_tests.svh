@@ -1416,6 +1416,149 @@ task automatic test_err_max_frame_crossing();
 endtask
 
 
+// The counter bank of port 0 under its worst burst. Port 0 receives
+// minimum frames at line rate, a third of them dropped by the VLAN check
+// and a third sent back to their own port, while ports 2 and 3 overload
+// port 0 so that its transmit MAC counts every frame and admission refuses
+// copies. The host reads the bank throughout. No event may be lost, and
+// IRQ_STATUS bit 8 must stay clear.
+localparam bit [19:0] RegInterruptStatus = 20'h0_0020;
+localparam int BurstFrames = 900;
+localparam int BurstClassMax = 40;
+localparam int IrqCounterLost = 8;
+
+task automatic test_err_counter_burst();
+  bf_frame templates[$];
+  bit [31:0] status;
+  bit [31:0] previous[4];
+  int reads = 0;
+  int backwards = 0;
+  bit reading = 1;
+  longint unsigned admission_drops;
+  int codes[4] = '{CounterGoodFrames, CounterGoodBytes, CounterTxFrames, CounterDropAdmission};
+  watchdog_cycles = 2_000_000;
+  setup_basic();
+  learn_stations();
+  load_frames("len64.pcap", templates);
+  reg_write(qm_address(RegQmClassMax, 0), BurstClassMax);
+
+  optional_start_ps = $realtime;
+  optional_end_ps = 1.0e15;
+  for (int i = 0; i < BurstFrames; i++) begin
+    bf_frame frame;
+    case (i % 3)
+      0: frame = build_frame(station(1), station(0), 64, 200, 0, 16'h8100, i);
+      1: frame = build_frame(station(0), station(0, 1), 64, -1, 0, 16'h8100, i);
+      default: frame = build_frame(station(1), station(0), 64, -1, 0, 16'h8100, i);
+    endcase
+    send(0, frame);
+    send(2, frame_from(templates[i%templates.size()], station(0), station(2)));
+    send(3, frame_from(templates[i%templates.size()], station(0), station(3)));
+  end
+
+  // Low words of the bank, read while the burst runs, never go back
+  foreach (previous[k]) previous[k] = 0;
+  while (!send_queues_empty()) begin
+    foreach (codes[k]) begin
+      bit [31:0] value;
+      reg_read(RegCounters + 20'(8 * codes[k]), value);
+      if (value < previous[k]) backwards++;
+      previous[k] = value;
+      reads++;
+    end
+  end
+  wait_sent_and_received();
+  wait_egress_quiet(5_000_000.0);
+  optional_end_ps = $realtime;
+  scoreboard.finish();
+  reg_read(RegInterruptStatus, status);
+  read_counter(CounterDropAdmission, 0, admission_drops);
+  tb_note($sformatf("err_counter_burst: %0d bank reads during the burst, %0d copies to port 0 delivered, %0d refused, counter %0d, IRQ_STATUS %03h",
+                    reads, scoreboard.matched[0], scoreboard.missing_allowed[0], admission_drops,
+                    status));
+  check_count("counter reads that went back", backwards, 0);
+  if (status[IrqCounterLost]) tb_error("IRQ_STATUS bit 8: a counter event was lost");
+  if (scoreboard.missing_allowed[0] == 0) tb_error("admission refused nothing at port 0");
+  check_count("CNT_DROP_ADMISSION of port 0", int'(admission_drops), scoreboard.missing_allowed[0]);
+  counter_not_predicted(CounterDropAdmission, 0, "the test compares it with the copies the scoreboard found missing");
+  check_end_counters();
+endtask
+
+
+// Cut-through copies from the slowest receive clock (port 1, -100 ppm) to
+// a fast transmit clock (port 4, +70 ppm), each to an idle egress. With
+// CT_START_CELLS at 3 no copy may run dry. At 1 a copy may underrun, and
+// then it must end with an error character and a stomped FCS, count in
+// CNT_TX_UNDERRUN and not in CNT_TX_FRAMES.
+localparam bit [19:0] RegCtStartCells = 20'h7_0010;
+localparam int CounterTxUnderrun = 9;
+localparam int UnderrunStep = 13;
+
+task automatic underrun_pass(const ref bf_frame templates[$], input int start_cells,
+                             output int sent, output int underruns, output int first_result);
+  reg_write(RegCtStartCells, 32'(start_cells));
+  first_result = scoreboard.results.size();
+  sent = 0;
+  for (int i = 0; i < templates.size(); i += UnderrunStep) begin
+    int count_before = scoreboard.results.size();
+    send(1, frame_from(templates[i], station(4), station(1)));
+    sent++;
+    for (int wait_cycles = 0; wait_cycles < 10000; wait_cycles++) begin
+      if (scoreboard.results.size() != count_before) break;
+      @(posedge clk_core);
+    end
+    repeat (40) @(posedge clk_core);
+  end
+  wait_sent_and_received();
+  underruns = 0;
+  for (int r = first_result; r < scoreboard.results.size(); r++) begin
+    if (scoreboard.results[r].seen.port == 4 && scoreboard.results[r].seen.xgmii_error) underruns++;
+  end
+endtask
+
+task automatic test_err_tx_underrun();
+  bf_frame templates[$];
+  int sent;
+  int underruns;
+  int first_result;
+  longint unsigned counted;
+  longint unsigned frames_before;
+  longint unsigned frames_after;
+  watchdog_cycles = 2_000_000;
+  setup_basic(1, 8'b0001_0010);
+  learn_stations();
+  load_frames("lengths.pcap", templates);
+
+  // Three cells ahead: every copy whole
+  underrun_pass(templates, 3, sent, underruns, first_result);
+  check_count("copies of port 1 sent whole with CT_START_CELLS at 3", delivered_from(1, 4, first_result), sent);
+  check_count("underruns with CT_START_CELLS at 3", underruns, 0);
+  expect_counter("CT_START_CELLS at 3", CounterTxUnderrun, 4, 0);
+
+  // One cell ahead: whole, or ended by an underrun and counted
+  read_counter(CounterTxFrames, 4, frames_before);
+  optional_start_ps = $realtime;
+  optional_end_ps = 1.0e15;
+  underrun_pass(templates, 1, sent, underruns, first_result);
+  optional_end_ps = $realtime;
+  scoreboard.finish();
+  read_counter(CounterTxUnderrun, 4, counted);
+  read_counter(CounterTxFrames, 4, frames_after);
+  tb_note($sformatf("err_tx_underrun: CT_START_CELLS 1, %0d frames, %0d copies ended by an underrun, CNT_TX_UNDERRUN %0d",
+                    sent, underruns, counted));
+  check_count("copies of port 1 seen with CT_START_CELLS at 1", delivered_from(1, 4, first_result), sent);
+  check_count("CNT_TX_UNDERRUN of port 4", int'(counted), underruns);
+  check_count("CNT_TX_FRAMES of port 4 over the pass", int'(frames_after - frames_before), sent - underruns);
+  if (underruns != 0) begin
+    counter_not_predicted(CounterTxFrames, 4, "underrun copies are left out of it, the test compares it over the pass");
+    counter_not_predicted(CounterTxBytes, 4, "underrun copies are left out of it, and their length is not predicted");
+    counter_not_predicted(CounterTxUnderrun, 4, "the test compares it with the copies seen ending in an error character");
+    counter_not_predicted(CounterTxStomped, 4, "an underrun copy is stomped, the test counts those itself");
+  end
+  check_end_counters();
+endtask
+
+
 // One initial block per test, so that each test body becomes its own
 // coroutine and the generated C++ stays small enough to compile quickly
 `BF_TEST(pipe_vlan)
@@ -1427,3 +1570,5 @@ endtask
 `BF_TEST(err_no_cell)
 `BF_TEST(err_learn_bucket_full)
 `BF_TEST(err_max_frame_crossing)
+`BF_TEST(err_counter_burst)
+`BF_TEST(err_tx_underrun)
