@@ -281,9 +281,10 @@ margin of 2 µs, so a wrong choice made faster than that is not seen there.
 The scheduled traffic tests below use the time-annotated scheduler of the
 model instead. The line-rate check
 compares each egress with an ideal port. The reset windows in which frames may be lost are the
-testbench's reading of the Interface document, not numbers from it. No
-top-level test writes the port configuration while frames run. Those writes
-are checked in the MAC unit tests (``make unit-mac_rx``, ``make
+testbench's reading of the Interface document, not numbers from it. Of the
+port configuration, only ``PORT_MAX_FRAME`` is written while frames run at
+the top level (``err_max_frame_crossing`` below). The other writes are
+checked in the MAC unit tests (``make unit-mac_rx``, ``make
 unit-mac_preempt`` and ``make unit-mac_tx_core_reset``, described in the
 MAC unit document).
 
@@ -496,6 +497,92 @@ one cell. ``dr_sdu_late_ct`` never saw a 90-byte copy start (all were
 dropped before egress), so the stomp path of a late SDU check was not
 exercised with these frame lengths. The host frame offered in the first
 cycle after the core reset is optional and no counter is compared for it.
+
+Error paths under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the limits of the buffer, the MAC table, the counter banks
+and the clock crossings while frames run. They are in the same file as the
+ingress pipeline tests. Where the outcome of one frame depends on timing that
+the transaction-level model does not follow, its copies are optional and the
+test bounds the outcome from the Interface document instead, as the table
+says. Every test ends with the common counter check, and the counters that
+it compares itself are left out of that check by name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - stimulus and checks
+     - figure
+     - result
+   * - ``make top-err_no_cell``
+     - Port 4 holds its class 0 gate closed while ports 1, 2, 3, 6 and 7 send
+       it 1,300 frames of 1,518 bytes (24 cells each), with every threshold
+       at 0xFFFF. ``CELLS_IN_USE`` must then be 31,200. Port 0 sends 72
+       cut-through frames to ports 4 and 5 through a multicast entry. Of the
+       1,568 cells left, the other contexts may hold up to 34, so 63 to 65
+       frames pass whole, all before any dropped one. Exactly one frame is
+       truncated (``CNT_RX_TRUNCATED``), its copy on port 5 carries a stomped
+       FCS, and the rest count in ``CNT_DROP_NO_CELL``. ``CELLS_IN_USE`` ends
+       within 34 cells of ``CELLS`` and equals ``HIGH_WATER``. A transmit
+       reset of port 4 with its gate opened then discards the backlog
+       (``CNT_DROP_TX_RESET`` between the held copies and one more), and
+       every cell and charge must come back.
+     - not run yet
+     - not run yet
+   * - ``make top-err_learn_bucket_full``
+     - Six source addresses that share one bucket of FID 1, with a static
+       entry in way 3. Three are learnt, the next two are refused and
+       counted in ``CNT_LEARN_DROP`` of their ingress port (port 1 twice,
+       port 2 once), a move of a learnt address still lands, and frames to
+       the refused addresses flood. The model keeps four entries per bucket.
+     - not run yet
+     - not run yet
+   * - ``make top-err_max_frame_crossing``
+     - 100-byte frames from port 0 back to back while ``PORT_MAX_FRAME[0]``
+       toggles 16 times between 64 and 1,522. A frame that starts 16 receive
+       cycles or more after a write response must follow the new limit, one
+       that starts 4 cycles or more before the write the old one, and
+       ``CNT_RX_OVERSIZE`` must lie between the two counts. The latest start
+       that kept the old limit and the earliest that took the new one are
+       printed. Then a write during a receive reset, after which every frame
+       starting 32 cycles or more after the reset must be oversize. Then a
+       core reset with 64 in place, after which only frames starting within
+       24 cycles of its end may count as oversize.
+     - not run yet
+     - not run yet
+   * - ``make top-err_counter_burst``
+     - Port 0 receives 900 minimum frames at line rate (a third dropped by
+       the VLAN check, a third sent back to their own port) while ports 2
+       and 3 overload port 0 with a class maximum of 40 cells, so the MAC,
+       the lookup and admission all count for port 0 at once. The host reads
+       the bank throughout, and no low word may go back. Every counter of
+       the bank must equal the model, ``CNT_DROP_ADMISSION`` the missing
+       copies, and ``IRQ_STATUS`` bit 8 must stay clear.
+     - not run yet
+     - not run yet
+   * - ``make top-err_tx_underrun``
+     - Cut-through copies from port 1 (receive clock -100 ppm) to an idle
+       port 4 (transmit clock +70 ppm), every 13th length from 64 to 1,518
+       bytes. With ``CT_START_CELLS`` at 3 every copy must leave whole. At 1
+       a copy may end in an underrun, which must show an error character
+       and a stomped FCS, count in ``CNT_TX_UNDERRUN`` and not in
+       ``CNT_TX_FRAMES``.
+     - not run yet
+     - not run yet
+
+Questions these tests leave open are listed here with the reading the tests
+take. A frame truncated for want of a cell may or may not count in
+``CNT_RX_FRAMES``, so ``err_no_cell`` accepts both. A frame dropped whole for
+want of a cell counts in ``CNT_RX_FRAMES``, because it was received good. The
+copy of a truncated frame that is discarded at dequeue under a transmit reset
+may or may not count in ``CNT_DROP_TX_RESET``. The write response time is
+taken as the cycle in which the testbench's bus model returns, which is at
+or after the handshake, so the 16-cycle bound is checked with up to one core
+cycle to spare. Only the receive copy of the port configuration is covered at
+the top level. The transmit copies (``PORT_CTRL`` bits 3 to 6 and
+``VERIFY_TIME``) are checked in the MAC unit tests only.
 
 Scheduled traffic tests
 -----------------------
