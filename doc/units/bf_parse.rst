@@ -189,7 +189,10 @@ Verification
        other tables from ``mgmt_fdb`` (passed through unchanged) and the
        registers. 24 rounds race a handle rewrite against lookups of the same
        key and check that every frame before the write in pipeline order has
-       the old handle and every frame after it the new one.
+       the old handle and every frame after it the new one. In each round the
+       write waits until the first race frame has left the pipeline, and the
+       last race frame waits until the write has left, so both outcomes occur
+       whatever order the simulator runs the testbench's processes in.
 
 Both tests passed at the time of writing. The bound checkers (record queue,
 arbiter share and spacing, read slots, capture-mapping alignment) run in
