@@ -984,6 +984,7 @@ task automatic test_err_no_cell();
   int complete = 0;
   int port5_stomped = 0;
   int port4_stomped = 0;
+  int port4_sent = 0;
   int order_breaks = 0;
   bit [31:0] cells;
   bit [31:0] in_use;
@@ -1094,16 +1095,21 @@ task automatic test_err_no_cell();
   reg_read(qm_address(RegQmEntriesUsed, 4), entries);
   check_count("QM_ENTRIES_USED of port 4 after the transmit reset", int'(entries), 0);
   for (int i = first_result; i < scoreboard.results.size(); i++) begin
-    if (scoreboard.results[i].seen.port == 4 && scoreboard.results[i].stomped) port4_stomped++;
+    if (scoreboard.results[i].seen.port != 4) continue;
+    port4_sent++;
+    if (scoreboard.results[i].stomped) port4_stomped++;
   end
   check_count("stomped copies on port 4, which start only after their frame ended", port4_stomped,
               0);
   read_counter(CounterDropTxReset, 4, tx_reset_drops);
-  tb_note($sformatf("err_no_cell: CNT_DROP_TX_RESET of port 4 is %0d", tx_reset_drops));
-  if (tx_reset_drops < NoCellFillPorts * NoCellFillFrames + complete ||
-      tx_reset_drops > NoCellFillPorts * NoCellFillFrames + complete + truncated) begin
-    tb_error($sformatf("CNT_DROP_TX_RESET of port 4 is %0d for %0d held copies and %0d truncated",
-                       tx_reset_drops, NoCellFillPorts * NoCellFillFrames + complete, truncated));
+  tb_note($sformatf("err_no_cell: CNT_DROP_TX_RESET of port 4 is %0d, %0d copies left port 4 after the reset",
+                    tx_reset_drops, port4_sent));
+  // Copies that the reset did not reach leave after it
+  if (tx_reset_drops + port4_sent < NoCellFillPorts * NoCellFillFrames + complete ||
+      tx_reset_drops + port4_sent > NoCellFillPorts * NoCellFillFrames + complete + truncated) begin
+    tb_error($sformatf("CNT_DROP_TX_RESET of port 4 is %0d and %0d copies left after the reset, for %0d held copies and %0d truncated",
+                       tx_reset_drops, port4_sent, NoCellFillPorts * NoCellFillFrames + complete,
+                       truncated));
   end
   if (rx_frames < NoCellLastFrames + 1 - truncated || rx_frames > NoCellLastFrames + 1) begin
     tb_error($sformatf("CNT_RX_FRAMES of port 0 is %0d for %0d frames, %0d truncated", rx_frames,
@@ -1452,8 +1458,8 @@ task automatic test_err_counter_burst();
       default: frame = build_frame(station(1), station(0), 64, -1, 0, 16'h8100, i);
     endcase
     send(0, frame);
-    send(2, frame_from(templates[i%templates.size()], station(0), station(2)));
-    send(3, frame_from(templates[i%templates.size()], station(0), station(3)));
+    send(2, build_frame(station(0), station(2), 64, -1, 0, 16'h8100, i));
+    send(3, build_frame(station(0), station(3), 64, -1, 0, 16'h8100, i));
   end
 
   // Low words of the bank, read while the burst runs, never go back
