@@ -961,12 +961,15 @@ endtask
 // port 4, whose class 0 gate is closed, until a known number of cells is
 // left. Port 0 then sends long cut-through frames to port 4 and to the
 // idle port 5: the first ones fit, one is truncated and the rest find no
-// cell. A transmit reset of port 4 with its gate open then empties the
+// cell. Port 0 frames take 23 cells, which divides none of the counts of
+// cells that the other contexts can leave it but two, so the last frame
+// that starts is cut. A transmit reset of port 4 with its gate open then empties the
 // buffer, and every cell must come back.
 localparam int NoCellFillPorts = 5;
 localparam int NoCellFillFrames = 260;
 localparam int NoCellLastFrames = 72;
 localparam int NoCellFrameLength = 1518;
+localparam int NoCellLastLength = 1476;
 
 task automatic test_err_no_cell();
   int fill_ports[NoCellFillPorts] = '{1, 2, 3, 6, 7};
@@ -975,6 +978,7 @@ task automatic test_err_no_cell();
   longint change_at;
   bit [47:0] group = 48'h0100_5E00_0C05;
   int frame_cells = cells_of(NoCellFrameLength);
+  int last_cells = cells_of(NoCellLastLength);
   int held_cells;
   int left_cells;
   int fit_low;
@@ -1025,14 +1029,14 @@ task automatic test_err_no_cell();
 
   // Port 0 runs into the end of the buffer. Its copies are judged below.
   left_cells = int'(cells) - held_cells;
-  fit_low = (left_cells - PreallocatedCells) / frame_cells;
-  fit_high = left_cells / frame_cells;
+  fit_low = (left_cells - PreallocatedCells) / last_cells;
+  fit_high = left_cells / last_cells;
   first_sent = sent_log[0].size();
   first_result = scoreboard.results.size();
   optional_start_ps = $realtime;
   optional_end_ps = 1.0e15;
   for (int i = 0; i < NoCellLastFrames; i++) begin
-    send(0, build_frame(group, station(0), NoCellFrameLength, -1, 0, 16'h8100, 1000 + i));
+    send(0, build_frame(group, station(0), NoCellLastLength, -1, 0, 16'h8100, 1000 + i));
   end
   while (!send_queues_empty()) @(posedge clk_core);
   repeat (4000) @(posedge clk_core);
