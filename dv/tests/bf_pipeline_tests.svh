@@ -961,9 +961,8 @@ endtask
 // port 4, whose class 0 gate is closed, until a known number of cells is
 // left. Port 0 then sends long cut-through frames to port 4 and to the
 // idle port 5: the first ones fit, one is truncated and the rest find no
-// cell. Port 0 frames take 23 cells, which divides none of the counts of
-// cells that the other contexts can leave it but two, so the last frame
-// that starts is cut. A transmit reset of port 4 with its gate open then empties the
+// cell. Port 0 frames take 23 cells, so the cells left to port 0 run out
+// inside a frame unless the other contexts hold exactly 4 or 27 of them. A transmit reset of port 4 with its gate open then empties the
 // buffer, and every cell must come back.
 localparam int NoCellFillPorts = 5;
 localparam int NoCellFillFrames = 260;
