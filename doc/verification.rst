@@ -517,18 +517,18 @@ it compares itself are left out of that check by name.
      - figure
      - result
    * - ``make top-err_no_cell``
-     - Port 4 holds its class 0 gate closed while ports 1, 2, 3, 6 and 7 send
-       it 1,300 frames of 1,518 bytes (24 cells each), with every threshold
-       at 0xFFFF. ``CELLS_IN_USE`` must then be 31,200. Port 0 sends 72
+     - Ports 3 and 4 hold their class 0 gates closed while ports 1, 2, 6 and
+       7 send them 1,300 frames of 1,518 bytes (24 cells each), with every
+       threshold at 0xFFFF. ``CELLS_IN_USE`` must then be 31,200. Port 0 sends 72
        cut-through frames of 1,476 bytes (23 cells) to ports 4 and 5 through
        a multicast entry. Of the 1,568 cells left, the other contexts may
        hold up to 34, so 66 to 68 frames pass whole, all before any dropped
        one. Exactly one frame is
        truncated (``CNT_RX_TRUNCATED``), its copy on port 5 carries a stomped
        FCS, and the rest count in ``CNT_DROP_NO_CELL``. ``CELLS_IN_USE`` ends
-       within 34 cells of ``CELLS`` and equals ``HIGH_WATER``. A transmit
-       reset of port 4 with its gate opened then discards part of the backlog
-       and the rest leaves after it. ``CNT_DROP_TX_RESET`` plus the copies
+       within 34 cells of ``CELLS`` and equals ``HIGH_WATER``. Transmit
+       resets of ports 3 and 4 with their gates opened then discard part of
+       the backlog and the rest leaves after them. ``CNT_DROP_TX_RESET`` plus the copies
        sent must equal the held copies (one more for the truncated frame is
        allowed), and every cell and charge must come back.
      - not run yet

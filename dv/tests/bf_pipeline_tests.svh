@@ -957,21 +957,23 @@ task automatic raise_thresholds(int destination);
   reg_write(qm_address(RegQmPortMax, destination), ThresholdLimit);
 endtask
 
-// The buffer runs out of cells. Five ports fill it with long frames for
-// port 4, whose class 0 gate is closed, until a known number of cells is
-// left. Port 0 then sends long cut-through frames to port 4 and to the
+// The buffer runs out of cells. Four ports fill it with long frames for
+// ports 3 and 4, whose class 0 gates are closed, until a known number of
+// cells is left. Port 0 then sends long cut-through frames to port 4 and to the
 // idle port 5: the first ones fit, one is truncated and the rest find no
 // cell. Port 0 frames take 23 cells, so the cells left to port 0 run out
-// inside a frame unless the other contexts hold exactly 4 or 27 of them. A transmit reset of port 4 with its gate open then empties the
+// inside a frame unless the other contexts hold exactly 4 or 27 of them.
+// Transmit resets of ports 3 and 4 with their gates open then empty the
 // buffer, and every cell must come back.
-localparam int NoCellFillPorts = 5;
-localparam int NoCellFillFrames = 260;
+localparam int NoCellFillPorts = 4;
+localparam int NoCellFillFrames = 325;
 localparam int NoCellLastFrames = 72;
 localparam int NoCellFrameLength = 1518;
 localparam int NoCellLastLength = 1476;
 
 task automatic test_err_no_cell();
-  int fill_ports[NoCellFillPorts] = '{1, 2, 3, 6, 7};
+  int fill_ports[NoCellFillPorts] = '{1, 2, 6, 7};
+  int held_ports[2] = '{3, 4};
   bf_gate_list closed = new;
   bf_gate_list open = new;
   longint change_at;
@@ -986,8 +988,8 @@ task automatic test_err_no_cell();
   int first_result;
   int complete = 0;
   int port5_stomped = 0;
-  int port4_stomped = 0;
-  int port4_sent = 0;
+  int held_stomped = 0;
+  int held_sent = 0;
   int order_breaks = 0;
   bit [31:0] cells;
   bit [31:0] in_use;
@@ -996,26 +998,29 @@ task automatic test_err_no_cell();
   longint unsigned truncated;
   longint unsigned no_cell;
   longint unsigned rx_frames;
-  longint unsigned tx_reset_drops;
+  longint unsigned tx_reset_drops = 0;
   watchdog_cycles = 3_000_000;
   sched_setup(1, 8'b0010_0001);
   reg_read(RegCells, cells);
   write_multicast_mac(1, group, 5, 9'h030);
+  raise_thresholds(3);
   raise_thresholds(4);
   raise_thresholds(5);
   reg_write(RegQmSharedSize, ThresholdLimit);
 
   closed.add(8'hFE, 1000);
   closed.cycle_time = 1000;
-  closed.base_time  = u_gate_monitor.phc_now + 5000;
-  sched_change(4, closed, change_at);
-  sched_wait_change(4, change_at);
+  foreach (held_ports[k]) begin
+    closed.base_time = u_gate_monitor.phc_now + 5000;
+    sched_change(held_ports[k], closed, change_at);
+    sched_wait_change(held_ports[k], change_at);
+  end
 
   // Fill to a known level
   foreach (fill_ports[k]) begin
     for (int i = 0; i < NoCellFillFrames; i++) begin
-      send(fill_ports[k], build_frame(station(4), station(fill_ports[k]), NoCellFrameLength, -1, 0,
-                                      16'h8100, i));
+      send(fill_ports[k], build_frame(station(held_ports[i%2]), station(fill_ports[k]),
+                                      NoCellFrameLength, -1, 0, 16'h8100, i));
     end
   end
   while (!send_queues_empty()) @(posedge clk_core);
@@ -1024,7 +1029,7 @@ task automatic test_err_no_cell();
   reg_read(RegCellsInUse, in_use);
   tb_note($sformatf("err_no_cell: %0d frames of %0d cells held, CELLS_IN_USE %0d of %0d",
                     NoCellFillPorts * NoCellFillFrames, frame_cells, in_use, cells));
-  check_count("CELLS_IN_USE with the fill held at port 4", int'(in_use), held_cells);
+  check_count("CELLS_IN_USE with the fill held at ports 3 and 4", int'(in_use), held_cells);
 
   // Port 0 runs into the end of the buffer. Its copies are judged below.
   left_cells = int'(cells) - held_cells;
@@ -1082,36 +1087,43 @@ task automatic test_err_no_cell();
                        in_use));
   end
 
-  // Open the gate under a transmit reset of port 4, which discards the
-  // whole backlog at dequeue
+  // Open the gates under transmit resets, which discard part of the
+  // backlog at dequeue. The rest leaves after the resets.
   fork
+    reset_tx(3, 8000);
     reset_tx(4, 8000);
   join_none
-  while (!tx_reset_active[4]) @(posedge clk_core);
+  while (!tx_reset_active[3] || !tx_reset_active[4]) @(posedge clk_core);
   open.add(8'hFF, 1000);
   open.cycle_time = 1000;
-  open.base_time  = u_gate_monitor.phc_now + 5000;
-  sched_change(4, open, change_at);
-  sched_wait_change(4, change_at);
-  while (tx_reset_active[4]) @(posedge clk_core);
-  wait_egress_quiet(5_000_000.0);
-  reg_read(qm_address(RegQmEntriesUsed, 4), entries);
-  check_count("QM_ENTRIES_USED of port 4 after the transmit reset", int'(entries), 0);
-  for (int i = first_result; i < scoreboard.results.size(); i++) begin
-    if (scoreboard.results[i].seen.port != 4) continue;
-    port4_sent++;
-    if (scoreboard.results[i].stomped) port4_stomped++;
+  foreach (held_ports[k]) begin
+    open.base_time = u_gate_monitor.phc_now + 5000;
+    sched_change(held_ports[k], open, change_at);
+    sched_wait_change(held_ports[k], change_at);
   end
-  check_count("stomped copies on port 4, which start only after their frame ended", port4_stomped,
-              0);
-  read_counter(CounterDropTxReset, 4, tx_reset_drops);
-  tb_note($sformatf("err_no_cell: CNT_DROP_TX_RESET of port 4 is %0d, %0d copies left port 4 after the reset",
-                    tx_reset_drops, port4_sent));
-  // Copies that the reset did not reach leave after it
-  if (tx_reset_drops + port4_sent < NoCellFillPorts * NoCellFillFrames + complete ||
-      tx_reset_drops + port4_sent > NoCellFillPorts * NoCellFillFrames + complete + truncated) begin
-    tb_error($sformatf("CNT_DROP_TX_RESET of port 4 is %0d and %0d copies left after the reset, for %0d held copies and %0d truncated",
-                       tx_reset_drops, port4_sent, NoCellFillPorts * NoCellFillFrames + complete,
+  while (tx_reset_active[3] || tx_reset_active[4]) @(posedge clk_core);
+  wait_egress_quiet(5_000_000.0);
+  foreach (held_ports[k]) begin
+    longint unsigned drops;
+    reg_read(qm_address(RegQmEntriesUsed, held_ports[k]), entries);
+    check_count($sformatf("QM_ENTRIES_USED of port %0d after the transmit reset", held_ports[k]),
+                int'(entries), 0);
+    read_counter(CounterDropTxReset, held_ports[k], drops);
+    tx_reset_drops += drops;
+  end
+  for (int i = first_result; i < scoreboard.results.size(); i++) begin
+    if (scoreboard.results[i].seen.port != 3 && scoreboard.results[i].seen.port != 4) continue;
+    held_sent++;
+    if (scoreboard.results[i].stomped) held_stomped++;
+  end
+  check_count("stomped copies on ports 3 and 4, which start only after their frame ended",
+              held_stomped, 0);
+  tb_note($sformatf("err_no_cell: CNT_DROP_TX_RESET of ports 3 and 4 adds up to %0d, %0d copies left them after the resets",
+                    tx_reset_drops, held_sent));
+  if (tx_reset_drops + held_sent < NoCellFillPorts * NoCellFillFrames + complete ||
+      tx_reset_drops + held_sent > NoCellFillPorts * NoCellFillFrames + complete + truncated) begin
+    tb_error($sformatf("CNT_DROP_TX_RESET of ports 3 and 4 adds up to %0d and %0d copies left after the resets, for %0d held copies and %0d truncated",
+                       tx_reset_drops, held_sent, NoCellFillPorts * NoCellFillFrames + complete,
                        truncated));
   end
   if (rx_frames < NoCellLastFrames + 1 - truncated || rx_frames > NoCellLastFrames + 1) begin
@@ -1123,6 +1135,7 @@ task automatic test_err_no_cell();
   counter_not_predicted(CounterGoodBytes, 0, "it follows CNT_RX_FRAMES of port 0");
   counter_not_predicted(CounterRxTruncated, 0, "the test compares it with the cells left");
   counter_not_predicted(CounterDropNoCell, 0, "the test compares it with the cells left");
+  counter_not_predicted(CounterDropTxReset, 3, "the test compares it with the held copies");
   counter_not_predicted(CounterDropTxReset, 4, "the test compares it with the held copies");
   check_end_counters();
 endtask
