@@ -1474,8 +1474,8 @@ task automatic test_err_counter_burst();
       default: frame = build_frame(station(1), station(0), 64, -1, 0, 16'h8100, i);
     endcase
     send(0, frame);
-    send(2, build_frame(station(0), station(2), 64, -1, 0, 16'h8100, i));
-    send(3, build_frame(station(0), station(3), 64, -1, 0, 16'h8100, i));
+    send(2, frame_from(templates[i%templates.size()], station(0), station(2)));
+    send(3, frame_from(templates[i%templates.size()], station(0), station(3)));
   end
 
   // Low words of the bank, read while the burst runs, never go back
