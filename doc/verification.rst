@@ -531,16 +531,16 @@ it compares itself are left out of that check by name.
        the backlog and the rest leaves after them. ``CNT_DROP_TX_RESET`` plus the copies
        sent must equal the held copies (one more for the truncated frame is
        allowed), and every cell and charge must come back.
-     - not run yet
-     - not run yet
+     - not run in this form
+     - not run in this form
    * - ``make top-err_learn_bucket_full``
      - Six source addresses that share one bucket of FID 1, with a static
        entry in way 3. Three are learnt, the next two are refused and
        counted in ``CNT_LEARN_DROP`` of their ingress port (port 1 twice,
        port 2 once), a move of a learnt address still lands, and frames to
        the refused addresses flood. The model keeps four entries per bucket.
-     - not run yet
-     - not run yet
+     - bucket 57, 81 copies matched
+     - passes
    * - ``make top-err_max_frame_crossing``
      - 100-byte frames from port 0 back to back while ``PORT_MAX_FRAME[0]``
        toggles 16 times between 64 and 1,522. A frame that starts 16 receive
@@ -552,8 +552,12 @@ it compares itself are left out of that check by name.
        starting 32 cycles or more after the reset must be oversize. Then a
        core reset with 64 in place, after which only frames starting within
        24 cycles of its end may count as oversize.
-     - not run yet
-     - not run yet
+     - 266 frames had to pass, 126 had to be dropped, 28 either way. The old
+       limit was seen up to 1.3 receive cycles before a write response and
+       the new one from 0.9 cycles before it. 47 frames after the receive
+       reset, all oversize. No oversize count after the core reset, with 3
+       frames in its 24-cycle window.
+     - passes
    * - ``make top-err_counter_burst``
      - Port 0 receives 900 minimum frames at line rate (a third dropped by
        the VLAN check, a third sent back to their own port) while ports 2
@@ -562,8 +566,9 @@ it compares itself are left out of that check by name.
        the bank throughout, and no low word may go back. Every counter of
        the bank must equal the model, ``CNT_DROP_ADMISSION`` the missing
        copies, and ``IRQ_STATUS`` bit 8 must stay clear.
-     - not run yet
-     - not run yet
+     - 1,568 bank reads during the burst, 953 copies to port 0 delivered and
+       854 refused, ``IRQ_STATUS`` 0
+     - passes
    * - ``make top-err_tx_underrun``
      - Cut-through copies from port 1 (receive clock -100 ppm) to an idle
        port 4 (transmit clock +70 ppm), every 13th length from 64 to 1,518
@@ -571,8 +576,17 @@ it compares itself are left out of that check by name.
        a copy may end in an underrun, which must show an error character
        and a stomped FCS, count in ``CNT_TX_UNDERRUN`` and not in
        ``CNT_TX_FRAMES``.
-     - not run yet
-     - not run yet
+     - 112 frames in each pass, no underrun at either setting
+     - passes
+
+The figures come from one run of each target with seed 7. ``err_no_cell``
+was run only in an earlier form, with 1,518-byte frames from port 0 and the
+fill held at port 4 alone. There 64 frames of port 0 passed whole and 8
+found no cell, ``CELLS_IN_USE`` and ``HIGH_WATER`` both read 32,736, and the
+other contexts held the last 32 cells, which left port 0 exactly 64 frames
+of 24 cells, so nothing was truncated. The transmit reset discarded 35 copies
+and 1,329 left after it. ``err_tx_underrun`` never saw an underrun, so its
+underrun checks have not been exercised.
 
 Questions these tests leave open are listed here with the reading the tests
 take. A frame truncated for want of a cell may or may not count in
