@@ -228,6 +228,17 @@ function automatic int hold_rises(int port);
   return u_gate_monitor.hold_rise_ps[port].size();
 endfunction
 
+// A rise of hold is in every read of CNT_TX_HOLD whose address is accepted
+// this many cycles or more after it (Interface document, Frame preemption)
+localparam int HoldCountLagCycles = 64;
+
+function automatic int hold_rises_before(int port, real before_ps);
+  int count = 0;
+  if (port >= NumPorts || !u_gate_monitor.hold_planned[port]) return 0;
+  foreach (u_gate_monitor.hold_rise_ps[port][r]) count += u_gate_monitor.hold_rise_ps[port][r] <= before_ps;
+  return count;
+endfunction
+
 // Verify status at the end: 0 without verification, else succeeded when
 // the link partner answers verifies, and failed when it does not
 function automatic int expected_verify_status(int port);
@@ -472,13 +483,19 @@ task automatic check_end_counters();
         waived++;
         continue;
       end
-      // Hold keeps rising while the lists run, so the count may move
-      // during the read
+      // Hold keeps rising while the lists run. A rise shortly before the
+      // read may not have reached the counter yet, and one during the read
+      // may have.
       if (code == 25) begin
         counter_range_t holds;
-        holds.low = hold_rises(index);
+        real read_ps = $realtime;
+        holds.low = hold_rises_before(index, read_ps - HoldCountLagCycles * CorePeriodPs);
         read_counter(code, index, value);
         holds.high = hold_rises(index);
+        if (holds.low != holds.high) begin
+          tb_note($sformatf("CNT_TX_HOLD of index %0d read at %.1f ns, %0d rises certain, %0d possible",
+                            index, read_ps / 1000.0, holds.low, holds.high));
+        end
         compare_counter(name, value, holds, compared);
         continue;
       end

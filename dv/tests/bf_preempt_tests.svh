@@ -1073,10 +1073,12 @@ endtask
 
 // Bridge with a merge sublayer partner on one port, preemption verified
 // there, and the scheduler models
-task automatic sched_preempt_setup(int port, bit [7:0] ct_ports, bit [2:0] port2_pcp);
+task automatic sched_preempt_setup(int port, bit [7:0] ct_ports, bit [2:0] port2_pcp,
+                                   int add_frag_size = 0);
   setup_partners(8'(1) << port);
   foreach (model.ports[p]) if (p < HostPort) model.ports[p].ct_enable = ct_ports[p];
-  preempt_port(model, port, 1);
+  preempt_port(model, port, 1, add_frag_size);
+  mm_peer_add_frag_size[port] = add_frag_size;
   model.ports[2].default_pcp = port2_pcp;
   program_bridge_with(model);
   foreach (model.ports[p]) if (p < HostPort) add_static_mac(0, station(p), p);
@@ -1090,6 +1092,7 @@ task automatic sched_preempt_setup(int port, bit [7:0] ct_ports, bit [2:0] port2
   end
   sched_ports[port].preempt_active = 1;
   sched_ports[port].express = 8'h80;
+  sched_ports[port].add_frag_size = add_frag_size;
   u_gate_monitor.restart();
   u_gate_monitor.enabled = 1;
   wait_verify_status(0, port, 2, $sformatf("port %0d", port));
@@ -1529,6 +1532,245 @@ task automatic test_pre_guard_hold();
   check_end_counters();
 endtask
 
+// Express guard band against the preemptable mPacket on the wire, hold
+// never used. Port 1 opens express class 7 for 800 ns at the start of each
+// 2 us cycle and keeps class 0 open throughout. Port 0 keeps class 0 busy
+// with frames of 124 to 400 bytes, so an express frame often reaches the
+// MAC while one of them is in a part that cannot be cut. Port 2 sends one
+// 300-byte express frame a cycle. It becomes the head of its queue at a
+// random point of the window, from where it fits with room for the longest
+// preemptable mPacket that cannot be cut to where it fits alone with no
+// room, so many are selected late in the window. No express frame may end
+// after its gate has closed.
+localparam longint ExpressGuardCycleNs = 2000;
+localparam longint ExpressGuardWindowNs = 800;
+localparam int ExpressGuardLength = 300;
+localparam int ExpressGuardCycles = 24;
+localparam int ExpressGuardFillers = 200;
+// Ingress start of an express frame to the head of its queue, about
+localparam longint ExpressGuardReadyNs = 340;
+
+task automatic express_guard_run(int add_frag_size);
+  string name = $sformatf("pre_express_guard%0d", add_frag_size);
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  real opens[$];
+  real closes[$];
+  real express_from[$];
+  real express_to[$];
+  bf_sched_item items[$];
+  bf_wire_frame frames[$];
+  int express_seen = 0;
+  int outside = 0;
+  int behind = 0;
+  int behind_first = 0;
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  watchdog_cycles = 3_000_000;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7, add_frag_size);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h81, ExpressGuardWindowNs);
+  list.add(8'h01, ExpressGuardCycleNs - ExpressGuardWindowNs);
+  list.cycle_time = ExpressGuardCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+
+  // Preemptable frames from the change on. Each express frame is ready
+  // between where it fits with the longest uncut mPacket ahead and 60 ns
+  // after where it fits alone.
+  for (int i = 0; i < ExpressGuardFillers; i++) begin
+    send_at(0, preempt_frame(template_of_length(templates, 124 + $urandom_range(276)), 1, 0, i, 3'd0),
+            phc_to_ps(change_at, 3.2));
+  end
+  for (int c = 1; c <= ExpressGuardCycles; c++) begin
+    longint fits_alone_ns = ExpressGuardWindowNs - (ExpressGuardLength + PreambleBytes) * 4 / 5;
+    longint uncut_ns = (147 + 64 * add_frag_size) * 4 / 5;
+    longint ready_ns = fits_alone_ns - uncut_ns + $urandom_range(uncut_ns + 60);
+    send_at(2, preempt_frame(template_of_length(templates, ExpressGuardLength), 1, 2, c, 3'd7),
+            phc_to_ps(change_at + c * ExpressGuardCycleNs + ready_ns - ExpressGuardReadyNs, 3.2));
+  end
+  sched_wait_change(1, change_at);
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  // Every express frame inside its window, with the selection to wire delay
+  // anywhere in its bounds
+  sched_collect(1);
+  items = sched_ports[1].items;
+  wire_frames(1, frames);
+  foreach (items[k]) begin
+    if (items[k].traffic_class != 7) continue;
+    express_seen++;
+    if (!sched_ports[1].wire_in_window(items[k], sched_latency, name)) outside++;
+
+    // Cover: the frame started behind a preemptable mPacket, and behind a
+    // first fragment that could not be cut
+    foreach (frames[f]) begin
+      foreach (frames[f].end_ps[i]) begin
+        real idle_ps = items[k].seen_start_ps - frames[f].end_ps[i];
+        if (idle_ps < 0.0 || idle_ps > real'(GapBytes + PreambleBytes) * ByteTimePs + sched_latency.slack_ps) continue;
+        behind++;
+        if (i == 0 && frames[f].bytes[0] + MCrcBytes <= min_fragment(add_frag_size) + CutGrainBytes) behind_first++;
+      end
+    end
+  end
+  check_count($sformatf("%s: express frames delivered", name), express_seen, ExpressGuardCycles);
+  tb_note($sformatf("%s: %0d express frames, %0d outside their window, %0d started behind a preemptable mPacket, %0d of them behind a first fragment of the shortest length",
+                    name, express_seen, outside, behind, behind_first));
+  if (behind_first == 0) tb_error($sformatf("%s: cover: no express frame waited for a first fragment", name));
+
+  // Cuts only where an express frame waits, at points the cut rule allows
+  class_windows(1, 7, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  foreach (opens[w]) begin
+    express_from.push_back(opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
+    express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
+  end
+  check_hold_cuts(name, 1, add_frag_size, express_from, express_to, hold_cuts, pinned, first_fragment);
+  if (hold_cuts != 0) tb_error($sformatf("%s: %0d cuts by hold, which the lists never assert", name, hold_cuts));
+  expect_counter($sformatf("%s: CNT_TX_FRAGMENTS of port 1", name), CounterTxFragments, 1,
+                 count_mpackets(1, MP_CONTINUE));
+  sched_check_monitor(name);
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
+task automatic test_pre_express_guard0();
+  express_guard_run(0);
+endtask
+
+task automatic test_pre_express_guard1();
+  express_guard_run(1);
+endtask
+
+task automatic test_pre_express_guard2();
+  express_guard_run(2);
+endtask
+
+task automatic test_pre_express_guard3();
+  express_guard_run(3);
+endtask
+
+// Guard band of a frame behind the held rest of a frame cut twice by hold.
+// Port 1 runs a 2 us cycle of an express window of 1,400 ns (set and
+// hold), then 600 ns for class 0 (set and release), of which class 1 has
+// the first 160 ns. In each round a class 0 frame of 1,464 to 1,518 bytes
+// waits for a release, is cut by hold at the next two express windows and
+// sends its last fragment at the third release. A 300-byte class 1 frame
+// waits from the first cut on. Wherever the class 1 frame is selected, the
+// preemptable mPackets that go on the wire after its window opened and
+// before it were all ahead of it, and with its first fragment they must
+// fit the window.
+localparam longint GuardWireCycleNs = 2000;
+localparam longint GuardWireExpressNs = 1400;
+localparam longint GuardWireClassOneNs = 160;
+localparam int GuardWireFirstCycle = 2;
+localparam int GuardWireRoundCycles = 4;
+
+task automatic test_pre_guard_hold_wire();
+  string name = "pre_guard_hold_wire";
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  int lengths[$] = '{1464, 1472, 1480, 1488, 1496, 1504, 1512, 1518};
+  real opens[$];
+  real closes[$];
+  real express_from[$];
+  real express_to[$];
+  bf_sched_item items[$];
+  bf_wire_frame frames[$];
+  int class_one_seen = 0;
+  int behind_rest = 0;
+  int overrun = 0;
+  int cut_twice = 0;
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  watchdog_cycles = 2_000_000;
+  model.ports[3].default_pcp = 3'd1;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h80, GuardWireExpressNs, OpSetHold);
+  list.add(8'h03, GuardWireClassOneNs, OpSetRelease);
+  list.add(8'h01, GuardWireCycleNs - GuardWireExpressNs - GuardWireClassOneNs);
+  list.cycle_time = GuardWireCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 0);
+  reg_write(sched_reg(1, SchedReleaseAdvance), 0);
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+
+  // Class 0 complete before its release, class 1 after its selection
+  foreach (lengths[r]) begin
+    longint release_at = change_at + (GuardWireFirstCycle + GuardWireRoundCycles * r) * GuardWireCycleNs +
+        GuardWireExpressNs;
+    send_at(0, preempt_frame(template_of_length(templates, lengths[r]), 1, 0, r, 3'd0),
+            phc_to_ps(release_at - 1800, 3.2));
+    send_at(3, preempt_frame(template_of_length(templates, 300), 1, 3, r, 3'd1),
+            phc_to_ps(release_at + 400, 3.2));
+  end
+  sched_wait_change(1, change_at);
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  // Each class 1 frame against the window it started in
+  sched_collect(1);
+  items = sched_ports[1].items;
+  check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size());
+  class_windows(1, 1, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  foreach (items[k]) begin
+    int window = -1;
+    int ahead = 0;
+    int first_bytes;
+    real earliest_ps = items[k].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps;
+    if (items[k].traffic_class != 1) continue;
+    class_one_seen++;
+    foreach (opens[w]) if (opens[w] <= earliest_ps) window = w;
+    if (window < 0) begin
+      tb_error($sformatf("%s: class 1 copy %0d started at %.1f ns before any window of its class", name,
+                         items[k].copy.serial, items[k].seen_start_ps / 1000.0));
+      continue;
+    end
+
+    // Preemptable mPackets that went on the wire between the opening and
+    // the frame were selected before it and had not begun at the opening
+    foreach (mm_seen[1][i]) begin
+      mpacket_t packet = mm_seen[1][i];
+      if (packet.kind != MP_START && packet.kind != MP_CONTINUE) continue;
+      if (packet.start_ps < opens[window] || packet.start_ps >= items[k].seen_start_ps) continue;
+      ahead += PreambleBytes + packet.length + GapBytes;
+    end
+    if (ahead != 0) behind_rest++;
+    first_bytes = guard_band_bytes(items[k].length, 1, 1, 0, 1522);
+    tb_note($sformatf("%s: class 1 copy %0d in the window at %.1f ns, %0d wire bytes ahead of it, %.1f of %0d ns used",
+                      name, items[k].copy.serial, opens[window] / 1000.0, ahead,
+                      0.8 * real'(ahead + first_bytes), GuardWireClassOneNs));
+    if (!guard_fits(ahead + first_bytes, 0.0, (closes[window] - opens[window]) / 1000.0 + 1.0)) begin
+      overrun++;
+      tb_error($sformatf("%s: class 1 copy %0d started in the window of %.1f to %.1f ns behind %0d wire bytes, so its first fragment of %0d bytes ends after its gate has closed",
+                         name, items[k].copy.serial, opens[window] / 1000.0, closes[window] / 1000.0,
+                         ahead, first_bytes));
+    end
+  end
+  check_count($sformatf("%s: class 1 copies", name), class_one_seen, lengths.size());
+  if (behind_rest == 0) tb_error($sformatf("%s: cover: no class 1 frame went behind a held rest", name));
+
+  // Fragments against hold, and the class 0 frames cut twice
+  check_hold_cuts(name, 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
+  wire_frames(1, frames);
+  foreach (frames[f]) cut_twice += frames[f].start_ps.size() >= 3;
+  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d over their window, %0d cuts by hold, %0d frames cut twice",
+                    name, class_one_seen, behind_rest, overrun, hold_cuts, cut_twice));
+  if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
+  sched_check_monitor(name);
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
 `BF_TEST(uc2_preempt)
 `BF_TEST(pre_verify)
 `BF_TEST(pre_fragments)
@@ -1537,3 +1779,8 @@ endtask
 `BF_TEST(pre_guard_band)
 `BF_TEST(pre_hold_release)
 `BF_TEST(pre_guard_hold)
+`BF_TEST(pre_express_guard0)
+`BF_TEST(pre_express_guard1)
+`BF_TEST(pre_express_guard2)
+`BF_TEST(pre_express_guard3)
+`BF_TEST(pre_guard_hold_wire)

@@ -1555,3 +1555,82 @@ task automatic test_psfp_gate_step();
 endtask
 
 `BF_TEST(psfp_gate_step)
+
+// Stream gate entries of 200 ns against 1,518-byte store-and-forward
+// frames, whose check comes more than a microsecond after their arrival.
+// Each frame arrives at its own phase of the 400 ns cycle, clear of the
+// two edges, and is judged by the state at its arrival.
+localparam longint ShortEntryNs = 200;
+localparam longint ShortPhaseStepNs = 8;
+localparam longint ShortEdgeMarginNs = 16;
+localparam longint ShortFrameSpacingNs = 1600;
+localparam int ShortRounds = 2;
+
+task automatic test_psfp_gate_short();
+  bf_sid_table mac_table = new(0);
+  bit [47:0] destination = 48'h027C_0000_0001;
+  gate_entry_t entries[$];
+  longint cycle_ns = 2 * ShortEntryNs;
+  longint start_ns;
+  longint phases[$];
+  int marker = 0;
+  int sent = 0;
+  int open_phases = 0;
+  watchdog_cycles = 1_500_000;
+  setup_streams();
+  single_stream(mac_table, destination, 122, 9'h004);
+  entries.push_back(gate_entry(1, ShortEntryNs));
+  entries.push_back(gate_entry(0, ShortEntryNs));
+  set_stream_gate(12, entries);
+  set_policed_filter(122, 1514, -1, 12);
+  record_free_cells();
+
+  // PHC against simulation time from the cycle the gate monitor has seen,
+  // which is closer than the snapshot's write
+  @(posedge clk_core);
+  tb_note($sformatf("psfp_gate_short: snapshot PHC origin off by %0d ns from the PHC of the last cycle",
+                    model.phc_at($realtime - CorePeriodPs) - u_gate_monitor.phc_now));
+  model.phc_origin_ps = $realtime - CorePeriodPs;
+  model.phc_origin_ns = u_gate_monitor.phc_now;
+  model.gate_margin_ns = ShortEdgeMarginNs;
+
+  // Phases of the cycle, open and closed, that keep a margin of twice the
+  // edge margin before the receive clock moves the start
+  for (longint phase = 0; phase < cycle_ns; phase += ShortPhaseStepNs) begin
+    longint into_entry = phase % ShortEntryNs;
+    if (into_entry < 2 * ShortEdgeMarginNs || into_entry > ShortEntryNs - 2 * ShortEdgeMarginNs) continue;
+    phases.push_back(phase);
+    if (phase < ShortEntryNs) open_phases++;
+  end
+
+  // One frame every 1.6 us (four cycles), each at the next phase
+  start_ns = (model.phc_at($realtime) / cycle_ns + 4) * cycle_ns;
+  for (int round = 0; round < ShortRounds; round++) begin
+    foreach (phases[i]) begin
+      longint at_ns = start_ns + longint'(sent) * ShortFrameSpacingNs + phases[i];
+      send_at(0, build_frame(destination, station(0, marker), 1518, 200, 0, 16'h8100, marker),
+              time_of_phc(at_ns));
+      marker++;
+      sent++;
+    end
+  end
+  wait_sent_and_received();
+  repeat (500) @(posedge clk_core);
+
+  // Every frame decided by its arrival, half of them open
+  check_model_certain();
+  if (model_count(model.stream_pass, 122) != ShortRounds * open_phases ||
+      model_count(model.stream_gate, 122) != sent - ShortRounds * open_phases) begin
+    tb_error($sformatf("psfp_gate_short: the model passed %0d and dropped %0d of %0d, the phases give %0d open",
+                       model_count(model.stream_pass, 122), model_count(model.stream_gate, 122), sent,
+                       ShortRounds * open_phases));
+  end
+  tb_note($sformatf("psfp_gate_short: %0d frames at %0d phases, model passes %0d and drops %0d at the gate",
+                    sent, phases.size(), model_count(model.stream_pass, 122),
+                    model_count(model.stream_gate, 122)));
+  check_policing_counters(122);
+  check_gate_drops(12);
+  check_stream_end();
+endtask
+
+`BF_TEST(psfp_gate_short)
