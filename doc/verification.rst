@@ -1086,6 +1086,37 @@ express frame may wait.
        bound of its opening, the class 1 frame within the selection delay
        of the second release. The class 0 frame cut by hold as above, the
        end check.
+   * - ``make top-pre_express_guard0`` to ``make top-pre_express_guard3``
+     - ``addFragSize`` 0 to 3, hold never used. A 2 µs cycle on port 1
+       opens express class 7 for 800 ns and keeps class 0 open. Port 0
+       sends 200 preemptable frames of 124 to 400 bytes back to back. Port
+       2 sends one 300-byte express frame a cycle, ready at a random point
+       between where it fits with the longest preemptable mPacket that
+       cannot be cut ahead of it and 60 ns after where it fits alone.
+     - Every express frame on the wire inside an open window of class 7,
+       with the selection to XGMII delay anywhere in the testbench's bounds.
+       Cuts only where an express frame waits, at points the cut rule
+       allows, ``CNT_TX_FRAGMENTS``, the end check. Cover: an express frame
+       that started behind a first fragment.
+   * - ``make top-pre_guard_hold_wire``
+     - The lists of ``pre_guard_hold``, but class 1 is open only for the
+       first 160 ns of each 600 ns release window. In eight rounds a class 0
+       frame of 1,464 to 1,518 bytes waits for a release and is cut by hold
+       at the next two express openings, and a 300-byte class 1 frame waits
+       from the first cut on.
+     - The class 1 frame, with the preemptable mPackets that went on the
+       wire between the opening of its window and its own start (all
+       selected before it and not begun at the opening), must fit that
+       window by the guard band rows. Hold and cuts as above, the end check.
+       Cover: a class 0 frame cut twice and a class 1 frame behind its rest.
+
+The check of ``pre_express_guard`` does not know the selection time, so it
+accepts an express frame that ends up to the latest selection to XGMII delay
+(117.6 ns plus the slack) after its gate closed, minus the actual delay. It
+catches a wait for the preemptable mPacket only where that wait is longer
+than this allowance. ``pre_guard_hold_wire`` needs no delay. Bytes that
+begin on the wire after an opening were all still ahead of any frame
+selected in that window, so the check holds wherever the frame was selected.
 
 In ``pre_guard_band`` hold rises 128 ns after each close. A frame selected
 at an opening reaches XGMII up to 194 ns later by the testbench's latency
@@ -1173,6 +1204,9 @@ change, and a recovery decision within one timer unit of the reset timeout,
 are undecided. A test with an undecided frame fails, because its counters
 could not be predicted. The PHC is related to simulation time by a snapshot,
 which is exact to half the duration of one AXI4-Lite write.
+``psfp_gate_short`` instead takes the PHC of a core cycle from the gate
+monitor and narrows the undecided band to 16 ns, because its entries are
+only 200 ns long.
 
 The testbench links of ``dv/tb/bf_tb_link_pkg.sv`` take the frames that leave
 a bridge port and send them into another one. All links of a test share one
@@ -1301,6 +1335,13 @@ the same rank without it.
        the new time base pass on the held state, and the list restarts at
        the next cycle start.
      - frames passed on the held state
+   * - ``make top-psfp_gate_short``
+     - A gate of two 200 ns entries, open and closed. 1,518-byte
+       store-and-forward frames arrive 1.6 µs apart, at phases of the
+       400 ns cycle 8 ns apart and at least 32 ns from an edge, two rounds.
+     - every frame judged by the state at its arrival, although its check
+       comes about 1.3 µs later, ``CNT_STREAM_GATE``, ``CNT_STREAM_PASS``
+       and ``SGATE_DROPS`` as the model, the end check
    * - ``make top-ats_order``
      - Two streams with ATS schedulers of 100 and 50 Mb/s in one group, in
        one class of port 2. Every frame leaves after its eligibility time,
@@ -1571,7 +1612,9 @@ cuts depends on wire timing that the transaction model does not follow. The
 cut points themselves are checked by the preemption tests. A continuation cut
 by a transmit reset is not in the partner's record and may or may not be
 counted. ``CNT_TX_HOLD`` must lie between the rises of hold that the lists
-give before and after the read, because the lists keep running. For every
+give up to 64 cycles before the read and those up to its end, because the
+lists keep running and a rise reaches the counter only within those 64
+cycles. For every
 port with preemption enabled in the model, ``PORT_STATUS`` must show verify
 status succeeded and preemption active when the partner answers verifies,
 failed when it does not, and status 0 with preemption active without
