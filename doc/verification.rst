@@ -1160,8 +1160,24 @@ run yet:
      - 36 express frames inside their windows, hold 14 edges in their exact
        cycle, 2 cuts by hold, 68 frames byte for byte
    * - ``make top-pre_guard_hold``
-     - not run
-     - no figure yet
+     - passes
+     - the read of ``CNT_TX_HOLD`` came within 64 cycles of a rise, which
+       the end check now accepts either way
+   * - ``make top-pre_express_guard0``, ``make top-pre_express_guard1``
+     - pass
+     - 24 express frames each, every one behind a preemptable mPacket (5
+       and 7 behind a first fragment), none outside the testbench's delay
+       bounds
+   * - ``make top-pre_express_guard2``, ``make top-pre_express_guard3``
+     - fail (README, Known issues)
+     - 2 and 5 of 24 express frames end after their gate closed by more than
+       the latest selection to XGMII delay allows
+   * - ``make top-pre_guard_hold_wire``
+     - fails (README, Known issues)
+     - in 3 of 8 rounds (class 0 frames of 1,464 to 1,480 bytes) the class 1
+       frame goes on the wire behind 196 to 220 bytes of the held rest and
+       needs 217.6 to 236.8 ns of its 160 ns window. Every class 0 frame was
+       cut twice.
 
 Stream policing and FRER tests
 ------------------------------
@@ -1434,6 +1450,11 @@ rows give that run.
      - passes
      - 5 passed and 2 gate drops across the step, the list restarted at
        PHC 200 µs
+   * - ``make top-psfp_gate_short``
+     - fails (README, Known issues)
+     - of 72 frames the model passes the 36 that arrived open. The bridge
+       dropped 14 of those and passed 14 that arrived closed, as its check
+       phase, not the arrival, decided.
    * - ``make top-ats_order``
      - passes
      - 4 frames held by ATS, the streams interleaved six times, every frame
