@@ -1128,8 +1128,8 @@ the guard band is defined at selection, but then no frame is cut by hold.
 
 Results of the preemption tests, seed 7. These runs predate the end-of-test
 counter check of the preemption tests, the hold 128 ns after each close in
-``pre_guard_band`` and the test ``pre_guard_hold``, none of which has been
-run yet:
+``pre_guard_band`` and the test ``pre_guard_hold``. The rows from
+``pre_guard_hold`` down come from runs on the present design:
 
 .. list-table::
    :header-rows: 1
