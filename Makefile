@@ -25,7 +25,7 @@ TOP_TESTS  :=
 -include dv/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
-        formal synth clean
+        formal synth gl clean
 
 all: lint test elab
 
@@ -95,6 +95,13 @@ synth:
 	@SYNTH_DIR=$(SYNTH_DIR) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_CORES=$(SYNTH_CORES) \
 	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
 	  OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
+
+# Gate-level run of the reduced-size netlist from make synth SYNTH_SIZE=small
+# in Icarus, as described under Gate-level in Synthesis and timing. Needs
+# FLOW_HOME for the cell models.
+gl:
+	@GL_NETLIST=$(abspath $(BUILD)/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v) \
+	  GL_DIR=$(abspath $(BUILD)/gl) bash dv/gl/run.sh
 
 formal:
 	bash formal/run.sh
