@@ -19,7 +19,7 @@ module bf_regfile_model #(
   // An unknown enable or address spoils what it could have touched, so that
   // the netlist gets no credit for a write that a real macro might have done
   always @(posedge rclk) begin
-    if (ren_in === 1'bx || ren_in === 1'bz) begin
+    if ($isunknown(ren_in)) begin
       rdata_out <= 'x;
     end else if (ren_in) begin
       rdata_out <= lines[raddr_in];
@@ -28,9 +28,9 @@ module bf_regfile_model #(
 
   always @(posedge wclk) begin
     if (wen_in !== 1'b0) begin
-      if (wen_in !== 1'b1 || ^waddr_in === 1'bx) begin
+      if (wen_in !== 1'b1 || $isunknown(waddr_in)) begin
         for (int line = 0; line < DEPTH; line++) begin
-          if (^waddr_in === 1'bx || waddr_in == line) begin
+          if ($isunknown(waddr_in) || waddr_in == line) begin
             lines[line] <= (lines[line] & ~wmask_in) | ('x & wmask_in);
           end
         end

@@ -7,6 +7,7 @@ root=$(cd "$here/../.." && pwd)
 : "${GL_NETLIST:?}" "${GL_DIR:?}"
 IVERILOG=${IVERILOG:-iverilog}
 VVP=${VVP:-vvp}
+GL_MEMORY_GB=${GL_MEMORY_GB:-$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)}
 
 fail() {
   echo "FAIL gl: $*"
@@ -29,12 +30,15 @@ newer=$(find "$root/rtl" -name '*.sv' -newer "$GL_NETLIST" | head -1)
 
 # Compile
 # The macro wrappers come from dv/models, the line storage from dv/gl, which
-# starts unknown instead of random
+# starts unknown instead of random. Icarus takes about 10 KB per cell
+# instance, so both steps are capped at GL_MEMORY_GB (the free memory by
+# default) and fail rather than push a shared machine into swap.
 mkdir -p "$GL_DIR"
+ulimit -v $((GL_MEMORY_GB * 1048576))
 start=$(date +%s)
 "$IVERILOG" -g2012 -o "$GL_DIR/sim.vvp" -s tb_gl "${cell_models[@]}" "$GL_NETLIST" \
   "$root"/dv/models/fakeregfile_*.sv "$here/bf_regfile_model.sv" "$here/tb_gl.sv" \
-  > "$GL_DIR/compile.log" 2>&1 || fail "compile (see $GL_DIR/compile.log)"
+  > "$GL_DIR/compile.log" 2>&1 || fail "compile within $GL_MEMORY_GB GB (see $GL_DIR/compile.log)"
 compiled=$(date +%s)
 
 # Run

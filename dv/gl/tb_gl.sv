@@ -178,15 +178,15 @@ module tb_gl;
   always @(negedge clk_core) begin
     if (core_released && reset_window && core_checked < CheckCoreCycles) begin
       core_checked <= core_checked + 1;
-      if (s_axis_tready === 1'bx || s_axis_tready === 1'bz) fail("s_axis_tready unknown");
-      if (m_axis_tvalid === 1'bx || m_axis_tvalid === 1'bz) fail("m_axis_tvalid unknown");
-      if (s_axil_awready === 1'bx || s_axil_awready === 1'bz) fail("s_axil_awready unknown");
-      if (s_axil_wready === 1'bx || s_axil_wready === 1'bz) fail("s_axil_wready unknown");
-      if (s_axil_arready === 1'bx || s_axil_arready === 1'bz) fail("s_axil_arready unknown");
+      if ($isunknown(s_axis_tready)) fail("s_axis_tready unknown");
+      if ($isunknown(m_axis_tvalid)) fail("m_axis_tvalid unknown");
+      if ($isunknown(s_axil_awready)) fail("s_axil_awready unknown");
+      if ($isunknown(s_axil_wready)) fail("s_axil_wready unknown");
+      if ($isunknown(s_axil_arready)) fail("s_axil_arready unknown");
       if (s_axil_bvalid !== 1'b0) fail($sformatf("s_axil_bvalid is %b without a request", s_axil_bvalid));
       if (s_axil_rvalid !== 1'b0) fail($sformatf("s_axil_rvalid is %b without a request", s_axil_rvalid));
-      if (irq === 1'bx || irq === 1'bz) fail("irq unknown");
-      if (pps_out === 1'bx || pps_out === 1'bz) fail("pps_out unknown");
+      if ($isunknown(irq)) fail("irq unknown");
+      if ($isunknown(pps_out)) fail("pps_out unknown");
     end
   end
 
@@ -195,8 +195,8 @@ module tb_gl;
     always @(negedge xgmii_tx_clk[p]) begin
       if (tx_released[p] && reset_window && port_checked[p] < CheckPortCycles) begin
         port_checked[p] <= port_checked[p] + 1;
-        if (^xgmii_txc[p] === 1'bx) fail($sformatf("xgmii_txc[%0d] unknown (%b)", p, xgmii_txc[p]));
-        else if (^xgmii_txd[p] === 1'bx) fail($sformatf("xgmii_txd[%0d] unknown", p));
+        if ($isunknown(xgmii_txc[p])) fail($sformatf("xgmii_txc[%0d] unknown (%b)", p, xgmii_txc[p]));
+        else if ($isunknown(xgmii_txd[p])) fail($sformatf("xgmii_txd[%0d] unknown", p));
         else if (xgmii_txc[p] !== IdleCtrl || xgmii_txd[p] !== IdleData) begin
           fail($sformatf("port %0d not idle (txc %h txd %h)", p, xgmii_txc[p], xgmii_txd[p]));
         end
@@ -391,7 +391,7 @@ module tb_gl;
         for (int lane = 0; lane < 8; lane++) begin
           data = xgmii_txd[p][8*lane+:8];
           ctrl = xgmii_txc[p][lane];
-          if (ctrl === 1'bx || ^data === 1'bx) begin
+          if ($isunknown({ctrl, data})) begin
             fail($sformatf("port %0d lane %0d unknown", p, lane));
           end else if (skip > 0) begin
             skip--;
