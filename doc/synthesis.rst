@@ -449,3 +449,76 @@ The twenty worst paths of every run, one per pair of start and end bus, are
 in the output of ``make synth``. The crossing exceptions of the SDC matched
 2,808 flops of synchronizer stages (both stages, see Constraints), 212,128
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
+
+Gate-level
+----------
+
+``make gl`` simulates the netlist of ``make synth SYNTH_SIZE=small``
+(``build/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v``) in Icarus
+Verilog 13. It compiles the netlist with the ASAP7 RVT cell models and
+``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the register
+file macro wrappers of ``dv/models`` and a line store from ``dv/gl`` that
+starts unknown instead of random. A macro write with an unknown enable or
+address makes every line it could have reached unknown. Nothing has an initial
+value, so every flop of the cell models starts at X. The cells have zero
+delay (Icarus ignores the specify blocks), and the testbench samples every
+output at the falling edge of its clock. The target fails when ``FLOW_HOME``,
+a cell model, ``iverilog``, ``vvp`` or the netlist is missing, or when the
+netlist is older than the RTL.
+
+The testbench ``tb_gl`` first checks that the netlist leaves reset in a known
+and quiet state, then runs one frame test on the main path.
+
+.. list-table:: Reset check
+   :header-rows: 1
+
+   * - item
+     - value
+   * - core clock
+     - 3.2 ns
+   * - XGMII clocks
+     - 6.4 ns, each with its own phase and an offset of up to 87.5 ppm
+   * - resets
+     - all asserted from time 0, each released 0.4 ns after the 32nd rising
+       edge of its own clock
+   * - inputs
+     - idle on every XGMII receive port, no AXI4-Lite or AXI4-Stream request,
+       ``m_axis_tready`` high
+   * - window
+     - 3,000 core cycles after ``rst_core`` falls, and 1,500 cycles of each
+       ``xgmii_tx_clk`` after its own reset falls
+   * - known in every core cycle
+     - ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
+       ``s_axil_wready``, ``s_axil_arready``, ``irq``, ``pps_out``
+   * - low in every core cycle
+     - ``s_axil_bvalid`` and ``s_axil_rvalid``, since no request was made
+   * - idle in every cycle of each port
+     - ``xgmii_txc`` 0xFF and ``xgmii_txd`` 0x07 in every lane
+
+The first failing output is printed as ``FAIL gl reset`` with its time.
+
+In the main-path test the host reads ``ID`` and waits for ``INIT_STATUS`` to
+clear, then writes VLAN 1 through the table access registers with ports 0 to
+7 as untagged members, FID 1 and learning on. Every port keeps its reset PVID
+of 1 and has cut-through off. Eight frames of 64, 65, 127, 300, 1,518, 64,
+1,000 and 71 bytes go into port 0, addressed to a station that is never
+learned, so each floods. A scoreboard in the testbench expects every frame,
+in order and byte for byte as sent, on each of ports 1 to 7 and nothing on
+port 0, and it checks every FCS with its own CRC-32.
+
+Results
+~~~~~~~
+
+The reduced-size netlist holds 4,739,870 cell instances, of which 746,918 are
+flops and 286 are register file macros, counting every copy of a partition.
+Most of it does not shrink with the reduced sizes: ``bf_mac`` is 1,422,016
+cells and the stream gates of ``bf_psfp`` 1,298,209.
+
+The Icarus compiler needs about 10 KB of memory per cell instance (1.7 GB
+for the 176,737 cells of ``bf_csr`` alone), so the whole netlist would need
+about 47 GB. ``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``)
+so that it fails instead of pushing a shared machine into swap. On the 24 GB
+machine of the project it was run with ``GL_MEMORY_GB=6`` and failed in the
+compile after 30 seconds on an allocation failure. The reset check and the
+main-path test have therefore not been run on the netlist, and neither has
+a result. A run needs a machine with about 48 GB of free memory.
