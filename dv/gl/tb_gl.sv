@@ -183,8 +183,10 @@ module tb_gl;
       if ($isunknown(s_axil_awready)) fail("s_axil_awready unknown");
       if ($isunknown(s_axil_wready)) fail("s_axil_wready unknown");
       if ($isunknown(s_axil_arready)) fail("s_axil_arready unknown");
-      if (s_axil_bvalid !== 1'b0) fail($sformatf("s_axil_bvalid is %b without a request", s_axil_bvalid));
-      if (s_axil_rvalid !== 1'b0) fail($sformatf("s_axil_rvalid is %b without a request", s_axil_rvalid));
+      if (s_axil_bvalid !== 1'b0)
+        fail($sformatf("s_axil_bvalid is %b without a request", s_axil_bvalid));
+      if (s_axil_rvalid !== 1'b0)
+        fail($sformatf("s_axil_rvalid is %b without a request", s_axil_rvalid));
       if ($isunknown(irq)) fail("irq unknown");
       if ($isunknown(pps_out)) fail("pps_out unknown");
     end
@@ -195,7 +197,8 @@ module tb_gl;
     always @(negedge xgmii_tx_clk[p]) begin
       if (tx_released[p] && reset_window && port_checked[p] < CheckPortCycles) begin
         port_checked[p] <= port_checked[p] + 1;
-        if ($isunknown(xgmii_txc[p])) fail($sformatf("xgmii_txc[%0d] unknown (%b)", p, xgmii_txc[p]));
+        if ($isunknown(xgmii_txc[p]))
+          fail($sformatf("xgmii_txc[%0d] unknown (%b)", p, xgmii_txc[p]));
         else if ($isunknown(xgmii_txd[p])) fail($sformatf("xgmii_txd[%0d] unknown", p));
         else if (xgmii_txc[p] !== IdleCtrl || xgmii_txd[p] !== IdleData) begin
           fail($sformatf("port %0d not idle (txc %h txd %h)", p, xgmii_txc[p], xgmii_txd[p]));
@@ -218,11 +221,11 @@ module tb_gl;
     bit address_taken;
     bit data_taken;
     core_step();
-    s_axil_awaddr = address;
+    s_axil_awaddr  = address;
     s_axil_awvalid = 1'b1;
-    s_axil_wdata = data;
-    s_axil_wstrb = 4'hF;
-    s_axil_wvalid = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_wvalid  = 1'b1;
     while (!(address_done && data_done)) begin
       @(negedge clk_core);
       address_taken = s_axil_awvalid && s_axil_awready === 1'b1;
@@ -230,7 +233,7 @@ module tb_gl;
       core_step();
       if (address_taken) begin
         s_axil_awvalid = 1'b0;
-        address_done = 1;
+        address_done   = 1;
       end
       if (data_taken) begin
         s_axil_wvalid = 1'b0;
@@ -247,13 +250,13 @@ module tb_gl;
 
   task automatic reg_read(input logic [19:0] address, output logic [31:0] data);
     core_step();
-    s_axil_araddr = address;
+    s_axil_araddr  = address;
     s_axil_arvalid = 1'b1;
     @(negedge clk_core);
     while (s_axil_arready !== 1'b1) @(negedge clk_core);
     core_step();
     s_axil_arvalid = 1'b0;
-    s_axil_rready = 1'b1;
+    s_axil_rready  = 1'b1;
     @(negedge clk_core);
     while (s_axil_rvalid !== 1'b1) @(negedge clk_core);
     data = s_axil_rdata;
@@ -338,12 +341,12 @@ module tb_gl;
       @(posedge xgmii_rx_clk[port]);
       #0.4;
       xgmii_rxd[64*port+:64] = word_data;
-      xgmii_rxc[8*port+:8] = word_ctrl;
+      xgmii_rxc[8*port+:8]   = word_ctrl;
     end
     @(posedge xgmii_rx_clk[port]);
     #0.4;
     xgmii_rxd[64*port+:64] = IdleData;
-    xgmii_rxc[8*port+:8] = IdleCtrl;
+    xgmii_rxc[8*port+:8]   = IdleCtrl;
   endtask
 
   // Egress scoreboard
@@ -379,8 +382,13 @@ module tb_gl;
       end
       for (int k = length - 1; k >= 0; k--) if (frame[k] !== sent[serial][k]) mismatch = k;
       if (length != sent_length[serial]) begin
-        fail($sformatf("port %0d sent %0d bytes for frame %0d of %0d bytes", p, length, serial,
-                       sent_length[serial]));
+        fail($sformatf(
+             "port %0d sent %0d bytes for frame %0d of %0d bytes",
+             p,
+             length,
+             serial,
+             sent_length[serial]
+             ));
       end else if (mismatch >= 0) begin
         fail($sformatf("port %0d frame %0d differs from byte %0d", p, serial, mismatch));
       end
@@ -469,9 +477,10 @@ module tb_gl;
       end
     end
     if (next_expected[0] != 0) fail("port 0 sent its own frames back");
-    $display("main path: %0d frames sent on port 0, frames out of ports 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
-             sent_count, next_expected[0], next_expected[1], next_expected[2], next_expected[3],
-             next_expected[4], next_expected[5], next_expected[6], next_expected[7]);
+    $display(
+        "main path: %0d frames sent on port 0, frames out of ports 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+        sent_count, next_expected[0], next_expected[1], next_expected[2], next_expected[3],
+        next_expected[4], next_expected[5], next_expected[6], next_expected[7]);
   endtask
 
   // Sequence
@@ -485,8 +494,9 @@ module tb_gl;
       for (int p = 0; p < Ports; p++) done = done && port_checked[p] >= CheckPortCycles;
     end while (!done);
     if (errors == 0) begin
-      $display("PASS gl reset: %0d core cycles and %0d cycles of every XGMII clock checked after %0d reset cycles",
-               CheckCoreCycles, CheckPortCycles, ResetCycles);
+      $display(
+          "PASS gl reset: %0d core cycles and %0d cycles of every XGMII clock checked after %0d reset cycles",
+          CheckCoreCycles, CheckPortCycles, ResetCycles);
     end else begin
       $display("FAIL gl reset: %0d errors", errors);
     end
