@@ -509,10 +509,12 @@ port 0, and it checks every FCS with its own CRC-32.
 Results
 ~~~~~~~
 
-The reduced-size netlist holds 4,739,870 cell instances, of which 746,918 are
-flops and 286 are register file macros, counting every copy of a partition.
-Most of it does not shrink with the reduced sizes: ``bf_mac`` is 1,422,016
-cells and the stream gates of ``bf_psfp`` 1,298,209.
+``make synth SYNTH_SIZE=small`` reports 4,739,542 standard cells and 328
+register file macros for the reduced-size netlist, counting every copy of a
+partition. Most of it does not shrink with the reduced sizes: ``bf_mac`` has
+1,422,016 cells and ``bf_psfp`` 1,298,206. The run took 40 minutes with
+``SYNTH_JOBS=2`` on the loaded machine and wrote the netlist, and then failed
+on negative slack like the full-size run.
 
 The Icarus compiler needs about 10 KB of memory per cell instance (1.7 GB
 for the 176,737 cells of ``bf_csr`` alone), so the whole netlist would need
