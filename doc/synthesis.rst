@@ -509,18 +509,25 @@ port 0, and it checks every FCS with its own CRC-32.
 Results
 ~~~~~~~
 
-``make synth SYNTH_SIZE=small`` reports 4,739,542 standard cells and 328
-register file macros for the reduced-size netlist, counting every copy of a
-partition. Most of it does not shrink with the reduced sizes: ``bf_mac`` has
-1,422,016 cells and ``bf_psfp`` 1,298,206. The run took 40 minutes with
-``SYNTH_JOBS=2`` on the loaded machine and wrote the netlist, and then failed
-on negative slack like the full-size run.
+.. list-table::
+   :header-rows: 1
 
-The Icarus compiler needs about 10 KB of memory per cell instance (1.7 GB
-for the 176,737 cells of ``bf_csr`` alone), so the whole netlist would need
-about 47 GB. ``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``)
-so that it fails instead of pushing a shared machine into swap. On the 24 GB
-machine of the project it was run with ``GL_MEMORY_GB=6`` and failed in the
-compile after 30 seconds on an allocation failure. The reset check and the
-main-path test have therefore not been run on the netlist, and neither has
-a result. A run needs a machine with about 48 GB of free memory.
+   * - run
+     - result
+   * - ``make synth SYNTH_SIZE=small``, ``SYNTH_JOBS=2``
+     - netlist written after 40 minutes on the loaded machine, 4,739,542
+       standard cells and 328 register file macros, then FAIL on negative
+       slack like the full-size run
+   * - ``make gl GL_MEMORY_GB=6``
+     - FAIL, the compile stopped on an allocation failure after 30 seconds,
+       so neither the reset check nor the main-path test has a result
+
+The cell count includes every copy of a partition, and most of it does not
+shrink with the reduced sizes: ``bf_mac`` has 1,422,016 cells and
+``bf_psfp`` 1,298,206. The Icarus compiler needs about 10 KB of memory per
+cell instance. Compiled alone by hand, the 176,737 cell and macro instances
+of ``bf_csr`` took 1.7 GB, so the whole netlist would need about 47 GB.
+``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``) so that it
+fails instead of pushing a shared machine into swap. A run needs a machine
+with about 48 GB of free memory, or a reduced build in which the MAC port
+slices and the stream gates shrink as well.
