@@ -527,6 +527,9 @@ shrink with the reduced sizes: ``bf_mac`` has 1,422,016 cells and
 ``bf_psfp`` 1,298,206. The Icarus compiler needs about 10 KB of memory per
 cell instance. Compiled alone by hand, the 176,737 cell and macro instances
 of ``bf_csr`` took 1.7 GB, so the whole netlist would need about 47 GB.
+That partition simulated 1,000 core cycles in about a minute, and scaled to
+the whole netlist the run of about 5,000 core cycles would take about two
+hours.
 ``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``) so that it
 fails instead of pushing a shared machine into swap. A run needs a machine
 with about 48 GB of free memory, or a reduced build in which the MAC port
