@@ -1453,10 +1453,14 @@ port's maximum frame length (with FCS):
 
    * - frame
      - ``W`` in bytes
-   * - express, or any frame while preemption is not active, length known
+   * - any frame while the port has no preemptable class, length known
      - ``S + 12`` (preamble and SFD, frame, FCS)
-   * - express, or any frame while preemption is not active, length unknown
+   * - any frame while the port has no preemptable class, length unknown
      - ``M + 8``
+   * - express while the port has a preemptable class, length known
+     - ``S + 12 + P``
+   * - express while the port has a preemptable class, length unknown
+     - ``M + 8 + P``
    * - preemptable with preemption active, ``S >= 124 + 64 x addFragSize``
      - ``64 x (1 + addFragSize) + 12``, the first fragment with its mCRC and
        preamble (76 with ``addFragSize`` 0)
@@ -1466,12 +1470,26 @@ port's maximum frame length (with FCS):
      - ``64 x (1 + addFragSize) + 71``, room for the longest frame that
        cannot be cut (135 with ``addFragSize`` 0)
 
+A port has a preemptable class while its preemption is active and a bit of
+its express class set is clear, as taken over by selection (Selection).
+
 The preemptable rows follow the cut rule of Frame preemption: the first
 cut falls after ``64 x (1 + addFragSize)`` frame bytes and leaves at least
 60. With ``addFragSize`` 0 a frame under 128 bytes with FCS (``S`` under
 124) therefore goes whole and must fit whole, and a frame of 128 bytes or
 more needs room for its first fragment of 68 bytes and the 8 bytes before
 it.
+
+``P = 147 + 64 x addFragSize`` is the longest preemptable mPacket that
+cannot be cut, with its gap: preamble, ``123 + 64 x addFragSize`` frame
+bytes, FCS or mCRC, and 12 bytes of gap (147 bytes or 117.6 ns with
+``addFragSize`` 0). An express frame that reaches the MAC while a
+preemptable mPacket is on the wire waits until that mPacket is cut or ends,
+and ``P`` covers the longest such wait, whether or not ``hold`` is used.
+For example, with ``addFragSize`` 0 an express frame of 200 bytes as sent
+needs 0.8 x (200 + 12 + 147) = 287.2 ns before its horizon. A frame of the
+preemptable classes that starts while preemption is not active is sent
+whole, as an express frame, and its test has no ``P``.
 
 ``B`` counts the wire bytes of frames already selected on the port, in an
 express part and a preemptable part. Each selection adds the frame's full
@@ -1484,7 +1502,10 @@ was asserted in one of the 8 cycles before, because the rest of a frame cut
 by hold waits in the MAC until hold has fallen and that change has reached
 the MAC (25.6 ns at most). In a cycle in which ``hold`` rises while the
 preemptable part is not zero, 24 bytes are added to it for the cut (mCRC,
-gap and the preamble of the continuation). An express frame is tested with
+gap and the preamble of the continuation). An express selection in a cycle
+in which the preemptable part is not zero adds 24 bytes to that part as
+well, in the cycle after the selection, because the express frame can cut
+the preemptable frame on the wire in the same way. An express frame is tested with
 the express part as ``B`` and a preemptable frame with the sum of both
 parts. The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
 
@@ -1503,17 +1524,25 @@ through the hold entry. When hold falls, a waiting class 1 frame of 1,000
 bytes as sent needs about 0.8 x (800 + 76) = 701 ns, more than the 600 ns
 before its gate closes, and does not start. On the wire the rest of the
 class 0 frame goes first, so the class 1 frame would have begun after its
-gate had closed.
+gate had closed. The rest does not fit into the next 600 ns either and is
+cut by hold again, so the class 1 frame is selected only after the last
+fragment of the class 0 frame has ended (below).
 
-An express frame's test does not count a preemptable mPacket that is
-already on the wire. While ``hold`` is low, an express frame can therefore
-start up to ``147 + 64 x addFragSize`` wire bytes late (117.6 ns with
-``addFragSize`` 0), which is the longest preemptable mPacket that cannot
-be cut with its gap. This also holds right after hold falls, when the rest
-of a cut frame goes on before the next express frame is ready. Software
-that needs every express frame to end before its gate closes keeps hold
-asserted from ``HOLD_ADVANCE`` before each express window until that
-window has closed.
+The preemptable part follows the wire as selection sees it, which runs
+ahead of the MAC by the egress latency of the frame. When ``hold`` cuts a
+frame, the rest that the MAC keeps can therefore be longer than the part
+(by up to about 240 bytes), and it goes on the wire first when ``hold``
+falls. To keep a frame selected after the release from going on the wire
+behind a longer rest than its test counted, the preemptable context of a
+port selects no frame while the MAC of the port holds the rest of a frame
+that was cut while ``hold`` was asserted at the MAC. This lasts from that
+cut until the last fragment of the frame has ended, also across further
+cuts. The stop covers every core cycle that begins from 6.4 ns after the
+terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
+a core cycle that begins between 3.2 ns before and 6.4 ns after the
+terminate character of the last fragment is sampled. A frame cut only by an
+express frame does not stop the preemptable context, and the express
+context is never stopped.
 
 Each port counts, per class, frames still being sent when their gate
 closed (``SCHED_OVERRUN``). A frame selected in cycle ``n`` is being sent
