@@ -226,3 +226,28 @@ the top level. They are kept in the same form.
      - Each port has its own two-step queue of four records and its own
        drop count, and records leave in capture order across ports.
      - ``make unit-time_map``, ``make top-host_backpressure``
+   * - 22
+     - An express window closes while a preemptable frame is in its first
+       64 bytes and ``hold`` is not used. The express frame's test counted
+       no preemptable mPacket on the wire, so it started up to 117.6 ns late
+       and ended after its gate closed.
+     - high
+     - With a preemptable class on the port, an express frame's guard band
+       bytes add ``147 + 64 x addFragSize``, the longest preemptable mPacket
+       that cannot be cut with its gap. An express selection adds the 24
+       bytes of a cut to the preemptable part.
+     - ``make unit-sched_port`` (express frames against the rule, with
+       ``addFragSize`` 0 to 3, which failed before the fix). No top-level
+       test of express windows without hold runs yet.
+   * - 23
+     - A 1,504-byte frame is cut twice by hold. The preemptable part counts
+       the held rest as selection sees the wire, up to about 240 bytes less
+       than the MAC keeps, so a frame selected at the next release goes on
+       the wire behind the rest and outside its window.
+     - medium
+     - The MAC reports a frame cut while hold was asserted until its last
+       fragment has ended, and the preemptable context selects nothing
+       while the report stands.
+     - ``make unit-mac_hold`` (report against the wire, cut once and twice,
+       none for an express cut), ``make unit-sched_port`` (hold case with a
+       rest longer than the backlog), ``make top-pre_guard_hold``.

@@ -1503,11 +1503,12 @@ by hold waits in the MAC until hold has fallen and that change has reached
 the MAC (25.6 ns at most). In a cycle in which ``hold`` rises while the
 preemptable part is not zero, 24 bytes are added to it for the cut (mCRC,
 gap and the preamble of the continuation). An express selection in a cycle
-in which the preemptable part is not zero adds 24 bytes to that part as
-well, in the cycle after the selection, because the express frame can cut
-the preemptable frame on the wire in the same way. An express frame is tested with
-the express part as ``B`` and a preemptable frame with the sum of both
-parts. The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
+in which the preemptable part is not zero adds the same 24 bytes, because
+the express frame can cut the preemptable frame on the wire. Both add to
+the part of the next cycle, and a rise of ``hold`` and an express selection
+in the same cycle add 24 bytes once. An express frame is tested with the
+express part as ``B`` and a preemptable frame with the sum of both parts.
+The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
 
 For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
 and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs

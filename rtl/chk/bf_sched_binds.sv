@@ -57,6 +57,7 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .backlog_express    (backlog_express),
     .backlog_preemptable(backlog_preemptable),
     .preemptable_classes(preemptable_classes),
+    .held_rest          (held_rest),
     .guard              (guard),
     .horizon_held       (horizon_held)
 );

@@ -52,6 +52,7 @@ module bf_mac
   logic [NumPorts-1:0] port_rx_active;
   logic [NumPorts-1:0] port_tx_active;
   logic [NumPorts-1:0] preempt_active;
+  logic [NumPorts-1:0] held_rest;
   logic [NumPorts-1:0][1:0] verify_status;
   logic [NumPorts-1:0] verify_changed;
   logic [VerifyTimeW-1:0] verify_time;
@@ -101,6 +102,7 @@ module bf_mac
         .add_frag_size (cfg.port_cfg[p].add_frag_size),
         .verify_time   (verify_time),
         .hold          (hold[p]),
+        .held_rest     (held_rest[p]),
         .preempt_active(preempt_active[p]),
         .verify_status (verify_status[p]),
         .verify_changed(verify_changed[p]),
@@ -160,7 +162,8 @@ module bf_mac
     assign pstate.state[p] = '{
             rx_active: rx_active[0],
             tx_active: tx_active[0],
-            preempt_active: preempt_active[p]
+            preempt_active: preempt_active[p],
+            held_rest: held_rest[p]
         };
   end
 

@@ -26,6 +26,7 @@ module bf_mac_port
     input  logic       [            1:0]              add_frag_size,
     input  logic       [VerifyTimeW-1:0]              verify_time,
     input  logic                                      hold,
+    output logic                                      held_rest,
     output logic                                      preempt_active,
     output logic       [            1:0]              verify_status,
     output logic                                      verify_changed,
@@ -401,6 +402,7 @@ module bf_mac_port
   logic [1:0] tx_add_frag_size;
   logic [VerifyTimeW-1:0] tx_verify_time;
   logic tx_hold;
+  logic tx_held_rest;
   logic [FrameCountW-1:0] min_fragment;
 
   bf_sync_word #(
@@ -574,8 +576,20 @@ module bf_mac_port
       .tick          (tx_tick),
       .event_valid   (event_wr_valid),
       .event_data    (event_wr_data),
+      .held_rest     (tx_held_rest),
       .txd           (txd),
       .txc           (txc)
+  );
+
+  // The scheduler stops preemptable selection while the rest of a frame cut
+  // under hold waits
+  bf_sync #(
+      .WIDTH(1)
+  ) u_held_sync (
+      .clk(clk),
+      .rst(rst),
+      .d  (tx_held_rest),
+      .q  (held_rest)
   );
 
   // Transmit results, core side

@@ -44,6 +44,7 @@ module bf_mac_tx
     input  tick_t                       tick,
     output logic                        event_valid,
     output tx_event_t                   event_data,
+    output logic                        held_rest,
     output logic      [           63:0] txd,
     output logic      [            7:0] txc
 );
@@ -522,6 +523,21 @@ module bf_mac_tx
     end else if (frame_end && source != SrcMpacket && end_delay == 2'd0) begin
       event_valid = 1'b1;
       event_data  = end_event;
+    end
+  end
+
+  // Rest of a frame cut under hold. It is set with the cut and cleared when
+  // the terminate of the frame's last fragment is launched, which is when its
+  // result leaves.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_rest <= 1'b0;
+    end else if (!pre_active) begin
+      held_rest <= 1'b0;
+    end else if (frame_end && cut && hold_active) begin
+      held_rest <= 1'b1;
+    end else if (event_valid && event_data.preemptable && (event_data.sent || event_data.underrun)) begin
+      held_rest <= 1'b0;
     end
   end
 

@@ -417,6 +417,7 @@ package bf_pkg;
     logic rx_active;
     logic tx_active;
     logic preempt_active;
+    logic held_rest;
   } port_state_t;
 
   // Per-port configuration from bf_csr, used by several units

@@ -239,6 +239,7 @@ module bf_sched
           .preemptable_classes(preemptable_classes),
           .gates              (gate_states[d]),
           .hold               (hold[d]),
+          .held_rest          (pstate.state[d].held_rest),
           .horizon            (horizon[d]),
           .max_frame_len      (cfg.port_cfg[d].max_frame_len),
           .add_frag_size      (cfg.port_cfg[d].add_frag_size),

@@ -17,6 +17,7 @@ module bf_sched_port
     input  logic   [  NumClasses-1:0]              preemptable_classes,
     input  logic   [  NumClasses-1:0]              gates,
     input  logic                                   hold,
+    input  logic                                   held_rest,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
     input  logic   [             1:0]              add_frag_size,
@@ -75,6 +76,17 @@ module bf_sched_port
   assign first_fragment_wire = BytesW'(76) + BytesW'({add_frag_size, 6'd0});
   assign unknown_preemptable_wire = BytesW'(135) + BytesW'({add_frag_size, 6'd0});
 
+  // An express frame can find a preemptable mPacket on the wire that cannot
+  // be cut. The longest one, with its gap, is 147 + 64 x addFragSize bytes.
+  logic [BytesW-1:0] express_extra;
+  logic [BytesW-1:0] express_known_extra;
+  logic [BytesW-1:0] express_unknown_extra;
+
+  assign express_extra = (preemptable_classes != '0) ?
+      BytesW'(147) + BytesW'({add_frag_size, 6'd0}) : '0;
+  assign express_known_extra = BytesW'(12) + express_extra;
+  assign express_unknown_extra = BytesW'(8) + express_extra;
+
   // Per-class head figures, registered
   logic [NumClasses-1:0] known;
   logic signed [4:0] delta[NumClasses];
@@ -97,12 +109,15 @@ module bf_sched_port
         wire_bytes[c] <= sent + BytesW'(24);
         if (preemptable_classes[c] && sent >= split_length) begin
           guard[c] <= first_fragment_wire;
-        end else begin
+        end else if (preemptable_classes[c]) begin
           guard[c] <= sent + BytesW'(12);
+        end else begin
+          guard[c] <= sent + express_known_extra;
         end
       end else begin
         wire_bytes[c] <= max_frame_len + BytesW'(20);
-        guard[c] <= preemptable_classes[c] ? unknown_preemptable_wire : max_frame_len + BytesW'(8);
+        guard[c] <= preemptable_classes[c] ? unknown_preemptable_wire :
+            max_frame_len + express_unknown_extra;
       end
       guard_used[c]   <= guard[c];
       horizon_held[c] <= horizon[c];
@@ -122,8 +137,8 @@ module bf_sched_port
   // Backlog of wire bytes in an express and a preemptable part, and their
   // sum. The wire takes 4 bytes a cycle, express first. The preemptable part
   // stands still while hold is high or may not yet have fallen at the MAC,
-  // because the rest of a frame cut by hold waits there, and a rising hold
-  // adds the mCRC, gap and preamble of the cut.
+  // because the rest of a frame cut by hold waits there. A rising hold and an
+  // express selection each add the mCRC, gap and preamble of a cut.
   logic [BacklogW-1:0] backlog_all;
   logic [BacklogW-1:0] backlog_express;
   logic [BacklogW-1:0] backlog_preemptable;
@@ -146,7 +161,8 @@ module bf_sched_port
     end else begin
       preemptable_taken = (backlog_preemptable > BacklogW'(left)) ? left : backlog_preemptable[2:0];
     end
-    cut = hold && !hold_recent[0] && backlog_preemptable != '0;
+    cut = backlog_preemptable != '0 &&
+        ((hold && !hold_recent[0]) || (deq_valid && !deq_preemptable));
   end
 
   always_ff @(posedge clk) begin
@@ -294,7 +310,8 @@ module bf_sched_port
       logic [TickW-1:0] since;
       since = tick - head[c].elig;
       may_start[c] = gates[c] && fits[c] && length_tracked[c] && tracked_1[c] && tracked_2[c] &&
-          (!shaped[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && !since[TickW-1];
+          (!shaped[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && !since[TickW-1] &&
+          !(preemptable_classes[c] && held_rest);
     end
   end
 

@@ -293,12 +293,20 @@ module tb_sched_port;
     return (sent < 60) ? 60 : sent;
   endfunction
 
-  function automatic int guard_bytes(input frame_t frame, input bit preemptable);
+  // An express frame on a port with a preemptable class also counts the
+  // longest preemptable mPacket that cannot be cut, with its gap
+  function automatic int guard_bytes(input frame_t frame, input bit preemptable,
+                                     input bit any_preemptable);
     int sent;
+    int fragment;
+    int rest;
+    fragment = 64 * add_frag_size;
+    rest = any_preemptable ? 147 + fragment : 0;
     sent = sent_length(frame.len, frame.vlan_valid, frame.untag, frame.rtag_op, frame.l2_len);
-    if (!frame.known) return preemptable ? 135 : MaxFrame + 8;
-    if (preemptable && sent >= 124) return 76;
-    return sent + 12;
+    if (!frame.known) return preemptable ? 135 + fragment : MaxFrame + 8 + rest;
+    if (preemptable && sent >= 124 + fragment) return 76 + fragment;
+    if (preemptable) return sent + 12;
+    return sent + 12 + rest;
   endfunction
 
   function automatic int wire_bytes(input frame_t frame);
@@ -327,6 +335,7 @@ module tb_sched_port;
   logic [NumClasses-1:0] express_class;
   int tolerant_until;
   bit traffic_on;
+  int held_left;
   bit queue_pop[NumClasses];
 
   // Coverage of the cases the model decides
@@ -338,6 +347,9 @@ module tb_sched_port;
   int unknown_charges;
   int tolerated;
   int hold_cuts;
+  int express_cuts;
+  int held_waits;
+  int add_frag_size;
   int picked_class;
   longint unsigned picked_at;
 
@@ -374,12 +386,12 @@ module tb_sched_port;
     int c;
     c = $urandom_range(0, NumClasses - 1);
     if (queue[c].size() >= 4) return;
-    // Lengths around the 124-byte split point come often
+    // Lengths around the split point come often
     case ($urandom_range(
         0, 3
     ))
       0: frame.len = $urandom_range(60, 1514);
-      1: frame.len = $urandom_range(110, 130);
+      1: frame.len = $urandom_range(110, 130) + 64 * add_frag_size;
       default: frame.len = $urandom_range(60, 200);
     endcase
     frame.known = $urandom_range(0, 9) != 0;
@@ -432,6 +444,8 @@ module tb_sched_port;
     int context_of;
     logic hold_now;
     longint taken;
+    longint preemptable_before;
+    bit held;
 
     t = time_base.phc_ns;
     gates = states_at(0, t);
@@ -458,6 +472,7 @@ module tb_sched_port;
     end
 
     preemptable = active_used ? ~express_used : '0;
+    held = pstate.state[0].held_rest;
     settled = tracked[0] & tracked[1] & tracked[2];
     tolerant = cycle < tolerant_until;
 
@@ -471,12 +486,13 @@ module tb_sched_port;
       if (head_valid[c] && settled[c] && gates[c]) begin
         left = horizon_left(c, t);
         fits = (preemptable[c] ? backlog_all_before : backlog_express_before) +
-            guard_bytes(queue[c][0], preemptable[c]) <= left + left / 4;
+            guard_bytes(queue[c][0], preemptable[c], preemptable != '0) <= left + left / 4;
         shaper_ok = slope[c] == 0 || (credit[c] >= 0 && !(charge_pending[0] &&
             charge_class[0] == c) && !(charge_pending[1] && charge_class[1] == c));
         since = time_base.tick - queue[c][0].elig;
         elig_ok = !since[TickW-1];
-        allowed[c] = fits && shaper_ok && elig_ok;
+        allowed[c] = fits && shaper_ok && elig_ok && !(preemptable[c] && held);
+        if (fits && shaper_ok && elig_ok && preemptable[c] && held) held_waits++;
         if (!fits) guard_waits++;
         if (!shaper_ok) credit_waits++;
         if (!elig_ok) elig_waits++;
@@ -577,14 +593,18 @@ module tb_sched_port;
     // bytes, and nothing while hold is high or was high in the 8 cycles before
     backlog_all_before = backlog_express + backlog_preemptable;
     backlog_express_before = backlog_express;
+    preemptable_before = backlog_preemptable;
     taken = (backlog_express > 4) ? 4 : backlog_express;
     backlog_express -= taken;
     if (!hold_now && hold_recent == '0) begin
       backlog_preemptable = (backlog_preemptable > 4 - taken) ? backlog_preemptable - (4 - taken) : 0;
     end
-    if (hold_now && !hold_recent[0] && backlog_preemptable != 0) begin
+    // A rise of hold and an express selection each cut the preemptable
+    // frame on the wire, and one cycle adds the 24 bytes of a cut once
+    if (preemptable_before != 0 && ((hold_now && !hold_recent[0]) || (chosen >= 0 && context_of == 0))) begin
       backlog_preemptable += 24;
-      hold_cuts++;
+      if (hold_now && !hold_recent[0]) hold_cuts++;
+      else express_cuts++;
     end
     hold_recent = {hold_recent[6:0], hold_now};
     tracked[2]  = tracked[1];
@@ -686,9 +706,14 @@ module tb_sched_port;
     end
   endtask
 
+  // PHC times between which the MAC reports a held rest in the directed case
+  longint unsigned held_from_ns;
+  longint unsigned held_to_ns;
+
   task automatic model_until(input longint unsigned until_ns);
     while (time_base.phc_ns < until_ns) begin
       @(negedge clk);
+      pstate.state[0].held_rest = time_base.phc_ns >= held_from_ns && time_base.phc_ns < held_to_ns;
       drive_heads();
       drive_readers();
       cqf_cycle();
@@ -715,7 +740,10 @@ module tb_sched_port;
   // starts when they open and is cut by hold with about 800 bytes to go.
   // A class 1 frame of 1,000 bytes waiting at the release needs 0.8 x
   // (800 + 76) ns, more than the 600 ns of its window, so it may start only
-  // in the window after, once the rest has drained.
+  // in the window after, once the rest has drained. The MAC is made to
+  // report the held rest from 40 ns after the first cut until 200 ns into
+  // that window, as a rest longer than the backlog would, and the class 1
+  // frame must wait for it.
   task automatic hold_case();
     longint unsigned base;
     longint unsigned first_at;
@@ -756,6 +784,8 @@ module tb_sched_port;
     picked_class = -1;
     cqf_send = 1;
 
+    held_from_ns = base + 64'd2640;
+    held_to_ns = base + 64'd7400;
     queue[0].push_back(plain_frame(1500));
     model_until(base + 64'd2600);
     if (picked_class != 0 || picked_at < base + 64'd2000)
@@ -768,6 +798,9 @@ module tb_sched_port;
              first_at - base, picked_at - base, hold_cuts);
     if (picked_at < base + 64'd7200)
       fail("hold case: class 1 frame started in the window after the cut");
+    if (picked_at < held_to_ns) fail("hold case: class 1 frame started while the MAC held a rest");
+    held_from_ns = '1;
+    held_to_ns = '0;
     if (hold_cuts == 0) fail("hold case: no cut counted");
     for (int c = 0; c < NumClasses; c++) queue[c].delete();
     head_valid = '0;
@@ -830,6 +863,12 @@ module tb_sched_port;
     backlog_express_before = 0;
     hold_recent = '0;
     hold_cuts = 0;
+    express_cuts = 0;
+    held_waits = 0;
+    add_frag_size = 0;
+    held_left = 0;
+    held_from_ns = '1;
+    held_to_ns = '0;
     list_operation0 = '{2'd0, 2'd0};
     list_operation1 = '{2'd0, 2'd0};
     charge_pending = '{0, 0};
@@ -913,6 +952,20 @@ module tb_sched_port;
         pstate.state[0].preempt_active = preempt_active;
         cfg.port_cfg[0].express_class = express_class;
       end
+      // addFragSize while preemption is active. The guard band bytes follow
+      // it two cycles later.
+      if (n == Cycles / 3 || n == Cycles / 2 || n == 7 * Cycles / 12 || n == 2 * Cycles / 3) begin
+        add_frag_size = (n == Cycles / 3) ? 1 : (n == Cycles / 2) ? 3 : (n == 7 * Cycles / 12) ? 2 : 0;
+        cfg.port_cfg[0].add_frag_size = 2'(add_frag_size);
+        if (tolerant_until < cycle + 3) tolerant_until = cycle + 3;
+      end
+      // The MAC holding the rest of a frame cut by hold, at random
+      if (held_left > 0) begin
+        held_left--;
+      end else if (preempt_active && $urandom_range(0, 1999) == 0) begin
+        held_left = $urandom_range(20, 400);
+      end
+      pstate.state[0].held_rest = held_left > 0;
       if ($urandom_range(0, 99) < 35) enqueue_random();
       drive_heads();
       drive_readers();
@@ -965,9 +1018,12 @@ module tb_sched_port;
              selections, preemptable_picks, guard_waits, credit_waits, elig_waits);
     $display("%0d charges at the end of unknown frames, %0d selections near the change",
              unknown_charges, tolerated);
+    $display("%0d cuts by hold, %0d by express selections, %0d cycles a preemptable head waited for a held rest",
+             hold_cuts, express_cuts, held_waits);
     $display("CQF frames steered to class 2: %0d, to class 3: %0d", steered[0], steered[1]);
     if (selections < 1000 || guard_waits < 100 || credit_waits < 100 || elig_waits < 100 ||
-        preemptable_picks < 100 || unknown_charges < 10 || steered[0] < 50 || steered[1] < 50) begin
+        preemptable_picks < 100 || unknown_charges < 10 || steered[0] < 50 || steered[1] < 50 ||
+        express_cuts < 20 || held_waits < 100) begin
       fail("a case of the plan was seldom reached");
     end
     $display("PASS sched_port");
