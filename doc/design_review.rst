@@ -234,8 +234,8 @@ the top level. They are kept in the same form.
      - high
      - With a preemptable class on the port, an express frame's guard band
        bytes add ``147 + 64 x addFragSize``, the longest preemptable mPacket
-       that cannot be cut with its gap. An express selection adds the 24
-       bytes of a cut to the preemptable part.
+       that cannot be cut with its gap. An express selection onto an empty
+       express part adds the 24 bytes of a cut to the preemptable part.
      - ``make unit-sched_port`` (express frames against the rule, with
        ``addFragSize`` 0 to 3, which failed before the fix). No top-level
        test of express windows without hold runs yet.

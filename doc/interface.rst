@@ -515,7 +515,9 @@ and verify and respond mPackets are not counted at all.
      - frames received in two or more mPackets whose last ends with a good FCS
    * - 25
      - ``CNT_TX_HOLD``
-     - rising edges of ``hold`` at the MAC, counted in the core clock domain
+     - rising edges of ``hold`` at the MAC, counted in the core clock
+       domain. A rise is in the value of every read of the counter whose
+       address is accepted 64 core cycles or more after the rise.
 
 Resets
 ~~~~~~
@@ -1503,8 +1505,10 @@ by hold waits in the MAC until hold has fallen and that change has reached
 the MAC (25.6 ns at most). In a cycle in which ``hold`` rises while the
 preemptable part is not zero, 24 bytes are added to it for the cut (mCRC,
 gap and the preamble of the continuation). An express selection in a cycle
-in which the preemptable part is not zero adds the same 24 bytes, because
-the express frame can cut the preemptable frame on the wire. Both add to
+in which the express part is zero and the preemptable part is not adds the
+same 24 bytes, because the express frame can cut the preemptable frame on
+the wire. An express frame selected while the express part is not zero
+follows another, and no preemptable bytes go in between. Both add to
 the part of the next cycle, and a rise of ``hold`` and an express selection
 in the same cycle add 24 bytes once. An express frame is tested with the
 express part as ``B`` and a preemptable frame with the sum of both parts.

@@ -403,6 +403,13 @@ and the fragment count code (0 for the first continuation, then 1, 2, 3,
 0 and so on). Cuts fall on 8-byte boundaries because the FIFO words are 8
 bytes wide.
 
+A cut made while ``hold`` is high sets ``held_rest``, which stays set across
+further cuts until the result of the frame's last fragment leaves, in the
+cycle that launches its terminate. It crosses to the core through
+``bf_sync`` and goes to the scheduler in ``bf_pstate_if``, which then
+selects no preemptable frame on the port. A transmit reset or an inactive
+preemptable FIFO clears it with the frame.
+
 The mCRC is the FCS of the frame bytes sent so far with the last two bytes
 on the wire inverted, which is the CRC value XORed with 0x0000FFFF when x31
 is taken as the top bit. In our byte order (FCS byte 0 in bits 7 to 0) it is
@@ -590,6 +597,19 @@ Verification
        written after the reset sent whole, no word of a frame whose start
        character came before a reset on ``rx[0]`` after it, and every frame
        that started after ``rx[0].active`` rose received whole
+   * - ``make unit-mac_hold``
+     - one port at -100 ppm, 90 rounds of a 1,500-byte preemptable frame cut
+       by hold once or twice, some with an express frame during hold, and
+       express cuts without hold. The transmit clock drifts across every
+       phase of ``hold``. For each rise and fall the word that acts on it
+       (the cut, or the start of the continuation) must be launched at the
+       third transmit edge after the core edge, or the fourth when the first
+       edge comes within 1 ns of it, and 12.8 to 25.6 ns after it. The run
+       measures 12.86 to 20.17 ns, with 9 of 270 changes at the fourth edge.
+       ``held_rest`` must rise within 6.4 ns of the sampled terminate of the
+       first cut, stay up across the second, fall between 3.2 ns before and
+       6.4 ns after the terminate of the last fragment (measured -3.14 to
+       +0.96 ns), and never rise for an express cut.
    * - ``make unit-mac_preempt``
      - one port with a link partner in the testbench on both sides, which
        checks and builds mPackets from the 802.3br rules with its own CRC.

@@ -316,7 +316,11 @@ the bytes ``W`` of the guard band test for the head's context, and the full
 wire bytes. ``S`` comes from the head's length and its edit fields as
 ``bf_edit`` applies them: minus 4 when a received tag is removed, plus 4
 when one is added, plus 6 for an R-TAG insert, minus 6 for a strip with
-``l2_len`` of at least 20, and at least 60. The test
+``l2_len`` of at least 20, and at least 60. An express head on a port that
+has a preemptable class gets ``147 + 64 x addFragSize`` more bytes, so that
+a preemptable mPacket on the wire that cannot be cut does not push it past
+its close. We add the constant to the 12 or 8 of the row before the head's
+length comes in, so this costs no extra adder in the path. The test
 ``B + W <= X + floor(X / 4)``, with ``X`` the engine's horizon in ns, is
 the rule ``0.8 ns x (B + W) <= H - t(n)`` in whole bytes. We register it
 one cycle before it is used.
@@ -326,8 +330,13 @@ preemptable part and their sum. A request adds its wire bytes to its own
 part and to the sum in the next cycle. The express part drops by up to 4
 bytes a cycle and the preemptable part by what is left of the 4, but not
 while ``hold`` is high or was high in the 8 cycles before, which a shift
-register of ``hold`` tells. A rising ``hold`` adds 24 bytes to a preemptable
-part that is not zero. The sum is updated with the same terms rather than
+register of ``hold`` tells. A rising ``hold``, or an express request while
+the express part is zero, adds 24 bytes to a preemptable part that is not
+zero, once if both come in one cycle, because either can cut the
+preemptable frame on the wire. An express request behind another adds
+nothing, because the preemptable part does not move between the two, and
+this also keeps the part from growing without bound under express
+traffic. The sum is updated with the same terms rather than
 added up from the two parts, so the preemptable test sees no extra adder.
 The preemptable part stops during hold because a frame cut by hold keeps
 its remainder in the MAC. If the count ran on, a preemptable frame selected
@@ -363,6 +372,15 @@ Hold
 ``hold[p]`` is the engine's ``hold`` output. The ``SCHED_HOLD_ADVANCE`` and
 ``SCHED_RELEASE_ADVANCE`` registers go to the engine, which applies them
 when it plans a change.
+
+The backlog follows the wire as selection sees it, and the MAC runs behind
+that by the egress latency, so the rest of a frame that hold cut can be up
+to about 240 bytes longer than the preemptable part. The MAC therefore
+reports ``held_rest`` in ``bf_pstate_if`` from a cut made under hold until
+the frame's last fragment has ended, and while it is set no preemptable
+class of the port may start. A frame selected after the release then goes
+on the wire only behind what its test counted. The express context is not
+affected.
 
 Head lengths
 ------------
@@ -404,7 +422,8 @@ behind a closed gate, that a shaped class is not selected while the charge
 of its last frame is outstanding, that the backlog sum equals its express
 and preemptable parts, and that no overrun is counted unless the PHC
 advanced by more than 3.2 ns in some cycle after the class was last
-selected or that selection met its guard band test exactly.
+selected or that selection met its guard band test exactly, and that no
+preemptable class may start while ``held_rest`` is set.
 
 The overrun rule is the promise of the Interface document (Scheduling
 rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
@@ -465,8 +484,11 @@ Tests
        rules, for 180,000 cycles of random traffic on port 0: frames of
        known and unknown length with random tag edits, eligibility times in
        the past and the future, two shaped classes, a reader model with
-       ``copy_end`` and discarded copies, and two changes of the preemption
-       state. Port 0 runs a two-entry list (all open, then a set that closes
+       ``copy_end`` and discarded copies, two changes of the preemption
+       state, ``addFragSize`` 1, 3 and 2 while preemption is active, and a
+       random ``held_rest`` from the MAC. The run counts 75 cuts by express
+       requests and 3,353 cycles in which a preemptable head waited for a
+       held rest, and fails below 20 and 100. Port 0 runs a two-entry list (all open, then a set that closes
        classes 4, 6 and 7, opens class 5 and is random below class 4, with
        one of them open) and port 1 an alternating CQF list. The second
        entry leaves room for the preemptable context and for frames of
@@ -485,8 +507,9 @@ Tests
        follows the example of the Interface document (Guard band): a
        1,500-byte class 0 frame is cut by a 2,000 ns hold entry, and a
        1,000-byte class 1 frame waiting at the release must not start in the
-       600 ns window that follows but in the next one. ``hold`` is compared
-       with the model in every cycle.
+       600 ns window that follows but in the next one, and not before
+       ``held_rest``, which the testbench keeps up 200 ns into that window,
+       has fallen. ``hold`` is compared with the model in every cycle.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
@@ -509,7 +532,6 @@ Limits of the tests:
   because the horizon is rarely within those few bytes of a waiting frame.
   With the earlier rows, a planted change of the 72-byte first fragment to
   64 bytes, or of the split to 125 bytes, was not caught.
-* ``sched_port`` runs with ``addFragSize`` 0 only.
 * No unit test makes an overrun counter count. The unit tests read the
   counters as zero, and only ``make top-sched_overrun_trim``, with the PHC
   at 3.5 ns a cycle, counts one.
@@ -517,6 +539,12 @@ Limits of the tests:
 * The hold case of ``sched_port`` is one directed list. It does not vary the
   point of the cut, the advances or ``addFragSize``, and no unit test
   measures how late an express frame starts behind a preemptable mPacket.
+  ``sched_port`` checks the express guard band bytes against the rule, and
+  the wait that the rule covers is argued from the cut rule of the MAC, not
+  measured.
+* ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
+  is checked in ``make unit-mac_hold``, and the two together only in the
+  top-level tests.
 
 Not built yet
 -------------

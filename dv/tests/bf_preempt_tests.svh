@@ -1529,6 +1529,87 @@ task automatic test_pre_guard_hold();
   check_end_counters();
 endtask
 
+// Design review case 23: the rest of a frame cut by hold goes on the wire
+// first after each release, and no preemptable frame is selected on the
+// port until the last fragment of that frame has ended. The list and the
+// class 0 and class 1 frames are those of pre_guard_hold, without the
+// express frame. The class 1 frame is complete only after the first cut,
+// and the rest of the class 0 frame is cut a second time, so the class 1
+// frame waits through two holds. It may be selected from 3.2 ns before the
+// terminate of the last fragment on, and goes on the wire at least the
+// shortest selection to wire delay later.
+task automatic test_pre_hold_rest();
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  longint cycle_at;
+  bf_wire_frame frames[$];
+  bf_wire_frame cut_frame;
+  bf_wire_frame waiting_frame;
+  real earliest_ps;
+  real none[$];
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  watchdog_cycles = 2_000_000;
+  model.ports[3].default_pcp = 3'd1;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h80, GuardHoldExpressNs, OpSetHold);
+  list.add(8'h03, GuardHoldCycleNs - GuardHoldExpressNs, OpSetRelease);
+  list.cycle_time = GuardHoldCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 0);
+  reg_write(sched_reg(1, SchedReleaseAdvance), 0);
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+
+  cycle_at = change_at + GuardHoldFirstCycle * GuardHoldCycleNs + GuardHoldExpressNs;
+  send_at(0, preempt_frame(template_of_length(templates, 1504), 1, 0, 0, 3'd0),
+          phc_to_ps(cycle_at - 1800, 3.2));
+  send_at(3, preempt_frame(template_of_length(templates, 1004), 1, 3, 0, 3'd1),
+          phc_to_ps(cycle_at, 3.2));
+  sched_wait_change(1, change_at);
+  wait_sent_and_received();
+  while (u_gate_monitor.phc_now < cycle_at + 4 * GuardHoldCycleNs) @(posedge clk_core);
+  wait_egress_quiet(2_000_000.0);
+
+  // The two frames on the wire of port 1, by their frame bytes
+  wire_frames(1, frames);
+  foreach (frames[f]) begin
+    if (frames[f].frame_bytes == 1500) cut_frame = frames[f];
+    if (frames[f].frame_bytes == 1000) waiting_frame = frames[f];
+  end
+  if (cut_frame == null || waiting_frame == null || !cut_frame.complete || !waiting_frame.complete) begin
+    tb_error("pre_hold_rest: the class 0 or the class 1 frame did not leave port 1 whole");
+    return;
+  end
+  if (cut_frame.start_ps.size() < 3) begin
+    tb_error($sformatf("pre_hold_rest: cover: the class 0 frame went in %0d mPackets, not cut twice",
+                       cut_frame.start_ps.size()));
+  end
+
+  // The class 1 frame behind the end of the class 0 frame
+  earliest_ps = cut_frame.end_ps[$] - CorePeriodPs + sched_latency.select_to_wire_ps[0] -
+      sched_latency.slack_ps;
+  tb_note($sformatf("pre_hold_rest: class 0 frame in %0d mPackets, last terminate at %.1f ns; class 1 frame started at %.1f ns, %.1f ns later (earliest allowed %.1f ns)",
+                    cut_frame.start_ps.size(), cut_frame.end_ps[$] / 1000.0,
+                    waiting_frame.start_ps[0] / 1000.0,
+                    (waiting_frame.start_ps[0] - cut_frame.end_ps[$]) / 1000.0, earliest_ps / 1000.0));
+  if (waiting_frame.start_ps[0] < earliest_ps) begin
+    tb_error($sformatf("pre_hold_rest: class 1 frame started %.1f ns after the last fragment of the class 0 frame, so it was selected while the MAC held that rest",
+                       (waiting_frame.start_ps[0] - cut_frame.end_ps[$]) / 1000.0));
+  end
+
+  // Every cut is made by hold, at a point the cut rule allows
+  check_hold_cuts("pre_hold_rest", 1, 0, none, none, hold_cuts, pinned, first_fragment);
+  if (hold_cuts < 2) tb_error($sformatf("pre_hold_rest: cover: %0d cuts by hold", hold_cuts));
+  sched_check_monitor("pre_hold_rest");
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
 `BF_TEST(uc2_preempt)
 `BF_TEST(pre_verify)
 `BF_TEST(pre_fragments)
@@ -1537,3 +1618,4 @@ endtask
 `BF_TEST(pre_guard_band)
 `BF_TEST(pre_hold_release)
 `BF_TEST(pre_guard_hold)
+`BF_TEST(pre_hold_rest)

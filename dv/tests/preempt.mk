@@ -1,3 +1,3 @@
 # Frame preemption tests of bf_bridge, included by dv/top.mk
 PREEMPT_TESTS := uc2_preempt pre_verify pre_fragments pre_sweep pre_resets pre_guard_band \
-                 pre_hold_release pre_guard_hold
+                 pre_hold_release pre_guard_hold pre_hold_rest

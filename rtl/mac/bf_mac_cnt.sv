@@ -1,8 +1,10 @@
 // Counter merge of the MAC. Every (index, code) pair has an accumulator that
 // takes its increments each cycle, and a pointer that visits every pair in
-// turn sends a non-zero accumulator as one bf_cnt_if event. A pair is visited
-// every MacCntIndexes * MacCntCodes cycles, so no accumulator can overflow
-// and no count is lost.
+// turn sends a non-zero accumulator as one bf_cnt_if event. Every other cycle
+// belongs instead to a second pointer over the CNT_TX_HOLD pairs alone,
+// because hold keeps rising while software reads that count, and a rise that
+// waited for the full scan would be missing from a read 750 ns later. A pair is visited at least every 2 * MacCntIndexes * MacCntCodes
+// cycles, so no accumulator can overflow and no count is lost.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -25,8 +27,14 @@ module bf_mac_cnt
   logic [IndexW-1:0] scan_index;
   logic [CodeW-1:0] scan_code;
   logic [15:0] scan_total;
+  logic hold_turn;
+  logic [IndexW-1:0] hold_index;
+  logic [IndexW-1:0] visit_index;
+  logic [CodeW-1:0] visit_code;
 
-  assign scan_total = total[scan_index][scan_code];
+  assign visit_index = hold_turn ? hold_index : scan_index;
+  assign visit_code  = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
+  assign scan_total  = total[visit_index][visit_code];
 
   // Accumulators
   always_ff @(posedge clk) begin
@@ -38,7 +46,7 @@ module bf_mac_cnt
       /* verilator lint_off UNUSEDLOOP */
       for (int i = 0; i < MacCntIndexes; i++) begin
         for (int k = 0; k < MacCntCodes; k++) begin
-          if (IndexW'(i) == scan_index && CodeW'(k) == scan_code) begin
+          if (IndexW'(i) == visit_index && CodeW'(k) == visit_code) begin
             total[i][k] <= 16'(add[i][k]);
           end else begin
             total[i][k] <= total[i][k] + 16'(add[i][k]);
@@ -49,11 +57,25 @@ module bf_mac_cnt
     end
   end
 
-  // Scan pointer
+  // Scan pointers
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_turn  <= 1'b0;
+      hold_index <= '0;
+    end else begin
+      hold_turn <= !hold_turn;
+      if (hold_turn) begin
+        hold_index <= (hold_index == LastIndex) ? '0 : hold_index + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       scan_index <= '0;
       scan_code  <= '0;
+    end else if (hold_turn) begin
+      scan_index <= scan_index;
     end else if (scan_code == LastCode) begin
       scan_code  <= '0;
       scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
@@ -71,8 +93,8 @@ module bf_mac_cnt
       amount  <= '0;
     end else begin
       valid   <= scan_total != '0;
-      counter <= 6'(scan_code);
-      index   <= StreamW'(scan_index);
+      counter <= 6'(visit_code);
+      index   <= StreamW'(visit_index);
       amount  <= scan_total;
     end
   end

@@ -138,7 +138,9 @@ module bf_sched_port
   // sum. The wire takes 4 bytes a cycle, express first. The preemptable part
   // stands still while hold is high or may not yet have fallen at the MAC,
   // because the rest of a frame cut by hold waits there. A rising hold and an
-  // express selection each add the mCRC, gap and preamble of a cut.
+  // express selection onto an idle express part each add the mCRC, gap and
+  // preamble of a cut. An express frame behind another cuts nothing, because
+  // the preemptable part does not move in between.
   logic [BacklogW-1:0] backlog_all;
   logic [BacklogW-1:0] backlog_express;
   logic [BacklogW-1:0] backlog_preemptable;
@@ -162,7 +164,7 @@ module bf_sched_port
       preemptable_taken = (backlog_preemptable > BacklogW'(left)) ? left : backlog_preemptable[2:0];
     end
     cut = backlog_preemptable != '0 &&
-        ((hold && !hold_recent[0]) || (deq_valid && !deq_preemptable));
+        ((hold && !hold_recent[0]) || (deq_valid && !deq_preemptable && backlog_express == '0));
   end
 
   always_ff @(posedge clk) begin

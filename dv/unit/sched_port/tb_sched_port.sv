@@ -601,7 +601,8 @@ module tb_sched_port;
     end
     // A rise of hold and an express selection each cut the preemptable
     // frame on the wire, and one cycle adds the 24 bytes of a cut once
-    if (preemptable_before != 0 && ((hold_now && !hold_recent[0]) || (chosen >= 0 && context_of == 0))) begin
+    if (preemptable_before != 0 && ((hold_now && !hold_recent[0]) ||
+                                    (chosen >= 0 && context_of == 0 && backlog_express_before == 0))) begin
       backlog_preemptable += 24;
       if (hold_now && !hold_recent[0]) hold_cuts++;
       else express_cuts++;
