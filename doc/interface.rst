@@ -1540,9 +1540,10 @@ frame, the rest that the MAC keeps can therefore be longer than the part
 falls. To keep a frame selected after the release from going on the wire
 behind a longer rest than its test counted, the preemptable context of a
 port selects no frame while the MAC of the port holds the rest of a frame
-that was cut while ``hold`` was asserted at the MAC. This lasts from that
-cut until the last fragment of the frame has ended, also across further
-cuts. The stop covers every core cycle that begins from 6.4 ns after the
+that was cut while ``hold`` was asserted at the MAC (with the timing of
+Frame preemption), also when an express frame was waiting too. This lasts
+from that cut until the last fragment of the frame has ended, also across
+further cuts. The stop covers every core cycle that begins from 6.4 ns after the
 terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
 a core cycle that begins between 3.2 ns before and 6.4 ns after the
 terminate character of the last fragment is sampled. A frame cut only by an
