@@ -526,12 +526,17 @@ uses index ``p`` and the host uses index 8. Each cycle every accumulator adds
 its increment, and a scan pointer visits one pair per cycle and sends its
 value as one ``bf_cnt_if`` event when it is not zero, restarting the
 accumulator from that cycle's increment. There is no queue that could fill.
-The 26 codes up to ``CNT_TX_HOLD`` are kept (the host-drop code 22 stays zero
-here), so a pair is visited every 234 cycles (749 ns), in which a port
-receives or sends at most 936 bytes plus one frame of at most 2,047 bytes. No
-accumulator can wrap and no count is lost even with minimum frames at line
-rate on every port. A count reaches ``bf_csr`` at most 234 cycles after its
-frame ended.
+Every fourth cycle goes to a second pointer that visits only the
+``CNT_TX_HOLD`` pairs, one index per turn, because hold keeps rising while
+software reads that count and a rise must reach it within 64 cycles. The 26
+codes up to ``CNT_TX_HOLD`` are kept (the host-drop code 22 stays zero
+here), so the first pointer visits a pair every 312 cycles (998 ns), in
+which a port receives or sends at most 1,248 bytes plus one frame of at most
+2,047 bytes. No accumulator can wrap and no count is lost even with minimum
+frames at line rate on every port. A count reaches ``bf_csr`` at most 312
+cycles after its frame ended, and a hold rise at most 37 cycles after it
+(``make unit-mac_cnt_hold``, which also checks that every increment under
+full load is sent exactly once).
 
 .. list-table::
    :header-rows: 1

@@ -1,10 +1,11 @@
 // Counter merge of the MAC. Every (index, code) pair has an accumulator that
 // takes its increments each cycle, and a pointer that visits every pair in
-// turn sends a non-zero accumulator as one bf_cnt_if event. Every other cycle
+// turn sends a non-zero accumulator as one bf_cnt_if event. Every fourth cycle
 // belongs instead to a second pointer over the CNT_TX_HOLD pairs alone,
 // because hold keeps rising while software reads that count, and a rise that
-// waited for the full scan would be missing from a read 750 ns later. A pair is visited at least every 2 * MacCntIndexes * MacCntCodes
-// cycles, so no accumulator can overflow and no count is lost.
+// waited for the full scan would be missing from a read 750 ns later. The
+// first pointer then visits a pair every 4 / 3 * MacCntIndexes * MacCntCodes
+// cycles (312), so no accumulator can overflow and no count is lost.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -27,11 +28,13 @@ module bf_mac_cnt
   logic [IndexW-1:0] scan_index;
   logic [CodeW-1:0] scan_code;
   logic [15:0] scan_total;
+  logic [1:0] turn;
   logic hold_turn;
   logic [IndexW-1:0] hold_index;
   logic [IndexW-1:0] visit_index;
   logic [CodeW-1:0] visit_code;
 
+  assign hold_turn   = turn == 2'd3;
   assign visit_index = hold_turn ? hold_index : scan_index;
   assign visit_code  = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
   assign scan_total  = total[visit_index][visit_code];
@@ -60,10 +63,10 @@ module bf_mac_cnt
   // Scan pointers
   always_ff @(posedge clk) begin
     if (rst) begin
-      hold_turn  <= 1'b0;
+      turn       <= '0;
       hold_index <= '0;
     end else begin
-      hold_turn <= !hold_turn;
+      turn <= turn + 2'd1;
       if (hold_turn) begin
         hold_index <= (hold_index == LastIndex) ? '0 : hold_index + 1'b1;
       end
@@ -74,13 +77,13 @@ module bf_mac_cnt
     if (rst) begin
       scan_index <= '0;
       scan_code  <= '0;
-    end else if (hold_turn) begin
-      scan_index <= scan_index;
-    end else if (scan_code == LastCode) begin
-      scan_code  <= '0;
-      scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
-    end else begin
-      scan_code <= scan_code + 1'b1;
+    end else if (!hold_turn) begin
+      if (scan_code == LastCode) begin
+        scan_code  <= '0;
+        scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
+      end else begin
+        scan_code <= scan_code + 1'b1;
+      end
     end
   end
 

@@ -9,7 +9,7 @@ module tb_mac_cnt_hold;
   localparam int Cycles = 40_000;
   // Hold rise to event on bf_cnt_if. The CSR queues and the wait of a read
   // for its bank take the rest of the 64 cycles of the Interface.
-  localparam int HoldDelayLimit = 24;
+  localparam int HoldDelayLimit = 40;
 
   `include "bf_unit_tb.svh"
 
@@ -46,6 +46,7 @@ module tb_mac_cnt_hold;
     for (int n = 0; n < Cycles; n++) begin
       @(negedge clk);
       cycle = n;
+      take_event(n);
       // Every code of every index busy, bytes up to 16 a cycle, and hold
       // rising at most every 20 cycles per port
       for (int i = 0; i < MacCntIndexes; i++) begin
@@ -65,9 +66,11 @@ module tb_mac_cnt_hold;
         end
       end
     end
-    @(negedge clk);
-    add = '0;
-    repeat (2 * MacCntIndexes * MacCntCodes + 4) @(posedge clk);
+    for (int n = Cycles; n < Cycles + 2 * MacCntIndexes * MacCntCodes; n++) begin
+      @(negedge clk);
+      take_event(n);
+      add = '0;
+    end
     for (int i = 0; i < MacCntIndexes; i++) begin
       for (int k = 0; k < MacCntCodes; k++) begin
         if (seen[i][k] != added[i][k]) begin
@@ -81,26 +84,31 @@ module tb_mac_cnt_hold;
     pass();
   end
 
-  // An event takes every rise that waited since the pair's last event
-  always @(posedge clk) begin
-    if (!rst && valid) begin
+  // Called at a falling edge before new increments are driven. The event
+  // then shown left its accumulator in the cycle before the last rising
+  // edge, which held what was driven two falling edges back and earlier.
+  task automatic take_event(input int now);
+    if (valid) begin
       seen[index][counter] += longint'(amount);
       if (counter == 6'(CNT_TX_HOLD)) begin
-        if (hold_waiting[index].size() != int'(amount)) begin
-          fail($sformatf("hold event of %0d with %0d rises waiting", amount, hold_waiting[index].size()));
-        end
-        while (hold_waiting[index].size() != 0) begin
+        int taken;
+        taken = 0;
+        while (hold_waiting[index].size() != 0 && hold_waiting[index][0] <= now - 2) begin
           int waited;
-          waited = cycle - hold_waiting[index].pop_front();
+          waited = now - hold_waiting[index].pop_front();
           if (waited > worst_hold) worst_hold = waited;
+          taken++;
+        end
+        if (taken != int'(amount)) begin
+          fail($sformatf("hold event of %0d for %0d rises", amount, taken));
         end
       end
     end
     foreach (hold_waiting[i]) begin
-      if (hold_waiting[i].size() != 0 && cycle - hold_waiting[i][0] > HoldDelayLimit) begin
+      if (hold_waiting[i].size() != 0 && now - hold_waiting[i][0] > HoldDelayLimit) begin
         fail($sformatf("hold rise of index %0d waited more than %0d cycles", i, HoldDelayLimit));
       end
     end
-  end
+  endtask
 
 endmodule
