@@ -106,7 +106,8 @@ module bf_sched_port_chk
   else $error("bf_sched_port: a class may start behind a closed gate");
 
   a_held_rest_stops_preemptable :
-  assert property (@(posedge clk) disable iff (rst) held_rest |-> (may_start & preemptable_classes) == '0)
+  assert property (@(posedge clk) disable iff (rst)
+                   held_rest |-> (may_start & preemptable_classes) == '0)
   else $error("bf_sched_port: a preemptable class may start while the MAC holds a cut rest");
 
   a_charge_before_next :

@@ -529,6 +529,11 @@ module bf_mac_tx
   // Rest of a frame cut under hold. It is set with the cut and cleared when
   // the terminate of the frame's last fragment is launched, which is when its
   // result leaves.
+  logic pre_frame_done;
+
+  assign pre_frame_done = event_valid && event_data.preemptable &&
+      (event_data.sent || event_data.underrun);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       held_rest <= 1'b0;
@@ -536,7 +541,7 @@ module bf_mac_tx
       held_rest <= 1'b0;
     end else if (frame_end && cut && hold_active) begin
       held_rest <= 1'b1;
-    end else if (event_valid && event_data.preemptable && (event_data.sent || event_data.underrun)) begin
+    end else if (pre_frame_done) begin
       held_rest <= 1'b0;
     end
   end
