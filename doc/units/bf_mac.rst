@@ -602,6 +602,11 @@ Verification
        written after the reset sent whole, no word of a frame whose start
        character came before a reset on ``rx[0]`` after it, and every frame
        that started after ``rx[0].active`` rose received whole
+   * - ``make unit-mac_cnt_hold``
+     - ``bf_mac_cnt`` alone for 40,000 cycles with every code of every
+       index counting at random and hold rising on the eight ports: every
+       increment is sent exactly once, and every hold rise within 40 cycles
+       (37 measured)
    * - ``make unit-mac_hold``
      - one port at -100 ppm, 90 rounds of a 1,500-byte preemptable frame cut
        by hold once or twice, some with an express frame during hold, and
