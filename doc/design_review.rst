@@ -250,4 +250,17 @@ the top level. They are kept in the same form.
        while the report stands.
      - ``make unit-mac_hold`` (report against the wire, cut once and twice,
        none for an express cut), ``make unit-sched_port`` (hold case with a
-       rest longer than the backlog), ``make top-pre_guard_hold``.
+       rest longer than the backlog), ``make top-pre_hold_rest`` (the frame
+       selected after the rest starts no earlier than the rest's last
+       terminate plus the shortest selection to wire delay).
+   * - 24
+     - Software reads ``CNT_TX_HOLD`` while the gate list runs. The MAC sent
+       each count when its scan of 234 pairs came round, up to 749 ns after
+       the rise, so a read soon after a rise missed it (13 read where 14
+       rises had happened).
+     - low
+     - The hold count has its own scan in every fourth cycle and is sent
+       within 37 cycles. The Interface document gives the bound as 64
+       cycles from the rise to the read.
+     - ``make unit-mac_cnt_hold`` (failed before the fix),
+       ``make top-pre_guard_hold``
