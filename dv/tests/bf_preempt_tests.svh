@@ -1575,11 +1575,11 @@ task automatic test_pre_hold_rest();
   while (u_gate_monitor.phc_now < cycle_at + 4 * GuardHoldCycleNs) @(posedge clk_core);
   wait_egress_quiet(2_000_000.0);
 
-  // The two frames on the wire of port 1, by their frame bytes
+  // The two frames on the wire of port 1, by their size after the edits
   wire_frames(1, frames);
   foreach (frames[f]) begin
-    if (frames[f].frame_bytes == 1500) cut_frame = frames[f];
-    if (frames[f].frame_bytes == 1000) waiting_frame = frames[f];
+    if (frames[f].frame_bytes > 1400) cut_frame = frames[f];
+    if (frames[f].frame_bytes > 900 && frames[f].frame_bytes < 1100) waiting_frame = frames[f];
   end
   if (cut_frame == null || waiting_frame == null || !cut_frame.complete || !waiting_frame.complete) begin
     tb_error("pre_hold_rest: the class 0 or the class 1 frame did not leave port 1 whole");
