@@ -488,7 +488,8 @@ Tests
        state, ``addFragSize`` 1, 3 and 2 while preemption is active, and a
        random ``held_rest`` from the MAC. The run counts 75 cuts by express
        requests and 3,353 cycles in which a preemptable head waited for a
-       held rest, and fails below 20 and 100. Port 0 runs a two-entry list (all open, then a set that closes
+       held rest, and fails below 20 and 100. Port 0 runs a two-entry list
+       (all open, then a set that closes
        classes 4, 6 and 7, opens class 5 and is random below class 4, with
        one of them open) and port 1 an alternating CQF list. The second
        entry leaves room for the preemptable context and for frames of
