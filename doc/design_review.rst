@@ -252,7 +252,8 @@ the top level. They are kept in the same form.
        none for an express cut), ``make unit-sched_port`` (hold case with a
        rest longer than the backlog), ``make top-pre_hold_rest`` (the frame
        selected after the rest starts no earlier than the rest's last
-       terminate plus the shortest selection to wire delay).
+       terminate plus the shortest selection to wire delay, and started
+       198.4 ns after it). It was not run on the tree before the fix.
    * - 24
      - Software reads ``CNT_TX_HOLD`` while the gate list runs. The MAC sent
        each count when its scan of 234 pairs came round, up to 749 ns after
@@ -262,5 +263,6 @@ the top level. They are kept in the same form.
      - The hold count has its own scan in every fourth cycle and is sent
        within 37 cycles. The Interface document gives the bound as 64
        cycles from the rise to the read.
-     - ``make unit-mac_cnt_hold`` (failed before the fix),
-       ``make top-pre_guard_hold``
+     - ``make unit-mac_cnt_hold`` (failed before the fix).
+       ``make top-pre_guard_hold`` now finds ``CNT_TX_HOLD`` and its other
+       399 end counters equal to the model's.
