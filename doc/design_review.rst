@@ -260,9 +260,10 @@ the top level. They are kept in the same form.
        the rise, so a read soon after a rise missed it (13 read where 14
        rises had happened).
      - low
-     - The hold count has its own scan in every fourth cycle and is sent
-       within 37 cycles. The Interface document gives the bound as 64
-       cycles from the rise to the read.
+     - A waiting hold count takes a scan cycle whose pair is zero, or the
+       scan's cycle after waiting one, and is sent within 22 cycles. The
+       Interface document gives the bound as 64 cycles from the rise to the
+       read.
      - ``make unit-mac_cnt_hold`` (failed before the fix).
        ``make top-pre_guard_hold`` now finds ``CNT_TX_HOLD`` and its other
        399 end counters equal to the model's.

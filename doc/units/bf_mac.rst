@@ -526,17 +526,19 @@ uses index ``p`` and the host uses index 8. Each cycle every accumulator adds
 its increment, and a scan pointer visits one pair per cycle and sends its
 value as one ``bf_cnt_if`` event when it is not zero, restarting the
 accumulator from that cycle's increment. There is no queue that could fill.
-Every fourth cycle goes to a second pointer that visits only the
-``CNT_TX_HOLD`` pairs, one index per turn, because hold keeps rising while
-software reads that count and a rise must reach it within 64 cycles. The 26
-codes up to ``CNT_TX_HOLD`` are kept (the host-drop code 22 stays zero
-here), so the first pointer visits a pair every 312 cycles (998 ns), in
-which a port receives or sends at most 1,248 bytes plus one frame of at most
-2,047 bytes. No accumulator can wrap and no count is lost even with minimum
-frames at line rate on every port. A count reaches ``bf_csr`` at most 312
-cycles after its frame ended, and a hold rise at most 37 cycles after it
-(``make unit-mac_cnt_hold``, which also checks that every increment under
-full load is sent exactly once).
+The 26 codes up to ``CNT_TX_HOLD`` are kept (the host-drop code 22 stays zero
+here), so a pair is visited every 234 cycles (749 ns), in which a port
+receives or sends at most 936 bytes plus one frame of at most 2,047 bytes. No
+accumulator can wrap and no count is lost even with minimum frames at line
+rate on every port. A count reaches ``bf_csr`` at most 234 cycles after its
+frame ended, plus one cycle for each forced hold turn below.
+
+Hold keeps rising while software reads ``CNT_TX_HOLD``, and a rise must
+reach that count within 64 cycles, so a waiting hold count (the lowest port
+first) takes any cycle whose scanned pair is zero, and after waiting one
+cycle it takes the scan's cycle, which then stands still. Without hold the
+scan runs exactly as above. ``make unit-mac_cnt_hold`` measures at most 22
+cycles from a rise to its event with every pair busy.
 
 .. list-table::
    :header-rows: 1
@@ -606,7 +608,7 @@ Verification
      - ``bf_mac_cnt`` alone for 40,000 cycles with every code of every
        index counting at random and hold rising on the eight ports: every
        increment is sent exactly once, and every hold rise within 40 cycles
-       (37 measured)
+       (22 measured)
    * - ``make unit-mac_hold``
      - one port at -100 ppm, 90 rounds of a 1,500-byte preemptable frame cut
        by hold once or twice, some with an express frame during hold, and

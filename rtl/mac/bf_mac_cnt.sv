@@ -1,11 +1,10 @@
 // Counter merge of the MAC. Every (index, code) pair has an accumulator that
 // takes its increments each cycle, and a pointer that visits every pair in
-// turn sends a non-zero accumulator as one bf_cnt_if event. Every fourth cycle
-// belongs instead to a second pointer over the CNT_TX_HOLD pairs alone,
-// because hold keeps rising while software reads that count, and a rise that
-// waited for the full scan would be missing from a read 750 ns later. The
-// first pointer then visits a pair every 4 / 3 * MacCntIndexes * MacCntCodes
-// cycles (312), so no accumulator can overflow and no count is lost.
+// turn sends a non-zero accumulator as one bf_cnt_if event. A pair is visited
+// every MacCntIndexes * MacCntCodes cycles, so no accumulator can overflow
+// and no count is lost. A waiting CNT_TX_HOLD count goes out in the first
+// cycle whose scanned pair is zero, or takes the scan's cycle after waiting
+// one, because hold keeps rising while software reads that count.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -28,13 +27,25 @@ module bf_mac_cnt
   logic [IndexW-1:0] scan_index;
   logic [CodeW-1:0] scan_code;
   logic [15:0] scan_total;
-  logic [1:0] turn;
-  logic hold_turn;
+  logic [MacCntIndexes-1:0] hold_waiting;
   logic [IndexW-1:0] hold_index;
+  logic [1:0] hold_age;
+  logic hold_forced;
+  logic hold_turn;
   logic [IndexW-1:0] visit_index;
   logic [CodeW-1:0] visit_code;
 
-  assign hold_turn   = turn == 2'd3;
+  // Lowest port with a hold count waiting
+  always_comb begin
+    hold_index = '0;
+    for (int i = MacCntIndexes - 1; i >= 0; i--) begin
+      hold_waiting[i] = total[i][CNT_TX_HOLD] != '0;
+      if (hold_waiting[i]) hold_index = IndexW'(i);
+    end
+  end
+
+  assign hold_forced = hold_waiting != '0 && hold_age == 2'd1;
+  assign hold_turn   = hold_forced || (hold_waiting != '0 && total[scan_index][scan_code] == '0);
   assign visit_index = hold_turn ? hold_index : scan_index;
   assign visit_code  = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
   assign scan_total  = total[visit_index][visit_code];
@@ -60,16 +71,14 @@ module bf_mac_cnt
     end
   end
 
-  // Scan pointers
+  // Scan pointer, which stands still only for a forced hold turn
   always_ff @(posedge clk) begin
     if (rst) begin
-      turn       <= '0;
-      hold_index <= '0;
+      hold_age <= '0;
+    end else if (hold_waiting == '0 || hold_turn) begin
+      hold_age <= '0;
     end else begin
-      turn <= turn + 2'd1;
-      if (hold_turn) begin
-        hold_index <= (hold_index == LastIndex) ? '0 : hold_index + 1'b1;
-      end
+      hold_age <= hold_age + 2'd1;
     end
   end
 
@@ -77,7 +86,7 @@ module bf_mac_cnt
     if (rst) begin
       scan_index <= '0;
       scan_code  <= '0;
-    end else if (!hold_turn) begin
+    end else if (!hold_forced) begin
       if (scan_code == LastCode) begin
         scan_code  <= '0;
         scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
