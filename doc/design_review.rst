@@ -241,3 +241,45 @@ the top level. They are kept in the same form.
      - ``make unit-psfp_gate`` (200 ns entries, every capture phase, waits
        of 25 to 618 ticks, failed before the fix), ``make top-uc5_babbler``,
        ``make top-psfp_gate_step``
+   * - 23
+     - An express window closes while a preemptable frame is in its first
+       64 bytes and ``hold`` is not used. The express frame's test counted
+       no preemptable mPacket on the wire, so it started up to 117.6 ns late
+       and ended after its gate closed.
+     - high
+     - With a preemptable class on the port, an express frame's guard band
+       bytes add ``147 + 64 x addFragSize``, the longest preemptable mPacket
+       that cannot be cut with its gap. An express selection onto an empty
+       express part adds the 24 bytes of a cut to the preemptable part.
+     - ``make unit-sched_port`` (express frames against the rule, with
+       ``addFragSize`` 0 to 3, which failed before the fix),
+       ``make top-pre_express_guard0`` to ``3`` (2 and 5 of 24 express
+       frames late before the fix at ``addFragSize`` 2 and 3).
+   * - 24
+     - A 1,504-byte frame is cut twice by hold. The preemptable part counts
+       the held rest as selection sees the wire, up to about 240 bytes less
+       than the MAC keeps, so a frame selected at the next release goes on
+       the wire behind the rest and outside its window.
+     - medium
+     - The MAC reports a frame cut while hold was asserted until its last
+       fragment has ended, and the preemptable context selects nothing
+       while the report stands.
+     - ``make unit-mac_hold`` (report against the wire, cut once and twice,
+       none for an express cut), ``make unit-sched_port`` (hold case with a
+       rest longer than the backlog), ``make top-pre_hold_rest`` (the frame
+       selected after the rest starts no earlier than the rest's last
+       terminate plus the shortest selection to wire delay, and started
+       198.4 ns after it). It was not run on the tree before the fix.
+   * - 25
+     - Software reads ``CNT_TX_HOLD`` while the gate list runs. The MAC sent
+       each count when its scan of 234 pairs came round, up to 749 ns after
+       the rise, so a read soon after a rise missed it (13 read where 14
+       rises had happened).
+     - low
+     - A waiting hold count takes a scan cycle whose pair is zero, or the
+       scan's cycle after waiting one, and is sent within 22 cycles. The
+       Interface document gives the bound as 64 cycles from the rise to the
+       read.
+     - ``make unit-mac_cnt_hold`` (failed before the fix).
+       ``make top-pre_guard_hold`` now finds ``CNT_TX_HOLD`` and its other
+       399 end counters equal to the model's.

@@ -2,7 +2,9 @@
 // takes its increments each cycle, and a pointer that visits every pair in
 // turn sends a non-zero accumulator as one bf_cnt_if event. A pair is visited
 // every MacCntIndexes * MacCntCodes cycles, so no accumulator can overflow
-// and no count is lost.
+// and no count is lost. A waiting CNT_TX_HOLD count goes out in the first
+// cycle whose scanned pair is zero, or takes the scan's cycle after waiting
+// one, because hold keeps rising while software reads that count.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -25,8 +27,28 @@ module bf_mac_cnt
   logic [IndexW-1:0] scan_index;
   logic [CodeW-1:0] scan_code;
   logic [15:0] scan_total;
+  logic [MacCntIndexes-1:0] hold_waiting;
+  logic [IndexW-1:0] hold_index;
+  logic [1:0] hold_age;
+  logic hold_forced;
+  logic hold_turn;
+  logic [IndexW-1:0] visit_index;
+  logic [CodeW-1:0] visit_code;
 
-  assign scan_total = total[scan_index][scan_code];
+  // Lowest port with a hold count waiting
+  always_comb begin
+    hold_index = '0;
+    for (int i = MacCntIndexes - 1; i >= 0; i--) begin
+      hold_waiting[i] = total[i][CNT_TX_HOLD] != '0;
+      if (hold_waiting[i]) hold_index = IndexW'(i);
+    end
+  end
+
+  assign hold_forced = hold_waiting != '0 && hold_age == 2'd1;
+  assign hold_turn   = hold_forced || (hold_waiting != '0 && total[scan_index][scan_code] == '0);
+  assign visit_index = hold_turn ? hold_index : scan_index;
+  assign visit_code  = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
+  assign scan_total  = total[visit_index][visit_code];
 
   // Accumulators
   always_ff @(posedge clk) begin
@@ -38,7 +60,7 @@ module bf_mac_cnt
       /* verilator lint_off UNUSEDLOOP */
       for (int i = 0; i < MacCntIndexes; i++) begin
         for (int k = 0; k < MacCntCodes; k++) begin
-          if (IndexW'(i) == scan_index && CodeW'(k) == scan_code) begin
+          if (IndexW'(i) == visit_index && CodeW'(k) == visit_code) begin
             total[i][k] <= 16'(add[i][k]);
           end else begin
             total[i][k] <= total[i][k] + 16'(add[i][k]);
@@ -49,16 +71,28 @@ module bf_mac_cnt
     end
   end
 
-  // Scan pointer
+  // Scan pointer, which stands still only for a forced hold turn
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_age <= '0;
+    end else if (hold_waiting == '0 || hold_turn) begin
+      hold_age <= '0;
+    end else begin
+      hold_age <= hold_age + 2'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       scan_index <= '0;
       scan_code  <= '0;
-    end else if (scan_code == LastCode) begin
-      scan_code  <= '0;
-      scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
-    end else begin
-      scan_code <= scan_code + 1'b1;
+    end else if (!hold_forced) begin
+      if (scan_code == LastCode) begin
+        scan_code  <= '0;
+        scan_index <= (scan_index == LastIndex) ? '0 : scan_index + 1'b1;
+      end else begin
+        scan_code <= scan_code + 1'b1;
+      end
     end
   end
 
@@ -71,8 +105,8 @@ module bf_mac_cnt
       amount  <= '0;
     end else begin
       valid   <= scan_total != '0;
-      counter <= 6'(scan_code);
-      index   <= StreamW'(scan_index);
+      counter <= 6'(visit_code);
+      index   <= StreamW'(visit_index);
       amount  <= scan_total;
     end
   end
