@@ -1686,25 +1686,6 @@ task automatic test_pre_guard_hold_wire();
   int behind_rest = 0;
   int overrun = 0;
   int cut_twice = 0;
-// Design review case 23: the rest of a frame cut by hold goes on the wire
-// first after each release, and no preemptable frame is selected on the
-// port until the last fragment of that frame has ended. The list and the
-// class 0 and class 1 frames are those of pre_guard_hold, without the
-// express frame. The class 1 frame is complete only after the first cut,
-// and the rest of the class 0 frame is cut a second time, so the class 1
-// frame waits through two holds. It may be selected from 3.2 ns before the
-// terminate of the last fragment on, and goes on the wire at least the
-// shortest selection to wire delay later.
-task automatic test_pre_hold_rest();
-  bf_frame templates[$];
-  bf_gate_list list = new;
-  longint change_at;
-  longint cycle_at;
-  bf_wire_frame frames[$];
-  bf_wire_frame cut_frame;
-  bf_wire_frame waiting_frame;
-  real earliest_ps;
-  real none[$];
   int hold_cuts;
   int pinned;
   int first_fragment;
@@ -1717,9 +1698,6 @@ task automatic test_pre_hold_rest();
   list.add(8'h03, GuardWireClassOneNs, OpSetRelease);
   list.add(8'h01, GuardWireCycleNs - GuardWireExpressNs - GuardWireClassOneNs);
   list.cycle_time = GuardWireCycleNs;
-  list.add(8'h80, GuardHoldExpressNs, OpSetHold);
-  list.add(8'h03, GuardHoldCycleNs - GuardHoldExpressNs, OpSetRelease);
-  list.cycle_time = GuardHoldCycleNs;
   list.base_time = u_gate_monitor.phc_now + 20000;
   reg_write(sched_reg(1, SchedHoldAdvance), 0);
   reg_write(sched_reg(1, SchedReleaseAdvance), 0);
@@ -1789,6 +1767,46 @@ task automatic test_pre_hold_rest();
                     name, class_one_seen, behind_rest, overrun, hold_cuts, cut_twice));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
   sched_check_monitor(name);
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
+// Design review case 23: the rest of a frame cut by hold goes on the wire
+// first after each release, and no preemptable frame is selected on the
+// port until the last fragment of that frame has ended. The list and the
+// class 0 and class 1 frames are those of pre_guard_hold, without the
+// express frame. The class 1 frame is complete only after the first cut,
+// and the rest of the class 0 frame is cut a second time, so the class 1
+// frame waits through two holds. It may be selected from 3.2 ns before the
+// terminate of the last fragment on, and goes on the wire at least the
+// shortest selection to wire delay later.
+task automatic test_pre_hold_rest();
+  bf_frame templates[$];
+  bf_gate_list list = new;
+  longint change_at;
+  longint cycle_at;
+  bf_wire_frame frames[$];
+  bf_wire_frame cut_frame;
+  bf_wire_frame waiting_frame;
+  real earliest_ps;
+  real none[$];
+  int hold_cuts;
+  int pinned;
+  int first_fragment;
+  watchdog_cycles = 2_000_000;
+  model.ports[3].default_pcp = 3'd1;
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  load_frames("lengths.pcap", templates);
+
+  list.add(8'h80, GuardHoldExpressNs, OpSetHold);
+  list.add(8'h03, GuardHoldCycleNs - GuardHoldExpressNs, OpSetRelease);
+  list.cycle_time = GuardHoldCycleNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  reg_write(sched_reg(1, SchedHoldAdvance), 0);
+  reg_write(sched_reg(1, SchedReleaseAdvance), 0);
+  sched_change(1, list, change_at);
+  u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
+
   cycle_at = change_at + GuardHoldFirstCycle * GuardHoldCycleNs + GuardHoldExpressNs;
   send_at(0, preempt_frame(template_of_length(templates, 1504), 1, 0, 0, 3'd0),
           phc_to_ps(cycle_at - 1800, 3.2));
