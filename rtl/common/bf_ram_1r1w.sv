@@ -1,8 +1,8 @@
 // Simple dual-port RAM, one registered read port and one write port. With
 // BF_RAM_MACROS defined (synthesis only), an array over MacroMinBits is built
 // from register file tiles, otherwise from the behavioural model below.
-// GROUP_ROWS only places the READ_LATENCY 2 register inside the tiled read
-// mux (see bf_ram_tiles) and does not change the timing seen at the ports.
+// GROUP_ROWS only decides where the tiled array places the registers of its
+// read latency (see bf_ram_tiles), never the timing seen at the ports.
 module bf_ram_1r1w #(
     parameter int DEPTH        = 1024,
     parameter int WIDTH        = 32,
@@ -28,12 +28,8 @@ module bf_ram_1r1w #(
   localparam bit UseTiles = 1'b0;
 `endif
 
-  if ((READ_LATENCY < 1) || (READ_LATENCY > 2)) begin : g_bad_latency
-    $error("bf_ram_1r1w: READ_LATENCY must be 1 or 2");
-  end
-
-  if ((GROUP_ROWS != 0) && (READ_LATENCY != 2)) begin : g_bad_group
-    $error("bf_ram_1r1w: GROUP_ROWS needs READ_LATENCY 2");
+  if ((READ_LATENCY < 1) || (READ_LATENCY > 4)) begin : g_bad_latency
+    $error("bf_ram_1r1w: READ_LATENCY must be 1 to 4");
   end
 
   if (UseTiles) begin : g_tiles
@@ -69,12 +65,19 @@ module bf_ram_1r1w #(
       end
     end
 
-    // The read word holds between reads, so the output register follows it
-    // every cycle and needs neither a read flag nor a reset
-    if (READ_LATENCY == 2) begin : g_output_register
+    // The read word holds between reads, so the output registers follow it
+    // every cycle and need neither a read flag nor a reset
+    if (READ_LATENCY > 1) begin : g_output_register
+      logic [WIDTH-1:0] stage_word[READ_LATENCY-1];
+
       always_ff @(posedge clk) begin
-        rdata <= read_word;
+        stage_word[0] <= read_word;
+        for (int stage = 1; stage < READ_LATENCY - 1; stage++) begin
+          stage_word[stage] <= stage_word[stage-1];
+        end
       end
+
+      assign rdata = stage_word[READ_LATENCY-2];
     end else begin : g_direct
       assign rdata = read_word;
     end

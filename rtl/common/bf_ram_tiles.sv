@@ -1,10 +1,9 @@
 // Simple dual-port RAM built from ASAP7 register file tiles, for synthesis.
 // Narrow words are packed several to a tile line and written through the bit
 // mask, wide words span several tiles side by side, and deep arrays stack
-// rows of tiles. The read mux across rows sits behind the tile outputs.
-// READ_LATENCY 2 registers its output, or, with GROUP_ROWS set, registers a
-// first mux level of GROUP_ROWS rows each and leaves the mux across the
-// groups to the next cycle.
+// rows of tiles. With GROUP_ROWS set, the rows form groups that each get
+// their own copy of the write and read inputs and their own first mux level,
+// so that no net crosses the whole array in one cycle.
 module bf_ram_tiles #(
     parameter int DEPTH        = 1024,
     parameter int WIDTH        = 32,
@@ -43,12 +42,21 @@ module bf_ram_tiles #(
   localparam int WordWidth = (Fold > 1) ? FoldLog2 : 1;
   localparam int PaddedWidth = Columns * TileWidth;
 
-  // Registered row groups, a power of two rows each
-  localparam bit SplitMux = (READ_LATENCY == 2) && (GROUP_ROWS > 1) && (Rows > GROUP_ROWS);
-  localparam int GroupRows = SplitMux ? GROUP_ROWS : Rows;
-  localparam int GroupRowWidth = (GroupRows > 1) ? $clog2(GroupRows) : 1;
+  // Row groups and where the read latency goes. A grouped array registers
+  // its inputs per group from READ_LATENCY 3 and its first mux level from
+  // READ_LATENCY 2. Whatever latency is left registers the output.
+  localparam bit Grouped = (GROUP_ROWS > 1) && (Rows > GROUP_ROWS);
+  localparam bit InputRegister = Grouped && (READ_LATENCY >= 3);
+  localparam bit SplitMux = Grouped && (READ_LATENCY >= 2);
+  localparam int OutputStages = READ_LATENCY - 1 - int'(InputRegister) - int'(SplitMux);
+  localparam int GroupRows = Grouped ? GROUP_ROWS : Rows;
+  localparam int MemberWidth = (GroupRows > 1) ? $clog2(GroupRows) : 1;
   localparam int Groups = (Rows + GroupRows - 1) / GroupRows;
   localparam int GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
+
+  if (Grouped && ((1 << MemberWidth) != GroupRows)) begin : g_bad_group
+    $error("bf_ram_tiles: GROUP_ROWS must be a power of two");
+  end
 
   logic [     RowWidth-1:0] write_row;
   logic [TileAddrWidth-1:0] write_line;
@@ -56,11 +64,26 @@ module bf_ram_tiles #(
   logic [     RowWidth-1:0] read_row;
   logic [TileAddrWidth-1:0] read_line;
   logic [    WordWidth-1:0] read_word;
-  logic [  PaddedWidth-1:0] line_data;
-  logic [  PaddedWidth-1:0] line_mask;
-  logic [  PaddedWidth-1:0] row_rdata           [Rows];
-  logic [     RowWidth-1:0] read_row_held;
-  logic [    WordWidth-1:0] read_word_held;
+
+  // Inputs as each group sees them
+  logic [       Groups-1:0] group_we;
+  logic [  MemberWidth-1:0] group_write_member  [Groups];
+  logic [TileAddrWidth-1:0] group_write_line    [Groups];
+  logic [    WordWidth-1:0] group_write_word    [Groups];
+  logic [        WIDTH-1:0] group_wdata         [Groups];
+  logic [       Groups-1:0] group_re;
+  logic [  MemberWidth-1:0] group_read_member   [Groups];
+  logic [TileAddrWidth-1:0] group_read_line     [Groups];
+
+  // Read select, as the last mux level sees it
+  logic                     select_re;
+  logic [   GroupWidth-1:0] select_group;
+  logic [    WordWidth-1:0] select_word;
+  logic [   GroupWidth-1:0] group_held;
+  logic [    WordWidth-1:0] word_held;
+
+  logic [  PaddedWidth-1:0] row_rdata           [  Rows];
+  logic [  PaddedWidth-1:0] member_line         [Groups];
   logic [  PaddedWidth-1:0] selected_line;
   logic [    WordWidth-1:0] selected_word_index;
   logic [        WIDTH-1:0] selected_word;
@@ -79,93 +102,146 @@ module bf_ram_tiles #(
     read_word        = (Fold > 1) ? WordWidth'(raddr) : '0;
   end
 
-  // Write data and bit mask
-  always_comb begin
-    line_data = '0;
-    line_mask = '0;
-    for (int word = 0; word < Fold; word++) begin
-      line_data[word*WIDTH+:WIDTH] = wdata;
-      if ((Fold == 1) || (write_word == WordWidth'(word))) begin
-        line_mask[word*WIDTH+:WIDTH] = '1;
+  // Distribution to the groups
+  // Write and read go through the same number of registers, so a read still
+  // sees every write issued before it and the old word of a write issued with
+  // it, as the behavioural model does.
+  for (genvar group = 0; group < Groups; group++) begin : g_issue
+    logic                   we_next;
+    logic                   re_next;
+    logic [MemberWidth-1:0] write_member_next;
+    logic [MemberWidth-1:0] read_member_next;
+
+    assign we_next = we && (GroupWidth'(write_row >> MemberWidth) == GroupWidth'(group) || !Grouped);
+    assign re_next = re && (GroupWidth'(read_row >> MemberWidth) == GroupWidth'(group) || !Grouped);
+    assign write_member_next = MemberWidth'(write_row);
+    assign read_member_next = MemberWidth'(read_row);
+
+    if (InputRegister) begin : g_register
+      always_ff @(posedge clk) begin
+        group_we[group] <= we_next;
+        group_re[group] <= re_next;
+        group_write_member[group] <= write_member_next;
+        group_write_line[group] <= write_line;
+        group_write_word[group] <= write_word;
+        group_wdata[group] <= wdata;
+        group_read_member[group] <= read_member_next;
+        group_read_line[group] <= read_line;
       end
+    end else begin : g_direct
+      assign group_we[group] = we_next;
+      assign group_re[group] = re_next;
+      assign group_write_member[group] = write_member_next;
+      assign group_write_line[group] = write_line;
+      assign group_write_word[group] = write_word;
+      assign group_wdata[group] = wdata;
+      assign group_read_member[group] = read_member_next;
+      assign group_read_line[group] = read_line;
     end
   end
 
-  // Tile array
-  for (genvar row = 0; row < Rows; row++) begin : g_row
-    logic row_we;
-    logic row_re;
-
-    assign row_we = we && (write_row == RowWidth'(row));
-    assign row_re = re && (read_row == RowWidth'(row));
-
-    for (genvar column = 0; column < Columns; column++) begin : g_column
-      bf_ram_tile #(
-          .DEPTH(TileDepth),
-          .WIDTH(TileWidth)
-      ) u_tile (
-          .clk  (clk),
-          .we   (row_we),
-          .waddr(write_line),
-          .wdata(line_data[column*TileWidth+:TileWidth]),
-          .wmask(line_mask[column*TileWidth+:TileWidth]),
-          .re   (row_re),
-          .raddr(read_line),
-          .rdata(row_rdata[row][column*TileWidth+:TileWidth])
-      );
+  if (InputRegister) begin : g_select_register
+    always_ff @(posedge clk) begin
+      select_re <= re;
+      select_group <= GroupWidth'(read_row >> MemberWidth);
+      select_word <= read_word;
     end
+  end else begin : g_select_direct
+    assign select_re = re;
+    assign select_group = GroupWidth'(read_row >> MemberWidth);
+    assign select_word = read_word;
   end
 
-  // Read select
-  // Held with the tile outputs, so that rdata keeps its word while re is low
-  always_ff @(posedge clk) begin
-    if (re) begin
-      read_row_held  <= read_row;
-      read_word_held <= read_word;
-    end
-  end
+  // Tile groups
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    localparam int FirstRow = group * GroupRows;
+    localparam int Members = (Rows - FirstRow < GroupRows) ? Rows - FirstRow : GroupRows;
 
-  if (SplitMux) begin : g_split
-    logic [PaddedWidth-1:0] group_line[Groups];
-    logic [GroupWidth-1:0] group_held;
-    logic [WordWidth-1:0] group_word_held;
+    logic [PaddedWidth-1:0] line_data;
+    logic [PaddedWidth-1:0] line_mask;
+    logic [MemberWidth-1:0] member_held;
 
-    if ((1 << GroupRowWidth) != GroupRows) begin : g_bad_group
-      $error("bf_ram_tiles: GROUP_ROWS must be a power of two");
-    end
-
-    // First mux level, one register per group
-    for (genvar group = 0; group < Groups; group++) begin : g_group
-      localparam int FirstRow = group * GroupRows;
-      localparam int Members = (Rows - FirstRow < GroupRows) ? Rows - FirstRow : GroupRows;
-
-      logic [PaddedWidth-1:0] member_line;
-
-      always_comb begin
-        member_line = row_rdata[FirstRow];
-        for (int member = 1; member < Members; member++) begin
-          if (read_row_held[GroupRowWidth-1:0] == GroupRowWidth'(member)) begin
-            member_line = row_rdata[FirstRow+member];
-          end
+    // Write data and bit mask
+    always_comb begin
+      line_data = '0;
+      line_mask = '0;
+      for (int word = 0; word < Fold; word++) begin
+        line_data[word*WIDTH+:WIDTH] = group_wdata[group];
+        if ((Fold == 1) || (group_write_word[group] == WordWidth'(word))) begin
+          line_mask[word*WIDTH+:WIDTH] = '1;
         end
       end
+    end
 
-      always_ff @(posedge clk) begin
-        group_line[group] <= member_line;
+    for (genvar member = 0; member < Members; member++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = group_we[group] && (group_write_member[group] == MemberWidth'(member));
+      assign row_re = group_re[group] && (group_read_member[group] == MemberWidth'(member));
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        bf_ram_tile #(
+            .DEPTH(TileDepth),
+            .WIDTH(TileWidth)
+        ) u_tile (
+            .clk  (clk),
+            .we   (row_we),
+            .waddr(group_write_line[group]),
+            .wdata(line_data[column*TileWidth+:TileWidth]),
+            .wmask(line_mask[column*TileWidth+:TileWidth]),
+            .re   (row_re),
+            .raddr(group_read_line[group]),
+            .rdata(row_rdata[FirstRow+member][column*TileWidth+:TileWidth])
+        );
       end
     end
 
-    // Selects follow the held row every cycle, like the group registers
+    // Held with the tile outputs, so that the group keeps its word while no
+    // read reaches it
     always_ff @(posedge clk) begin
-      group_held <= GroupWidth'(read_row_held >> GroupRowWidth);
-      group_word_held <= read_word_held;
+      if (group_re[group]) begin
+        member_held <= group_read_member[group];
+      end
     end
 
-    assign selected_line = group_line[group_held];
-    assign selected_word_index = group_word_held;
+    always_comb begin
+      member_line[group] = row_rdata[FirstRow];
+      for (int member = 1; member < Members; member++) begin
+        if (member_held == MemberWidth'(member)) begin
+          member_line[group] = row_rdata[FirstRow+member];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_re) begin
+      group_held <= select_group;
+      word_held  <= select_word;
+    end
+  end
+
+  // Mux across the groups
+  if (SplitMux) begin : g_split
+    logic [PaddedWidth-1:0] group_line[Groups];
+    logic [GroupWidth-1:0] group_picked;
+    logic [WordWidth-1:0] word_picked;
+
+    // First mux level registered, and the selects follow every cycle
+    always_ff @(posedge clk) begin
+      for (int group = 0; group < Groups; group++) begin
+        group_line[group] <= member_line[group];
+      end
+      group_picked <= group_held;
+      word_picked  <= word_held;
+    end
+
+    assign selected_line = group_line[group_picked];
+    assign selected_word_index = word_picked;
   end else begin : g_whole
-    assign selected_line = row_rdata[read_row_held];
-    assign selected_word_index = read_word_held;
+    assign selected_line = member_line[group_held];
+    assign selected_word_index = word_held;
   end
 
   always_comb begin
@@ -177,12 +253,20 @@ module bf_ram_tiles #(
     end
   end
 
-  // The tiles and the held select keep the word between reads, so the
-  // output register follows the mux every cycle
-  if ((READ_LATENCY == 2) && !SplitMux) begin : g_output_register
+  // Output registers
+  // The tiles and the held selects keep the word between reads, so these
+  // follow the mux every cycle
+  if (OutputStages > 0) begin : g_output
+    logic [WIDTH-1:0] stage_word[OutputStages];
+
     always_ff @(posedge clk) begin
-      rdata <= selected_word;
+      stage_word[0] <= selected_word;
+      for (int stage = 1; stage < OutputStages; stage++) begin
+        stage_word[stage] <= stage_word[stage-1];
+      end
     end
+
+    assign rdata = stage_word[OutputStages-1];
   end else begin : g_direct
     assign rdata = selected_word;
   end

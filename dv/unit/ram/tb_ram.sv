@@ -11,6 +11,7 @@ module tb_ram;
   localparam int DualWidth = 45;
   localparam int SingleDepth = 32;
   localparam int SingleWidth = 16;
+  localparam int DeepLatency = 4;
 
   `include "bf_unit_tb.svh"
 
@@ -36,6 +37,23 @@ module tb_ram;
       .re   (dual_re),
       .raddr(dual_raddr),
       .rdata(dual_rdata)
+  );
+
+  // The same dual-port traffic on the longest read latency
+  logic [DualWidth-1:0] deep_rdata;
+
+  bf_ram_1r1w #(
+      .DEPTH       (DualDepth),
+      .WIDTH       (DualWidth),
+      .READ_LATENCY(DeepLatency)
+  ) u_deep (
+      .clk  (clk),
+      .we   (dual_we),
+      .waddr(dual_waddr),
+      .wdata(dual_wdata),
+      .re   (dual_re),
+      .raddr(dual_raddr),
+      .rdata(deep_rdata)
   );
 
   // Single-port RAM
@@ -66,6 +84,7 @@ module tb_ram;
   int                     dual_checked = 0;
   int                     same_address_checked = 0;
   int                     single_checked = 0;
+  int                     deep_checked = 0;
 
   function automatic logic [DualWidth-1:0] random_dual_word();
     return DualWidth'({$urandom, $urandom});
@@ -81,6 +100,10 @@ module tb_ram;
     logic                   single_expect_known;
     logic [SingleWidth-1:0] single_expect;
     logic [SingleWidth-1:0] single_previous;
+    logic                   deep_valid          [DeepLatency];
+    logic                   deep_known          [DeepLatency];
+    logic [  DualWidth-1:0] deep_expect         [DeepLatency];
+    logic [  DualWidth-1:0] deep_previous;
 
     void'($urandom(32'd20261220));
     for (int i = 0; i < DualDepth; i++) dual_written[i] = 1'b0;
@@ -95,12 +118,20 @@ module tb_ram;
     single_we = 1'b0;
     single_addr = '0;
     single_wdata = '0;
+    // The output registers start with no read behind them, so nothing is
+    // checked until the first read has come through
+    for (int i = 0; i < DeepLatency; i++) begin
+      deep_valid[i]  = 1'b1;
+      deep_known[i]  = 1'b0;
+      deep_expect[i] = '0;
+    end
     repeat (2) @(posedge clk);
 
     for (int step = 0; step < Cycles; step++) begin
       @(negedge clk);
       dual_previous = dual_rdata;
       single_previous = single_rdata;
+      deep_previous = deep_rdata;
 
       // Dual-port stimulus, a third of the cycles on one address
       dual_we = ($urandom % 4) != 0;
@@ -113,6 +144,14 @@ module tb_ram;
       dual_expect_valid = dual_re;
       dual_expect_known = dual_re && dual_written[dual_raddr];
       dual_expect = dual_model[dual_raddr];
+      for (int i = DeepLatency - 1; i > 0; i--) begin
+        deep_valid[i]  = deep_valid[i-1];
+        deep_known[i]  = deep_known[i-1];
+        deep_expect[i] = deep_expect[i-1];
+      end
+      deep_valid[0] = dual_expect_valid;
+      deep_known[0] = dual_expect_known;
+      deep_expect[0] = dual_expect;
 
       // Single-port stimulus
       single_en = ($urandom % 5) != 0;
@@ -138,6 +177,23 @@ module tb_ram;
         dual_checked++;
         if (dual_we && (dual_waddr == dual_raddr)) same_address_checked++;
       end
+      // Longest latency, the read issued DeepLatency - 1 cycles ago
+      if (!deep_valid[DeepLatency-1]) begin
+        if (deep_rdata !== deep_previous)
+          fail($sformatf("1r1w latency %0d rdata changed without re at cycle %0d", DeepLatency, step
+               ));
+      end else if (deep_known[DeepLatency-1]) begin
+        if (deep_rdata !== deep_expect[DeepLatency-1]) begin
+          fail($sformatf(
+               "1r1w latency %0d read gave %h, expected %h",
+               DeepLatency,
+               deep_rdata,
+               deep_expect[DeepLatency-1]
+               ));
+        end
+        deep_checked++;
+      end
+
       if (dual_we) begin
         dual_model[dual_waddr]   = dual_wdata;
         dual_written[dual_waddr] = 1'b1;
@@ -160,17 +216,20 @@ module tb_ram;
       end
     end
 
-    if (dual_checked < Cycles / 4 || same_address_checked < Cycles / 20 || single_checked < Cycles / 10) begin
+    if (dual_checked < Cycles / 4 || same_address_checked < Cycles / 20 ||
+        single_checked < Cycles / 10 || deep_checked < Cycles / 4) begin
       fail($sformatf(
-           "too few checked reads (%0d, %0d same address, %0d single port)",
+           "too few checked reads (%0d, %0d same address, %0d single port, %0d latency %0d)",
            dual_checked,
            same_address_checked,
-           single_checked
+           single_checked,
+           deep_checked,
+           DeepLatency
            ));
     end
     $display(
-        "ram: %0d 1r1w reads checked (%0d with a write to the same address), %0d 1p reads checked",
-        dual_checked, same_address_checked, single_checked);
+        "ram: %0d 1r1w reads checked (%0d with a write to the same address), %0d at latency %0d, %0d 1p reads checked",
+        dual_checked, same_address_checked, deep_checked, DeepLatency, single_checked);
     pass();
   end
 

@@ -3,17 +3,50 @@ module tb_ram_tiles;
 
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 1000;
-  localparam int Shapes = 10;
+  localparam int Shapes = 15;
 
   // Shapes cover every tile kind, packed narrow words, several columns, a
-  // depth that is not a multiple of the tile, both read latencies, and the
-  // registered row groups, among them a short last group. Shape 6 is driven
-  // as a one-port RAM.
-  localparam int ShapeDepth[Shapes] = '{1024, 300, 4096, 64, 32, 2048, 200, 2048, 1500, 4096};
-  localparam int ShapeWidth[Shapes] = '{9, 150, 6, 100, 140, 33, 40, 33, 70, 6};
-  localparam int ShapeLatency[Shapes] = '{1, 1, 2, 1, 2, 2, 1, 2, 2, 2};
-  localparam int ShapeGroupRows[Shapes] = '{0, 0, 0, 0, 0, 0, 0, 4, 8, 2};
-  localparam bit ShapeSinglePort[Shapes] = '{0, 0, 0, 0, 0, 0, 1, 0, 0, 0};
+  // depth that is not a multiple of the tile, read latencies 1 to 4, and the
+  // row groups with registered inputs and first mux level, among them a short
+  // last group. Shape 6 is driven as a one-port RAM. Shape 12 has the cell
+  // RAM's word and grouping at an eighth of its depth.
+  localparam int ShapeDepth[Shapes] = '{
+      1024,
+      300,
+      4096,
+      64,
+      32,
+      2048,
+      200,
+      2048,
+      1500,
+      4096,
+      2048,
+      1500,
+      4096,
+      300,
+      4096
+  };
+  localparam int ShapeWidth[Shapes] = '{
+      9,
+      150,
+      6,
+      100,
+      140,
+      33,
+      40,
+      33,
+      70,
+      6,
+      33,
+      70,
+      527,
+      150,
+      6
+  };
+  localparam int ShapeLatency[Shapes] = '{1, 1, 2, 1, 2, 2, 1, 2, 2, 2, 3, 4, 4, 3, 1};
+  localparam int ShapeGroupRows[Shapes] = '{0, 0, 0, 0, 0, 0, 0, 4, 8, 2, 4, 8, 16, 0, 2};
+  localparam bit ShapeSinglePort[Shapes] = '{0, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0};
 
   logic clk;
   int   cycle;
