@@ -34,6 +34,8 @@ module bf_buf
   localparam int EofDelay = 4;
   localparam int CtxIndexW = $clog2(NumCtx);
   localparam int CellGroupRows = 16;
+  localparam int CellReadLatency = 4;
+  localparam int StatusReadLatency = 2;
 
   // Wheel
   logic [3:0] slot;
@@ -248,13 +250,14 @@ module bf_buf
   assign cell_wdata = write_word[write_ctx];
   assign chain_we = cell_we && !write_first[write_ctx];
 
-  // The read is registered after a first mux level of 16 tile rows, so that
-  // macro access and the full row mux never share a cycle. A cell reaches its
-  // reader two cycles after the slot.
+  // In the tiled array every group of 16 tile rows has its own register of
+  // the write and read inputs, its first mux level is registered, and so is
+  // the mux across the groups. A cell reaches its reader four cycles after
+  // the slot.
   bf_ram_1r1w #(
       .DEPTH(CELLS),
       .WIDTH(CellWordW),
-      .READ_LATENCY(2),
+      .READ_LATENCY(CellReadLatency),
       .GROUP_ROWS(CellGroupRows)
   ) u_cells (
       .clk(clk),
@@ -356,9 +359,12 @@ module bf_buf
       .grant_valid(reader_status_any)
   );
 
+  // Output register, so that the 128-row mux of the tiled array does not
+  // share a cycle with the readers' result registers
   bf_ram_1r1w #(
       .DEPTH(CELLS),
-      .WIDTH($bits(status_t))
+      .WIDTH($bits(status_t)),
+      .READ_LATENCY(StatusReadLatency)
   ) u_status_reader (
       .clk(clk),
       .we(status_we),
@@ -465,7 +471,10 @@ module bf_buf
     assign take_entry[ctx] = egress[Dest].out_entry;
     assign take_host[ctx]  = egress[Dest].out_host;
 
-    bf_buf_reader u_reader (
+    bf_buf_reader #(
+        .READ_LATENCY  (CellReadLatency),
+        .STATUS_LATENCY(StatusReadLatency)
+    ) u_reader (
         .clk(clk),
         .rst(rst),
         .take(take[ctx]),

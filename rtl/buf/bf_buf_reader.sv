@@ -1,14 +1,18 @@
 // Egress reader of one egress context. It takes a queue entry from bf_qm,
 // follows its frame through the writer's records until the copy may start,
 // then reads one cell per wheel revolution into its one-cell buffer and hands
-// the words to bf_edit. A cell arrives two cycles after its slot, so the next
-// read is asked for while the last word of the buffer may still wait. A copy
-// that may never start (bad frame, transmit side inactive) is discarded, and
-// every copy ends with one reference decrement.
+// the words to bf_edit. A cell arrives READ_LATENCY cycles after its slot, so
+// the next read is asked for while up to READ_LATENCY - 1 words still wait,
+// and those move to a carry queue when the cell arrives. A copy that may never
+// start (bad frame, transmit side inactive) is discarded, and every copy ends
+// with one reference decrement.
 module bf_buf_reader
   import bf_pkg::*;
   import bf_buf_pkg::*;
-(
+#(
+    parameter int READ_LATENCY   = 4,
+    parameter int STATUS_LATENCY = 2
+) (
     input logic clk,
     input logic rst,
 
@@ -78,16 +82,25 @@ module bf_buf_reader
   /* verilator lint_on UNUSEDSIGNAL */
   ctx_t source;
 
+  localparam int CarryWords = READ_LATENCY - 1;
+  localparam int CarryCountW = $clog2(CarryWords + 1);
+
+  if ((READ_LATENCY < 2) || (READ_LATENCY > WordsPerCell) || (STATUS_LATENCY < 2)) begin : g_bad_latency
+    $error("bf_buf_reader: READ_LATENCY must be 2 to 8, STATUS_LATENCY at least 2");
+  end
+
   logic complete;
   len_t frame_len;
   logic frame_good;
+  logic [STATUS_LATENCY-1:0] status_pipe;
   logic status_wait;
+  logic status_arrive;
   logic started;
   logic finished;
   logic dec_owed;
   logic [CellCountW-1:0] cell_index;
   cell_t next_addr;
-  logic read_wait;
+  logic [READ_LATENCY-1:0] read_pipe;
   logic read_arrive;
   logic read_last;
   logic [CellCountW-1:0] total_cells;
@@ -96,8 +109,13 @@ module bf_buf_reader
   logic [WordCountW-1:0] buffer_words;
   logic [WordIndexW-1:0] buffer_index;
   logic buffer_last;
+  logic [CarryCountW-1:0] carry_count;
   logic carry_valid;
-  logic [63:0] carry_word;
+  logic [63:0] carry_word[CarryWords];
+  logic [CarryCountW-1:0] carry_fill;
+  logic [WordIndexW-1:0] carry_first;
+  logic bypass;
+  logic [3:0] arrive_nbytes;
   logic [3:0] last_nbytes;
   logic sent_sop;
 
@@ -124,12 +142,16 @@ module bf_buf_reader
   assign done_hit = !record_hit && done_valid[source] && done_head[source] == copy.head;
   assign written = in_progress ? progress_cells[source] : '0;
 
+  // Frame status read, one in flight
+  assign status_wait = status_pipe != '0;
+  assign status_arrive = status_pipe[STATUS_LATENCY-1];
   assign status_request = busy && !complete && !record_hit && !done_hit && !status_wait;
   assign status_addr = copy.head;
 
   assign total_cells = cells_of(frame_len);
-  assign can_read = busy && started && !read_wait && !read_arrive && !read_last &&
-      !carry_valid && buffer_words <= WordCountW'(1) &&
+  assign read_arrive = read_pipe[READ_LATENCY-1];
+  assign can_read = busy && started && read_pipe == '0 && !read_last && !carry_valid &&
+      buffer_words <= WordCountW'(CarryWords) &&
       (complete ? cell_index < total_cells : cell_index < written);
   assign read_request = can_read;
   assign read_addr = cell_index == '0 ? copy.head : next_addr;
@@ -138,13 +160,27 @@ module bf_buf_reader
   assign remaining = frame_len - len_t'({cell_index - 1'b1, 6'd0});
   assign load_words = read_last ? WordCountW'((remaining + len_t'(7)) >> 3) :
       WordCountW'(WordsPerCell);
+  assign arrive_nbytes = 4'(remaining - {load_words - 1'b1, 3'd0});
 
-  // Words to bf_edit, a carried word first
-  assign eg_valid = carry_valid || buffer_words != '0;
-  assign eg_data = carry_valid ? carry_word : buffer[{buffer_index, 6'd0}+:64];
+  // Words to bf_edit, carried words first. An arriving cell's first word
+  // goes out in its arrival cycle when nothing else waits, which saves the
+  // cycle of the buffer load on the cut-through path.
+  assign carry_valid = carry_count != '0;
+  assign bypass = read_arrive && !carry_valid && buffer_words == '0;
+  assign eg_valid = carry_valid || buffer_words != '0 || bypass;
+  always_comb begin
+    if (carry_valid) begin
+      eg_data = carry_word[0];
+    end else if (buffer_words != '0) begin
+      eg_data = buffer[{buffer_index, 6'd0}+:64];
+    end else begin
+      eg_data = read_word[63:0];
+    end
+  end
   assign eg_sop = !sent_sop;
-  assign eg_eop = !carry_valid && buffer_last && buffer_words == WordCountW'(1);
-  assign eg_nbytes = eg_eop ? last_nbytes : 4'd8;
+  assign eg_eop = bypass ? read_last && load_words == WordCountW'(1) :
+      !carry_valid && buffer_last && buffer_words == WordCountW'(1);
+  assign eg_nbytes = !eg_eop ? 4'd8 : bypass ? arrive_nbytes : last_nbytes;
   assign eg_stomp = eg_eop && !frame_good;
   assign word_out = eg_valid && eg_ready;
 
@@ -180,15 +216,14 @@ module bf_buf_reader
     if (rst) begin
       busy <= 1'b0;
       complete <= 1'b0;
-      status_wait <= 1'b0;
+      status_pipe <= '0;
       started <= 1'b0;
       finished <= 1'b0;
       dec_owed <= 1'b0;
-      read_wait <= 1'b0;
-      read_arrive <= 1'b0;
+      read_pipe <= '0;
       read_last <= 1'b0;
       buffer_words <= '0;
-      carry_valid <= 1'b0;
+      carry_count <= '0;
       sent_sop <= 1'b0;
       copy_end <= 1'b0;
       tx_discard <= 1'b0;
@@ -199,10 +234,9 @@ module bf_buf_reader
       if (take && !busy) begin
         busy <= 1'b1;
         complete <= 1'b0;
-        status_wait <= 1'b0;
+        status_pipe <= '0;
         started <= 1'b0;
-        read_wait <= 1'b0;
-        read_arrive <= 1'b0;
+        read_pipe <= '0;
         read_last <= 1'b0;
         sent_sop <= 1'b0;
         cell_index <= '0;
@@ -220,13 +254,10 @@ module bf_buf_reader
           frame_len  <= done_len[source];
           frame_good <= done_good[source];
         end
-        if (status_request && status_grant) begin
-          status_wait <= 1'b1;
-        end
-        if (status_wait) begin
-          status_wait <= 1'b0;
-          complete <= 1'b1;
-          frame_len <= status_rdata.len;
+        status_pipe <= {status_pipe[STATUS_LATENCY-2:0], status_request && status_grant};
+        if (status_arrive) begin
+          complete   <= 1'b1;
+          frame_len  <= status_rdata.len;
           frame_good <= status_rdata.good;
         end
 
@@ -246,8 +277,7 @@ module bf_buf_reader
         end
 
         // Cell reads
-        read_wait   <= read_request && read_grant;
-        read_arrive <= read_wait;
+        read_pipe <= {read_pipe[READ_LATENCY-2:0], read_request && read_grant};
         if (read_request && read_grant) begin
           read_last  <= read_is_last;
           cell_index <= cell_index + 1'b1;
@@ -261,7 +291,10 @@ module bf_buf_reader
           sent_sop <= 1'b1;
           copy_len <= copy_len + len_t'(eg_nbytes);
           if (carry_valid) begin
-            carry_valid <= 1'b0;
+            carry_count <= carry_count - 1'b1;
+            for (int index = 0; index < CarryWords - 1; index++) begin
+              carry_word[index] <= carry_word[index+1];
+            end
           end else begin
             buffer_words <= buffer_words - 1'b1;
             buffer_index <= buffer_index + 1'b1;
@@ -272,17 +305,24 @@ module bf_buf_reader
           end
         end
 
-        // Cell arrival. A last word that has not left yet moves to the carry
-        // register, because the next cell was asked for with one word left.
+        // Cell arrival. Words of the cell before that have not left yet move
+        // to the carry queue, because the read was asked for with up to
+        // CarryWords of them waiting.
         if (read_arrive) begin
           buffer <= read_word[CellBits-1:0];
           next_addr <= read_word[CellWordW-1:CellBits];
-          buffer_words <= load_words;
-          buffer_index <= '0;
           buffer_last <= read_last;
-          last_nbytes <= 4'(remaining - {load_words - 1'b1, 3'd0});
-          if (buffer_words != '0 && !word_out) begin
-            carry_valid <= 1'b1;
+          last_nbytes <= arrive_nbytes;
+          if (bypass && word_out) begin
+            buffer_words <= load_words - 1'b1;
+            buffer_index <= WordIndexW'(1);
+          end else begin
+            buffer_words <= load_words;
+            buffer_index <= '0;
+          end
+          carry_count <= carry_fill;
+          for (int index = 0; index < CarryWords; index++) begin
+            carry_word[index] <= buffer[{carry_first+WordIndexW'(index), 6'd0}+:64];
           end
         end
 
@@ -296,9 +336,14 @@ module bf_buf_reader
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_arrive && !word_out) begin
-      carry_word <= eg_data;
+  // Words still in the buffer when the next cell arrives. The carry queue is
+  // empty then, because a read is only asked for with an empty queue.
+  always_comb begin
+    carry_first = buffer_index;
+    carry_fill  = CarryCountW'(buffer_words);
+    if (word_out && buffer_words != '0) begin
+      carry_first = buffer_index + 1'b1;
+      carry_fill  = CarryCountW'(buffer_words - 1'b1);
     end
   end
 

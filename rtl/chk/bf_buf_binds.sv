@@ -70,7 +70,9 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .write_ready(write_ready)
 );
 
-bind bf_buf_reader bf_buf_reader_chk u_chk (
+bind bf_buf_reader bf_buf_reader_chk #(
+    .READ_LATENCY(READ_LATENCY)
+) u_chk (
     .clk(clk),
     .rst(rst),
     .take(take),

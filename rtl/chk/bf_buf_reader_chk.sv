@@ -2,7 +2,9 @@
 module bf_buf_reader_chk
   import bf_pkg::*;
   import bf_buf_pkg::*;
-(
+#(
+    parameter int READ_LATENCY = 4
+) (
     input logic clk,
     input logic rst,
     input logic take,
@@ -81,8 +83,8 @@ module bf_buf_reader_chk
 
   a_arrival_room :
   assert property (@(posedge clk) disable iff (rst)
-      read_arrive |-> !carry_valid && buffer_words <= WordCountW'(1))
-  else $error("bf_buf_reader: cell arrived with more than one word waiting");
+      read_arrive |-> !carry_valid && buffer_words <= WordCountW'(READ_LATENCY - 1))
+  else $error("bf_buf_reader: cell arrived with more words waiting than the carry queue holds");
 
   a_read_after_start :
   assert property (@(posedge clk) disable iff (rst) read_request && read_grant |-> started)

@@ -32,6 +32,10 @@ module bf_ram_1r1w #(
     $error("bf_ram_1r1w: READ_LATENCY must be 1 to 4");
   end
 
+  if ((GROUP_ROWS != 0) && ((GROUP_ROWS < 2) || ((GROUP_ROWS & (GROUP_ROWS - 1)) != 0))) begin : g_bad_group
+    $error("bf_ram_1r1w: GROUP_ROWS must be 0 or a power of two");
+  end
+
   if (UseTiles) begin : g_tiles
     bf_ram_tiles #(
         .DEPTH       (DEPTH),

@@ -332,16 +332,16 @@ module tb_buf_path;
         if (f.head_valid) begin
           if (by_head.exists(f.head))
             report_error($sformatf(
-                 "head %0d handed out twice (frame %0d ctx %0d, earlier %0d ctx %0d sent %0d desc %0d refs %0d)",
-                 f.head,
-                 f.id,
-                 f.ctx,
-                 by_head[f.head].id,
-                 by_head[f.head].ctx,
-                 by_head[f.head].sent_done,
-                 by_head[f.head].desc_seen,
-                 by_head[f.head].refs
-                 ));
+                         "head %0d handed out twice (frame %0d ctx %0d, earlier %0d ctx %0d sent %0d desc %0d refs %0d)",
+                         f.head,
+                         f.id,
+                         f.ctx,
+                         by_head[f.head].id,
+                         by_head[f.head].ctx,
+                         by_head[f.head].sent_done,
+                         by_head[f.head].desc_seen,
+                         by_head[f.head].refs
+                         ));
           by_head[f.head] = f;
           held_cells += (f.len + 63) / 64;
         end else begin
@@ -433,6 +433,7 @@ module tb_buf_path;
   int status_after_write = 0;
   int carried_words = 0;
   int carried_before;
+  int carried_most = 0;
 
   // Stage lookups next to the status write of the same frame, and cells that
   // arrive while the last word of the cell before still waits. Their results
@@ -440,6 +441,7 @@ module tb_buf_path;
   logic status_we_before = 1'b0;
   cell_t status_waddr_before;
   logic [NumEgCtx-1:0] carried;
+  int carried_count[NumEgCtx];
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -447,7 +449,12 @@ module tb_buf_path;
       if (dut.u_stage.status_re && status_we_before &&
           status_waddr_before == dut.u_stage.status_raddr)
         status_after_write++;
-      carried_words += $countones(carried);
+      for (int c = 0; c < NumEgCtx; c++) begin
+        if (carried[c]) begin
+          carried_words += carried_count[c];
+          if (carried_count[c] > carried_most) carried_most = carried_count[c];
+        end
+      end
     end
     status_we_before <= !rst && dut.status_we;
     status_waddr_before <= dut.status_waddr;
@@ -456,6 +463,7 @@ module tb_buf_path;
   for (genvar c = 0; c < NumEgCtx; c++) begin : g_carry
     assign carried[c] = dut.g_reader[c].u_reader.read_arrive &&
         dut.g_reader[c].u_reader.buffer_words != '0 && !dut.g_reader[c].u_reader.word_out;
+    assign carried_count[c] = int'(dut.g_reader[c].u_reader.buffer_words);
   end
 
   function automatic int port_index(int ctx);
@@ -491,22 +499,24 @@ module tb_buf_path;
         end
       end
     end else if (f.exp_sdu) begin
-      if (good) report_error($sformatf("frame %0d over its SDU limit reported good (%s)", f.id, where));
+      if (good)
+        report_error($sformatf("frame %0d over its SDU limit reported good (%s)", f.id, where));
       // The stage claims the frame three cycles before its descriptor. A frame
       // whose last word came well after that, and which still had two words
       // to go past its limit, must have been cut short.
       if (f.eop_cycle > f.desc_cycle + 1 && f.len > f.max_sdu + 16 && len == f.len)
         report_error($sformatf("frame %0d: open SDU violation not cut", f.id));
       if (len <= f.max_sdu || len > f.len)
-        report_error($sformatf("frame %0d: cut length %0d outside (%0d, %0d]", f.id, len, f.max_sdu, f.len
-             ));
+        report_error($sformatf(
+                     "frame %0d: cut length %0d outside (%0d, %0d]", f.id, len, f.max_sdu, f.len));
     end else if (f.fcs_bad) begin
       if (good || len > f.len || (len != f.len && !f.may_cut))
         report_error($sformatf("frame %0d: bad frame reported as %0d/%0d", f.id, good, len));
     end else if (!good || len != f.len) begin
       if (!f.may_cut)
         report_error($sformatf("frame %0d: good frame cut to %0d bytes (%s)", f.id, len, where));
-      else if (good || len > f.len || len == 0) report_error($sformatf("frame %0d: bad truncation", f.id));
+      else if (good || len > f.len || len == 0)
+        report_error($sformatf("frame %0d: bad truncation", f.id));
       else begin
         cut_frames++;
       end
@@ -534,7 +544,8 @@ module tb_buf_path;
           f.desc_cycle = cycle;
           f.writer_ref = d.writer_ref;
           if (int'(d.ctx) != f.ctx) report_error($sformatf("frame %0d: descriptor context", f.id));
-          if (d.seq != seq_t'(f.id)) report_error($sformatf("frame %0d: descriptor sequence", f.id));
+          if (d.seq != seq_t'(f.id))
+            report_error($sformatf("frame %0d: descriptor sequence", f.id));
           settle_sdu(f, d.writer_ref);
           if (!d.writer_ref) begin
             if (!f.sent_done && !f.may_cut)
@@ -609,7 +620,8 @@ module tb_buf_path;
             report_error($sformatf("frame %0d: release not after an open descriptor", f.id));
           if (f.eof_seen) report_error($sformatf("frame %0d: second release", f.id));
           f.eof_seen = 1'b1;
-          if (int'(eof.eof.ctx) != f.ctx) report_error($sformatf("frame %0d: release context", f.id));
+          if (int'(eof.eof.ctx) != f.ctx)
+            report_error($sformatf("frame %0d: release context", f.id));
           if (int'(eof.eof.cells) != (int'(eof.eof.len) + 63) / 64)
             report_error($sformatf("frame %0d: release cell count", f.id));
           if (f.drop == DROP_NONE)
@@ -760,12 +772,12 @@ module tb_buf_path;
     end
     if (got_copy_end[ctx] == c.entry.len_valid)
       report_error($sformatf(
-           "frame %0d copy on %0d: copy_end %0d for len_valid %0d",
-           f.id,
-           ctx,
-           got_copy_end[ctx],
-           c.entry.len_valid
-           ));
+                   "frame %0d copy on %0d: copy_end %0d for len_valid %0d",
+                   f.id,
+                   ctx,
+                   got_copy_end[ctx],
+                   c.entry.len_valid
+                   ));
     got[ctx].delete();
     deep_cycle[ctx] = 0;
     got_sop[ctx] = 1'b0;
@@ -777,7 +789,8 @@ module tb_buf_path;
     if (!rst) begin
       for (int ctx = 0; ctx < NumEgCtx; ctx++) begin
         if (eg_valid[ctx] && eg_ready[ctx]) begin
-          if (eg_sop[ctx] != !got_sop[ctx]) report_error($sformatf("sop framing on context %0d", ctx));
+          if (eg_sop[ctx] != !got_sop[ctx])
+            report_error($sformatf("sop framing on context %0d", ctx));
           if (eg_sop[ctx]) begin
             got_sop[ctx]   = 1'b1;
             sop_cycle[ctx] = cycle;
@@ -797,14 +810,16 @@ module tb_buf_path;
           if (active[ctx].size() == 0 || active[ctx][0].entry.len_valid)
             report_error($sformatf("copy_end on context %0d for a copy of known length", ctx));
           else if (int'(copy_len[ctx]) != got[ctx].size())
-            report_error($sformatf(
-                 "copy_len %0d on context %0d, sent %0d", copy_len[ctx], ctx, got[ctx].size()));
+            report_error(
+                $sformatf(
+                "copy_len %0d on context %0d, sent %0d", copy_len[ctx], ctx, got[ctx].size()));
         end
         if (reader_idle[ctx] && !prev_idle[ctx]) resolve(ctx);
         prev_idle[ctx] = reader_idle[ctx];
         ready_draw = $urandom_range(0, 9) != 0;
         if (ready_wait[ctx] != 0) ready_wait[ctx]--;
-        else if (ready_slow && eg_valid[ctx] && eg_ready[ctx] && got[ctx].size() % 128 == 120)
+        else if (ready_slow && eg_valid[ctx] && eg_ready[ctx] &&
+                 (got[ctx].size() % 256 == 104 || got[ctx].size() % 256 == 248))
           ready_wait[ctx] = 12;
         eg_ready[ctx] <= !ready_hold && (ready_slow ? ready_wait[ctx] == 0 : ready_draw);
       end
@@ -864,9 +879,12 @@ module tb_buf_path;
 
   task automatic check_counters();
     for (int p = 0; p < NumDest; p++) begin
-      if (cnt_no_cell[p] != no_cell_expected[p]) report_error($sformatf("no-cell count of port %0d", p));
-      if (cnt_tx_reset[p] != tx_reset_expected[p]) report_error($sformatf("tx reset count of port %0d", p));
-      if (cnt_bad_frame[p] != bad_frame_descs[p]) report_error($sformatf("bad frame count of port %0d", p));
+      if (cnt_no_cell[p] != no_cell_expected[p])
+        report_error($sformatf("no-cell count of port %0d", p));
+      if (cnt_tx_reset[p] != tx_reset_expected[p])
+        report_error($sformatf("tx reset count of port %0d", p));
+      if (cnt_bad_frame[p] != bad_frame_descs[p])
+        report_error($sformatf("bad frame count of port %0d", p));
     end
   endtask
 
@@ -1018,10 +1036,14 @@ module tb_buf_path;
 
     if (runt.head_valid) report_error("one-word frame written without record room");
     if (!next.head_valid || !next.desc_seen)
-      report_error($sformatf("frame %0d after a refused one-word frame got no descriptor", next.id));
+      report_error($sformatf("frame %0d after a refused one-word frame got no descriptor", next.id
+                   ));
     if (cnt_no_cell[HostDest] != no_cell_expected[HostDest])
-      report_error($sformatf("host no-cell count %0d after a refused one-word frame, expected %0d",
-                             cnt_no_cell[HostDest], no_cell_expected[HostDest]));
+      report_error($sformatf(
+                   "host no-cell count %0d after a refused one-word frame, expected %0d",
+                   cnt_no_cell[HostDest],
+                   no_cell_expected[HostDest]
+                   ));
   endtask
 
   // Maximum SDU on a frame that has ended and on one that has not
@@ -1119,9 +1141,10 @@ module tb_buf_path;
     join
     drain();
 
-    // Egress ready held low for 12 cycles when the last word of every second
-    // cell of a copy is next. The next cell is read in the port's slot and
-    // arrives while that word still waits.
+    // Egress ready held low for 12 cycles when the sixth word of the second
+    // cell in every four of a copy is next, and when the last word of the
+    // fourth is next. The next cell is read in the port's slot and arrives
+    // while three words, or one, still wait.
     carried_before = carried_words;
     ready_slow = 1'b1;
     fork
@@ -1130,8 +1153,10 @@ module tb_buf_path;
     join
     drain();
     ready_slow = 1'b0;
-    $display("slow egress: %0d words carried", carried_words - carried_before);
+    $display("slow egress: %0d words carried, at most %0d at once", carried_words - carried_before,
+             carried_most);
     if (carried_words == carried_before) report_error("no word carried with egress held");
+    if (carried_most < 3) report_error("never three words carried at once");
 
     reg_access(1'b1, 'h10, 1, rdata, err);
     if (err) report_error("cut-through start of 1 refused");
@@ -1155,7 +1180,8 @@ module tb_buf_path;
     if (err) report_error("high-water clear refused");
     reg_access(1'b0, 'h8, 0, rdata, err);
     if (err || rdata != 0) report_error("high-water mark not cleared");
-    if (cnt_no_cell[0] + cnt_no_cell[1] + cnt_no_cell[2] == 0) report_error("no frame dropped for no cell");
+    if (cnt_no_cell[0] + cnt_no_cell[1] + cnt_no_cell[2] == 0)
+      report_error("no frame dropped for no cell");
 
     // Short frames after the buffer has been through its free lists
     fork
@@ -1216,7 +1242,8 @@ module tb_buf_path;
       if (!f.head_valid || f.abandoned) continue;
       if (!f.desc_seen) report_error($sformatf("frame %0d never got a descriptor", f.id));
       if (f.writer_ref && !f.eof_seen) report_error($sformatf("frame %0d never released", f.id));
-      if (f.refs != 0) report_error($sformatf("frame %0d still holds %0d references", f.id, f.refs));
+      if (f.refs != 0)
+        report_error($sformatf("frame %0d still holds %0d references", f.id, f.refs));
     end
     if (by_head.size() != 0) report_error($sformatf("%0d frames never freed", by_head.size()));
     foreach (sdu_events[sid]) begin
@@ -1237,11 +1264,14 @@ module tb_buf_path;
 
     // Every case must have happened
     if (ct_early == 0) report_error("no cut-through copy started before its frame ended");
-    if (ct_deep == 0) report_error("no cut-through copy past its third cell before its frame ended");
+    if (ct_deep == 0)
+      report_error("no cut-through copy past its third cell before its frame ended");
     if (ct_no_copy_release == 0) report_error("no cut-through frame freed by its release alone");
-    if (tx_down_during_write == 0) report_error("no copy discarded for transmit down during the write");
+    if (tx_down_during_write == 0)
+      report_error("no copy discarded for transmit down during the write");
     if (cut_frames == 0) report_error("no frame truncated when the buffer ran out");
-    if (sdu_ended == 0 || sdu_unended == 0) report_error("SDU check missed on ended or open frames");
+    if (sdu_ended == 0 || sdu_unended == 0)
+      report_error("SDU check missed on ended or open frames");
     if (stomped == 0) report_error("no stomped copy");
     if (status_bypassed == 0) report_error("no lookup in the cycle its frame ended");
     if (status_after_write == 0) report_error("no status read in the cycle after its write");
