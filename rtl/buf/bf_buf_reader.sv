@@ -96,6 +96,7 @@ module bf_buf_reader
   logic status_wait;
   logic status_arrive;
   logic started;
+  logic start_now;
   logic finished;
   logic dec_owed;
   logic [CellCountW-1:0] cell_index;
@@ -150,7 +151,11 @@ module bf_buf_reader
 
   assign total_cells = cells_of(frame_len);
   assign read_arrive = read_pipe[READ_LATENCY-1];
-  assign can_read = busy && started && read_pipe == '0 && !read_last && !carry_valid &&
+  // The first read may go in the cycle that meets the start rule, one
+  // wheel cycle earlier than the registered start would allow
+  assign start_now = !started && !finished &&
+      (complete ? frame_good : copy.ct && written >= CellCountW'(ct_start_cells));
+  assign can_read = busy && (started || start_now) && read_pipe == '0 && !read_last && !carry_valid &&
       buffer_words <= WordCountW'(CarryWords) &&
       (complete ? cell_index < total_cells : cell_index < written);
   assign read_request = can_read;
@@ -263,16 +268,12 @@ module bf_buf_reader
 
         // Start rule
         if (!started && !finished) begin
-          if (complete) begin
-            if (frame_good) begin
-              started <= 1'b1;
-            end else begin
-              finished <= 1'b1;
-              dec_owed <= 1'b1;
-              copy_end <= !copy.len_valid;
-            end
-          end else if (copy.ct && written >= CellCountW'(ct_start_cells)) begin
+          if (start_now) begin
             started <= 1'b1;
+          end else if (complete) begin
+            finished <= 1'b1;
+            dec_owed <= 1'b1;
+            copy_end <= !copy.len_valid;
           end
         end
 

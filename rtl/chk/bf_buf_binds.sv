@@ -91,6 +91,8 @@ bind bf_buf_reader bf_buf_reader_chk #(
     .buffer_words(buffer_words),
     .started(started),
     .complete(complete),
+    .frame_good(frame_good),
+    .copy_ct(copy.ct),
     .written(written),
     .ct_start_cells(ct_start_cells)
 );

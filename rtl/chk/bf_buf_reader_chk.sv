@@ -23,6 +23,8 @@ module bf_buf_reader_chk
     input logic [WordCountW-1:0] buffer_words,
     input logic started,
     input logic complete,
+    input logic frame_good,
+    input logic copy_ct,
     input logic [CellCountW-1:0] written,
     input logic [2:0] ct_start_cells
 );
@@ -87,7 +89,8 @@ module bf_buf_reader_chk
   else $error("bf_buf_reader: cell arrived with more words waiting than the carry queue holds");
 
   a_read_after_start :
-  assert property (@(posedge clk) disable iff (rst) read_request && read_grant |-> started)
-  else $error("bf_buf_reader: cell read before the copy started");
+  assert property (@(posedge clk) disable iff (rst) read_request && read_grant |->
+      started || (complete ? frame_good : copy_ct && written >= CellCountW'(ct_start_cells)))
+  else $error("bf_buf_reader: cell read before the copy may start");
 
 endmodule
