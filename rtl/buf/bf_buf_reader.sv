@@ -114,7 +114,7 @@ module bf_buf_reader
   logic carry_valid;
   logic [63:0] carry_word[CarryWords];
   logic [CarryCountW-1:0] carry_fill;
-  logic [WordIndexW-1:0] carry_first;
+  logic [CarryCountW-1:0] carry_next;
   logic bypass;
   logic [3:0] arrive_nbytes;
   logic [3:0] last_nbytes;
@@ -175,7 +175,7 @@ module bf_buf_reader
   assign eg_valid = carry_valid || buffer_words != '0 || bypass;
   always_comb begin
     if (carry_valid) begin
-      eg_data = carry_word[0];
+      eg_data = carry_word[carry_next];
     end else if (buffer_words != '0) begin
       eg_data = buffer[{buffer_index, 6'd0}+:64];
     end else begin
@@ -293,9 +293,6 @@ module bf_buf_reader
           copy_len <= copy_len + len_t'(eg_nbytes);
           if (carry_valid) begin
             carry_count <= carry_count - 1'b1;
-            for (int index = 0; index < CarryWords - 1; index++) begin
-              carry_word[index] <= carry_word[index+1];
-            end
           end else begin
             buffer_words <= buffer_words - 1'b1;
             buffer_index <= buffer_index + 1'b1;
@@ -323,7 +320,7 @@ module bf_buf_reader
           end
           carry_count <= carry_fill;
           for (int index = 0; index < CarryWords; index++) begin
-            carry_word[index] <= buffer[{carry_first+WordIndexW'(index), 6'd0}+:64];
+            carry_word[index] <= buffer[(WordsPerCell-CarryWords+index)*64+:64];
           end
         end
 
@@ -338,15 +335,14 @@ module bf_buf_reader
   end
 
   // Words still in the buffer when the next cell arrives. The carry queue is
-  // empty then, because a read is only asked for with an empty queue.
-  always_comb begin
-    carry_first = buffer_index;
-    carry_fill  = CarryCountW'(buffer_words);
-    if (word_out && buffer_words != '0) begin
-      carry_first = buffer_index + 1'b1;
-      carry_fill  = CarryCountW'(buffer_words - 1'b1);
-    end
-  end
+  // empty then, because a read is only asked for with an empty queue. They
+  // are always the top words of the buffer, because only a cell that is not
+  // the last is followed by a read, and such a cell fills the buffer to its
+  // top word. The queue therefore copies the top CarryWords words and starts
+  // at the first of them that is still waiting.
+  assign carry_fill = (word_out && buffer_words != '0) ? CarryCountW'(buffer_words - 1'b1) :
+      CarryCountW'(buffer_words);
+  assign carry_next = CarryCountW'(CarryWords) - carry_count;
 
   always_ff @(posedge clk) begin
     if (take && !busy) begin

@@ -89,6 +89,7 @@ bind bf_buf_reader bf_buf_reader_chk #(
     .read_arrive(read_arrive),
     .carry_valid(carry_valid),
     .buffer_words(buffer_words),
+    .buffer_index(buffer_index),
     .started(started),
     .complete(complete),
     .frame_good(frame_good),

@@ -21,6 +21,7 @@ module bf_buf_reader_chk
     input logic read_arrive,
     input logic carry_valid,
     input logic [WordCountW-1:0] buffer_words,
+    input logic [WordIndexW-1:0] buffer_index,
     input logic started,
     input logic complete,
     input logic frame_good,
@@ -87,6 +88,11 @@ module bf_buf_reader_chk
   assert property (@(posedge clk) disable iff (rst)
       read_arrive |-> !carry_valid && buffer_words <= WordCountW'(READ_LATENCY - 1))
   else $error("bf_buf_reader: cell arrived with more words waiting than the carry queue holds");
+
+  a_carry_at_top :
+  assert property (@(posedge clk) disable iff (rst) read_arrive && buffer_words != '0 |->
+      32'(buffer_index) + 32'(buffer_words) == WordsPerCell)
+  else $error("bf_buf_reader: words to carry are not the top words of the buffer");
 
   a_read_after_start :
   assert property (@(posedge clk) disable iff (rst) read_request && read_grant |->
