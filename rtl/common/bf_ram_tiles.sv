@@ -117,16 +117,23 @@ module bf_ram_tiles #(
     assign write_member_next = MemberWidth'(write_row);
     assign read_member_next = MemberWidth'(read_row);
 
+    // Each group loads only for its own accesses. Besides saving power, the
+    // different enables keep synthesis from merging the group copies back
+    // into one register.
     if (InputRegister) begin : g_register
       always_ff @(posedge clk) begin
         group_we[group] <= we_next;
         group_re[group] <= re_next;
-        group_write_member[group] <= write_member_next;
-        group_write_line[group] <= write_line;
-        group_write_word[group] <= write_word;
-        group_wdata[group] <= wdata;
-        group_read_member[group] <= read_member_next;
-        group_read_line[group] <= read_line;
+        if (we_next) begin
+          group_write_member[group] <= write_member_next;
+          group_write_line[group] <= write_line;
+          group_write_word[group] <= write_word;
+          group_wdata[group] <= wdata;
+        end
+        if (re_next) begin
+          group_read_member[group] <= read_member_next;
+          group_read_line[group]   <= read_line;
+        end
       end
     end else begin : g_direct
       assign group_we[group] = we_next;
