@@ -133,18 +133,26 @@ and the array holds more than 4,096 bits. Everywhere else, and in every
 simulation of the design, they are the behavioural models. Smaller arrays
 synthesize to flops.
 
-Both wrappers have a ``READ_LATENCY`` parameter of 1 or 2. At 2 the output of
-the read mux is registered, in the behavioural model as in the tiled array,
-so that a caller sees the same timing in simulation and synthesis. The read
-word holds between reads in both, so that register loads every cycle and
-needs no read flag and no reset.
+Both wrappers have a ``READ_LATENCY`` parameter (1 or 2 for ``bf_ram_1p``,
+1 to 4 for ``bf_ram_1r1w``). Each cycle past the first is a register behind
+the read, in the behavioural model as in the tiled array, so that a caller
+sees the same timing in simulation and synthesis. The read word holds between
+reads in both, so these registers load every cycle and need no read flag and
+no reset.
 
-``bf_ram_1r1w`` also takes ``GROUP_ROWS``. With it set and ``READ_LATENCY`` 2,
-the tiled array registers a first mux level instead of the output: each group
-of ``GROUP_ROWS`` tile rows is muxed and registered in the cycle after the
-read, and the mux across the groups is left to the cycle after that. The
-ports see the same two-cycle latency, so the behavioural model ignores the
-parameter. Only the cell RAM uses it.
+``bf_ram_1r1w`` also takes ``GROUP_ROWS``, which decides only where the tiled
+array puts those registers. The tile rows form groups of ``GROUP_ROWS``, and
+each group has its own select of its rows and its own mux of them:
+
+- At ``READ_LATENCY`` 2 the first mux level is registered in each group, and
+  the mux across the groups is left to the next cycle.
+- At 3, each group also gets its own register of the write enable, write
+  address, write data, read enable and read address. The write and the read
+  pass the same register, so their order is that of the behavioural model.
+- At 4, the mux across the groups is registered as well.
+
+The ports see the same latency either way, so the behavioural model ignores
+the parameter. Only the cell RAM uses it, with 16 rows a group at latency 4.
 
 The register file simulation models are in ``dv/models``. A read of the line
 being written returns the old line there, as the wrappers promise, and the
@@ -158,10 +166,11 @@ The cell RAM
 The 32,768 x 527 cell RAM is the largest array by far. As tiles it is 256
 rows of nine 128 x 64 tiles, 2,304 macros, and its read mux selects one of
 256 rows for each of 527 bits, about 134,000 two-input mux equivalents. With
-``GROUP_ROWS`` = 16 that mux is cut after its first level, which adds 16
-registers of 576 bits.
-Every write data bit also fans out to 256 tiles. This is an artifact of the
-platform. A production port of the design would map the cell RAM, and the
+``GROUP_ROWS`` = 16 and ``READ_LATENCY`` 4 the 16 groups each register their
+inputs (about 550 bits), their first mux level (576 bits) is registered, and
+so is the 527-bit output. A write data bit then drives 16 group registers,
+and each of those drives 16 tiles. The mux and the fan-out are an artifact of
+the platform. A production port of the design would map the cell RAM, and the
 other large tables, to the foundry's two-port SRAM macros, where the row
 select and the sense amplifiers are inside the macro.
 
@@ -172,22 +181,17 @@ No slack figure exists yet, so these paths are known only from reading the
 RTL. The cell RAM and the frame status RAMs of ``bf_buf`` have been
 restructured for the core clock:
 
-- The cell RAM read registers the first level of its row mux. With
-  ``GROUP_ROWS`` = 16 the 256 tile rows form 16 groups, and macro access plus
-  a 16-to-1 mux of 576 bits end in flops. The next cycle holds the 16-to-1
-  mux of the groups and the load into the reader's buffer.
-- The frame status copy read by the buffer stage and by the frees has an
-  output register, so the maximum SDU compare, the drop decision and the
-  cell count of a free start at a flop.
+- The cell RAM registers its inputs in each of its 16 groups of 16 tile
+  rows, so the read address chosen by the wheel and the write data cross the
+  array in a cycle of their own. Macro access plus a 16-to-1 mux of 576 bits
+  end in the group registers, and the 16-to-1 mux across the groups ends in
+  the output register. The readers load from that register.
+- Both frame status copies have an output register, so the maximum SDU
+  compare, the drop decision, the cell count of a free and the readers'
+  length and result registers start at a flop.
 
 These paths remain to be checked once a timing report exists:
 
-- The cell RAM read address is chosen from the 17 readers by the wheel and
-  drives the address pins of all 2,304 tiles in the same cycle, and the
-  write data fans out to 256 tile rows. Both are unregistered nets across
-  the whole array.
-- The frame status copy of the readers has no output register. Its 128-row
-  mux feeds the reader's length and result registers through a small mux.
 - The buffer stage lookup (context mux of the frame records, three head
   compares and the claim into the writer) and the readers' 17-way progress
   mux.

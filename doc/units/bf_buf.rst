@@ -47,15 +47,18 @@ write and of read bandwidth whatever the other ports do. The cell RAM is
 ``CELLS`` words of 527 bits, the 512 data bits and the pointer to the next cell
 of the frame.
 
-A cell read is spread over three cycles. The read is issued in the slot, the
-RAM is accessed and the first level of the row mux is registered in the next
-cycle, and in the third the rest of the mux delivers the word to the reader,
-which loads it into its buffer. In the tiled array of synthesis the first
-level selects one of 16 tile rows in each group (``GROUP_ROWS``, see the
-Synthesis document, section RAMs), so that at full size 256 rows become 16
-registered groups and a 16-to-1 mux. Because the wheel is fixed, every reader
-gets its cell two cycles after its slot, and no two reads compete for the
-pipeline.
+The cell RAM has a read latency of four cycles (``CellReadLatency``). The
+read and the write are issued in the slot. In the tiled array of synthesis
+(``GROUP_ROWS`` 16, see the Synthesis and timing document, section RAMs) the
+next cycle takes them to the registers of the 16 groups of 16 tile rows, the
+third accesses the tiles and registers each group's 16-to-1 row mux, and the
+fourth registers the 16-to-1 mux across the groups. The word is on the RAM
+output in the fourth cycle after the slot, and the reader takes it from
+there. Because the wheel is fixed, every reader gets its cell four cycles
+after its slot, and no two reads compete for the pipeline. The behavioural
+model of simulation has exactly the same latency, and the write passes the
+same number of registers as the read, so a read sees every cell written in
+an earlier cycle.
 
 Receive contexts
 ----------------
@@ -284,37 +287,41 @@ A copy taken while its port's ``tx_active`` is low is discarded at once and
 counted (``CNT_DROP_TX_RESET``). The MAC counts the copies that a transmit
 reset discards after they have left the reader. Otherwise the reader follows the frame
 through the three states above in every cycle. A cut-through copy
-(``entry.ct``) starts in the first cycle after progress shows
+(``entry.ct``) may start in the cycle in which progress shows
 ``CT_START_CELLS`` cells written (one after reset, so the copy starts as soon
 as cell 0 is in the RAM). Any other copy starts when the frame has ended
-good. A copy whose frame has ended
+good. The first cell read may go in that same cycle if it is the port's
+slot. A copy whose frame has ended
 bad before it started is discarded without a word. A frame that has ended is
 known from ``done_*`` or, when the context has moved on, from the second
-status RAM copy, which the seventeen readers share round robin with a
-one-cycle read.
+status RAM copy, which the seventeen readers share round robin. That copy
+has an output register, so its data is used two cycles after the grant.
 
 Reading
 ~~~~~~~
 
 A started reader asks for its port's read slot when its one-cell buffer holds
-at most one word, no read is under way and the next cell is readable:
+at most three words (one less than the read latency), its carry queue is
+empty, no read is under way and the next cell is readable:
 ``n < progress_cells`` while the frame is open, ``n`` below the frame's cell
 count once it has ended. The first read uses the head, later reads use the
-next pointer of the cell before. The cell arrives two cycles after the slot
-and fills the buffer (eight words, or as many as the last cell holds). If the
-last word of the cell before has not left by then, because ``bf_edit`` held
-``ready`` low, it moves to a one-word carry register and leaves first. Words
-leave on ``eg`` one per cycle under ``ready``, ``eg_meta_t`` comes from the
-entry, ``host_rec`` from ``out_host`` with the frame's length, and ``eop``
-carries ``stomp`` when the frame ended bad.
+next pointer of the cell before. The cell arrives four cycles after the slot
+and fills the buffer (eight words, or as many as the last cell holds). Words
+of the cell before that have not left by then, because ``bf_edit`` held
+``ready`` low, move to a carry queue of three words and leave first. When
+neither the buffer nor the queue holds a word, the arriving cell's first word
+is sent in its arrival cycle, straight from the RAM output register, and the
+buffer takes the rest. Words leave on ``eg`` one per cycle under ``ready``,
+``eg_meta_t`` comes from the entry, ``host_rec`` from ``out_host`` with the
+frame's length, and ``eop`` carries ``stomp`` when the frame ended bad.
 
 At one cell per revolution a reader moves 16 Gb/s, so a cut-through copy to
 an idle port catches up with the writer and then follows it one cell at a
-time. Asking with one word left is what keeps that rate. A cell loaded at the
-end of cycle s + 2 drains its eight words in s + 3 to s + 10 when ``ready``
-stays high, and the port's next slot is s + 10, when the last word is still
-in the buffer. Waiting for an empty buffer would miss that slot and halve the
-rate to 8 Gb/s.
+time. Asking with three words left is what keeps that rate. Take a read in
+slot s with ``ready`` high throughout. The cell's first word leaves in s + 4
+and the last in s + 11. At the port's next slot, s + 10, two words are still
+in the buffer, so the reader asks again. Waiting for an empty buffer would
+miss that slot and halve the rate to 8 Gb/s.
 
 The two readers of a port work independently, so a copy on the express
 context can start while a copy on the preemptable context is in the middle of
@@ -354,10 +361,10 @@ Timing summary
      - descriptor (or ``mgmt_done``), ``sdu_viol`` of an ended frame and the
        end notice valid in b + 3
    * - cut-through copy, cell n shown written in cycle r
-     - read in the port's next slot after r, loaded two cycles after the
-       slot, first word three cycles after the slot
+     - read in the port's first slot from r on, first word four cycles after
+       the slot when the reader holds no other word
    * - status read by a reader granted in g
-     - data used in g + 1
+     - data used in g + 2
    * - frame status read by the stage or a free in g
      - data used in g + 2
 
@@ -400,8 +407,9 @@ The assertions are bound from ``rtl/chk/bf_buf_binds.sv``.
    * - ``bf_buf_reader_chk``
      - Copies only go to idle readers. Exactly one decrement per copy, before
        the reader goes idle. Words hold still under backpressure. No read
-       before the copy has started. A cut-through copy of an open frame starts
-       only at ``CT_START_CELLS`` written cells.
+       before the start rule is met. A cut-through copy of an open frame
+       starts only at ``CT_START_CELLS`` written cells. A cell never arrives
+       with more words waiting than the carry queue holds.
    * - ``bf_buf_stage_chk``
      - Fixed latency of three cycles. Dropped frames have no destinations.
        Cut-through bits only on open frames and within ``dest``.
@@ -441,10 +449,11 @@ with ``PASS buf_path`` and covers:
        status write of the same head.
    * - carried words
      - Ports 0 and 1 send ten frames of 600 to 1,514 bytes each. Every
-       reader holds ``ready`` low for 12 cycles when the last word of every
-       second cell of its copy is next, so the next cell arrives while that
-       word waits. At least one word must be carried (154 in the last run),
-       and every copy is checked byte for byte.
+       reader holds ``ready`` low for 12 cycles when the sixth word of the
+       second cell in every four of its copy is next, and again at the last
+       word of the fourth, so the next cell arrives while three words or one
+       wait. Some arrival must carry three words at once, and every copy is
+       checked byte for byte.
    * - exhaustion
      - Egress held while long frames arrive. Frames are dropped for no cell and
        truncated, and the high-water mark shows a full buffer.
@@ -468,14 +477,107 @@ A cut may only happen while the testbench's own count of cells held by frames
 (an upper bound) is near ``CELLS``. Anywhere else a truncated frame fails the
 test.
 
+State in flops and cell count
+-----------------------------
+
+We listed the state that ``bf_buf`` keeps in flops, outside its four RAMs, to
+find arrays that should move into ``bf_ram_1r1w``. The bit counts come from
+the RTL and agree with the flops Yosys infers per module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - bits each
+     - instances
+     - bits
+   * - staging cells of a receive context, data
+     - 1,536
+     - 17
+     - 26,112
+   * - staging cells of a receive context, control
+     - 114
+     - 17
+     - 1,938
+   * - frame records of a receive context (three of 54 bits)
+     - 162
+     - 17
+     - 2,754
+   * - pre-allocated cells, progress, ``done_*``, pointers of a receive context
+     - 128
+     - 17
+     - 2,176
+   * - cell buffer of a reader
+     - 512
+     - 17
+     - 8,704
+   * - carry queue of a reader (one word before, three now)
+     - 64, now 192
+     - 17
+     - 1,088, now 3,264
+   * - entry, host entry, frame result and read state of a reader
+     - 407, now 411
+     - 17
+     - 6,919, now 6,987
+   * - buffer stage pipeline
+     - 2,980
+     - 1
+     - 2,980
+
+No single array in flops holds more than 4,096 bits. The largest is the
+staging data of one context, 1,536 bits, and the largest group of arrays is
+the staging of all 17 contexts. That group cannot share one
+``bf_ram_1r1w``, because every context may add a word in the same cycle
+while the RAM takes one write, and the seventeen cell buffers are read by
+seventeen readers at once in the same way. So nothing was moved. The frame
+status copies were already RAMs. The only larger arrays in flops are the
+pipeline registers of the tiled cell RAM (the group registers), which are
+not storage.
+
+The cell count is a generic Yosys synthesis of ``bf_buf`` at full size with
+``BF_RAM_MACROS`` defined, the register file tiles as black boxes and the
+cell RAM left out (``yosys -s syn/buf_stat.ys`` from the repository root),
+and the same of the cell RAM alone (``syn/buf_cells_stat.ys``). Cells are
+Yosys's generic gates and flops, without the tiles and the scope markers.
+These are not the ASAP7 figures of ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - before (read latency 2)
+     - now (read latency 4)
+   * - ``bf_buf`` without the cell RAM, cells
+     - 211,894
+     - 207,373
+   * - of them flops
+     - 51,575
+     - 53,831
+   * - cell RAM, cells
+     - 214,795
+     - 225,638
+   * - of them flops
+     - 8,444
+     - 17,852
+
+Outside the cell RAM the count fell by 4,521 cells while the flops rose by
+2,256, mostly for the larger carry queues. We have not traced which change
+saved the logic. A first version that loaded each carry entry from any
+buffer word counted 245,076 cells, which is why the queue now copies the top
+three words (see Reading). The cell RAM gained 9,408 flops, the 16 group copies of its inputs and the
+output register. We gave the group registers their own load enables,
+because Yosys merged identical copies into one register, which would have
+brought back the fan-out to all 2,304 tiles. The run took about 4 minutes and
+under 1.2 GB for each design.
+
 Open points
 -----------
 
 * The egress rate with minimum-size frames is not measured. After each copy a
   reader goes idle, and the next copy's first cell waits up to a revolution
   for its slot, so back-to-back 64-byte frames may leave gaps on the wire.
-* Staging is 17 x 3 cells of flops (about 26,000 bits). A one-port RAM per port
-  would be smaller and is not built.
+* Staging is 17 x 3 cells of flops (26,112 data bits), see State in flops
+  above.
 * A late SDU event waits in a one-entry register per context. The checker
   asserts that a second one never arrives before the first has left.
 * The cell ownership model lets a context hold one pre-allocated cell. The
@@ -486,11 +588,12 @@ Open points
 * With ``CT_START_CELLS`` at 1 a cut-through copy can run dry. Cell n + 1 of
   the ingress frame is in the RAM at most about 40 cycles after its first byte
   arrived (two cycles for the next word, up to ten for the write slot, up to
-  ten for the read slot and three for the read), while the egress has sent the
+  ten for the read slot and four for the read), while the egress has sent the
   64 bytes of cell n in 16. Three cells cover that worst case at the cost of
   about 100 ns of latency. The start value that meets both the underrun-free
   and the 400 ns requirement has not been measured.
-* Nothing here has been synthesized or timed yet. The cell RAM read and the
-  stage's status read are pipelined for the core clock. The paths expected
-  to be longest now are listed in the Synthesis document, section Timing
-  risks.
+* Nothing here has been timed yet. The cell RAM, its distribution to the
+  tiles and both status reads are pipelined for the core clock. The paths
+  expected to be longest now are listed in the Synthesis and timing
+  document, section Timing risks. The buffer stage lookup and the readers'
+  17-way progress mux are not pipelined.

@@ -23,12 +23,16 @@ The simulation model fills the array with random words at time zero
 that the design has not written. A table that needs valid bits clears them
 with its own sweep.
 
-Both wrappers take a ``READ_LATENCY`` of 1 (the default) or 2. At 2 the read
-data is registered once more and appears two cycles after the read. For
-synthesis with ``BF_RAM_MACROS`` defined, an array of more than 4,096 bits is
-built by ``bf_ram_tiles`` from ASAP7 register file tiles with the same ports
-and timing. The Synthesis and timing document, section RAMs, describes the
-mapping.
+Both wrappers take a ``READ_LATENCY`` parameter. ``bf_ram_1p`` accepts 1 (the
+default) or 2, ``bf_ram_1r1w`` 1 to 4. Every cycle past the first is one more
+register behind the read, so the data appears ``READ_LATENCY`` cycles after
+``re`` and still holds while ``re`` is low. The write is seen the same way at
+every latency. A read returns every word written in an earlier cycle, and the
+old word when the write is in the same cycle. For synthesis with
+``BF_RAM_MACROS`` defined, an array of more than 4,096 bits is built by
+``bf_ram_tiles`` from ASAP7 register file tiles with the same ports and
+timing. The Synthesis and timing document, section RAMs, describes the
+mapping and where the tiled array places the registers of a longer latency.
 
 .. list-table:: ``bf_ram_1r1w #(DEPTH = 1024, WIDTH = 32, READ_LATENCY = 1)``
    :header-rows: 1
@@ -469,15 +473,18 @@ Expected values come from models in the testbench or from Python's zlib.
      - what it does
    * - ``ram``
      - 40,000 cycles of random reads and writes on a 48 x 45 ``bf_ram_1r1w``
-       and a 32 x 16 ``bf_ram_1p`` against model arrays, a third of them
-       with a read and a write of one address in one cycle
+       at read latencies 1 and 4 and a 32 x 16 ``bf_ram_1p`` against model
+       arrays, a third of them with a read and a write of one address in one
+       cycle
    * - ``ram_tiles``
-     - 20,000 cycles of random reads and writes on seven ``bf_ram_tiles``
+     - 20,000 cycles of random reads and writes on fifteen ``bf_ram_tiles``
        arrays over the register file models, each against a behavioural
        ``bf_ram_1r1w`` (or ``bf_ram_1p``) of the same shape and read
        latency. The shapes cover the three tile kinds, packed narrow words,
-       several tile columns, a depth that is not a multiple of the tile, both
-       latencies and one-port use
+       several tile columns, a depth that is not a multiple of the tile,
+       latencies 1 to 4, row groups with and without their input registers
+       (among them a short last group and the cell RAM's 527-bit word in
+       groups of 16 rows) and one-port use
    * - ``fifo``
      - 60,000 cycles on depths 5 and 8 against queue models, with phases of
        heavy and light traffic and one-cycle resets in mid-traffic followed
