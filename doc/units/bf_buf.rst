@@ -308,7 +308,10 @@ count once it has ended. The first read uses the head, later reads use the
 next pointer of the cell before. The cell arrives four cycles after the slot
 and fills the buffer (eight words, or as many as the last cell holds). Words
 of the cell before that have not left by then, because ``bf_edit`` held
-``ready`` low, move to a carry queue of three words and leave first. When
+``ready`` low, move to a carry queue of three words and leave first. Only a
+cell that is not the last of its frame is followed by a read, so the waiting
+words are always the top words of a full buffer, and the queue copies words
+5 to 7 and starts at the first that still waits. When
 neither the buffer nor the queue holds a word, the arriving cell's first word
 is sent in its arrival cycle, straight from the RAM output register, and the
 buffer takes the rest. Words leave on ``eg`` one per cycle under ``ready``,
