@@ -55,10 +55,10 @@ third accesses the tiles and registers each group's 16-to-1 row mux, and the
 fourth registers the 16-to-1 mux across the groups. The word is on the RAM
 output in the fourth cycle after the slot, and the reader takes it from
 there. Because the wheel is fixed, every reader gets its cell four cycles
-after its slot, and no two reads compete for the pipeline. The behavioural
-model of simulation has exactly the same latency, and the write passes the
-same number of registers as the read, so a read sees every cell written in
-an earlier cycle.
+after its slot, and no two reads compete for the pipeline. In the tiled
+array the write passes the same registers as the read, so a read sees every
+cell written in an earlier cycle, as in the behavioural model of simulation,
+which has exactly the same latency.
 
 Receive contexts
 ----------------
@@ -412,7 +412,8 @@ The assertions are bound from ``rtl/chk/bf_buf_binds.sv``.
        the reader goes idle. Words hold still under backpressure. No read
        before the start rule is met. A cut-through copy of an open frame
        starts only at ``CT_START_CELLS`` written cells. A cell never arrives
-       with more words waiting than the carry queue holds.
+       with more words waiting than the carry queue holds, and the waiting
+       words are the top words of the buffer.
    * - ``bf_buf_stage_chk``
      - Fixed latency of three cycles. Dropped frames have no destinations.
        Cut-through bits only on open frames and within ``dest``.
