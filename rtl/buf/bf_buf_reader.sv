@@ -97,6 +97,7 @@ module bf_buf_reader
   logic status_arrive;
   logic started;
   logic start_now;
+  logic status_start;
   logic finished;
   logic dec_owed;
   logic [CellCountW-1:0] cell_index;
@@ -152,15 +153,21 @@ module bf_buf_reader
   assign total_cells = cells_of(frame_len);
   assign read_arrive = read_pipe[READ_LATENCY-1];
   // The first read may go in the cycle that meets the start rule, one
-  // wheel cycle earlier than the registered start would allow
+  // wheel cycle earlier than the registered start would allow. A status word
+  // counts in its arrival cycle, straight from the RAM output register,
+  // which wins back the cycle of that register. Cell 0 is then always
+  // readable, and it is the last cell of a frame of up to 64 bytes.
+  assign status_start = status_arrive && !complete && cell_index == '0;
   assign start_now = !started && !finished &&
-      (complete ? frame_good : copy.ct && written >= CellCountW'(ct_start_cells));
+      (complete ? frame_good : status_start ? status_rdata.good :
+       copy.ct && written >= CellCountW'(ct_start_cells));
   assign can_read = busy && (started || start_now) && read_pipe == '0 && !read_last && !carry_valid &&
       buffer_words <= WordCountW'(CarryWords) &&
-      (complete ? cell_index < total_cells : cell_index < written);
+      (complete ? cell_index < total_cells : status_start || cell_index < written);
   assign read_request = can_read;
   assign read_addr = cell_index == '0 ? copy.head : next_addr;
-  assign read_is_last = complete && cell_index == total_cells - 1'b1;
+  assign read_is_last = complete ? cell_index == total_cells - 1'b1 :
+      status_start && status_rdata.len <= len_t'(CellBytes);
 
   assign remaining = frame_len - len_t'({cell_index - 1'b1, 6'd0});
   assign load_words = read_last ? WordCountW'((remaining + len_t'(7)) >> 3) :

@@ -93,6 +93,8 @@ bind bf_buf_reader bf_buf_reader_chk #(
     .started(started),
     .complete(complete),
     .frame_good(frame_good),
+    .status_arrive(status_arrive),
+    .status_good(status_rdata.good),
     .copy_ct(copy.ct),
     .written(written),
     .ct_start_cells(ct_start_cells)

@@ -25,6 +25,8 @@ module bf_buf_reader_chk
     input logic started,
     input logic complete,
     input logic frame_good,
+    input logic status_arrive,
+    input logic status_good,
     input logic copy_ct,
     input logic [CellCountW-1:0] written,
     input logic [2:0] ct_start_cells
@@ -37,8 +39,8 @@ module bf_buf_reader_chk
 
   // Start condition of the cycle before
   always_ff @(posedge clk) begin
-    waiting   <= busy && !started;
-    may_start <= complete || written >= CellCountW'(ct_start_cells);
+    waiting <= busy && !started;
+    may_start <= complete || status_arrive && status_good || written >= CellCountW'(ct_start_cells);
   end
 
   always_ff @(posedge clk) begin
@@ -96,7 +98,8 @@ module bf_buf_reader_chk
 
   a_read_after_start :
   assert property (@(posedge clk) disable iff (rst) read_request && read_grant |->
-      started || (complete ? frame_good : copy_ct && written >= CellCountW'(ct_start_cells)))
+      started || (complete ? frame_good : status_arrive ? status_good :
+      copy_ct && written >= CellCountW'(ct_start_cells)))
   else $error("bf_buf_reader: cell read before the copy may start");
 
 endmodule
