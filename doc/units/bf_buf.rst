@@ -295,7 +295,10 @@ slot. A copy whose frame has ended
 bad before it started is discarded without a word. A frame that has ended is
 known from ``done_*`` or, when the context has moved on, from the second
 status RAM copy, which the seventeen readers share round robin. That copy
-has an output register, so its data is used two cycles after the grant.
+has an output register, so its word arrives two cycles after the grant, and
+the copy may start and read cell 0 in that arrival cycle. Waiting one more
+cycle for the reader's own result register would make a reader miss its
+next slot between two copies of 69-byte frames at line rate.
 
 Reading
 ~~~~~~~
