@@ -556,7 +556,7 @@ These are not the ASAP7 figures of ``make synth``.
      - now (read latency 4)
    * - ``bf_buf`` without the cell RAM, cells
      - 211,894
-     - 207,373
+     - 208,810
    * - of them flops
      - 51,575
      - 53,831
@@ -567,7 +567,7 @@ These are not the ASAP7 figures of ``make synth``.
      - 8,444
      - 17,852
 
-Outside the cell RAM the count fell by 4,521 cells while the flops rose by
+Outside the cell RAM the count fell by 3,084 cells while the flops rose by
 2,256, mostly for the larger carry queues. We have not traced which change
 saved the logic. A first version that loaded each carry entry from any
 buffer word counted 245,076 cells, which is why the queue now copies the top
