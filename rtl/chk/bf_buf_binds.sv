@@ -70,7 +70,9 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .write_ready(write_ready)
 );
 
-bind bf_buf_reader bf_buf_reader_chk u_chk (
+bind bf_buf_reader bf_buf_reader_chk #(
+    .READ_LATENCY(READ_LATENCY)
+) u_chk (
     .clk(clk),
     .rst(rst),
     .take(take),
@@ -87,8 +89,13 @@ bind bf_buf_reader bf_buf_reader_chk u_chk (
     .read_arrive(read_arrive),
     .carry_valid(carry_valid),
     .buffer_words(buffer_words),
+    .buffer_index(buffer_index),
     .started(started),
     .complete(complete),
+    .frame_good(frame_good),
+    .status_arrive(status_arrive),
+    .status_good(status_rdata.good),
+    .copy_ct(copy.ct),
     .written(written),
     .ct_start_cells(ct_start_cells)
 );

@@ -2,7 +2,9 @@
 module bf_buf_reader_chk
   import bf_pkg::*;
   import bf_buf_pkg::*;
-(
+#(
+    parameter int READ_LATENCY = 4
+) (
     input logic clk,
     input logic rst,
     input logic take,
@@ -19,8 +21,13 @@ module bf_buf_reader_chk
     input logic read_arrive,
     input logic carry_valid,
     input logic [WordCountW-1:0] buffer_words,
+    input logic [WordIndexW-1:0] buffer_index,
     input logic started,
     input logic complete,
+    input logic frame_good,
+    input logic status_arrive,
+    input logic status_good,
+    input logic copy_ct,
     input logic [CellCountW-1:0] written,
     input logic [2:0] ct_start_cells
 );
@@ -32,8 +39,8 @@ module bf_buf_reader_chk
 
   // Start condition of the cycle before
   always_ff @(posedge clk) begin
-    waiting   <= busy && !started;
-    may_start <= complete || written >= CellCountW'(ct_start_cells);
+    waiting <= busy && !started;
+    may_start <= complete || status_arrive && status_good || written >= CellCountW'(ct_start_cells);
   end
 
   always_ff @(posedge clk) begin
@@ -81,11 +88,18 @@ module bf_buf_reader_chk
 
   a_arrival_room :
   assert property (@(posedge clk) disable iff (rst)
-      read_arrive |-> !carry_valid && buffer_words <= WordCountW'(1))
-  else $error("bf_buf_reader: cell arrived with more than one word waiting");
+      read_arrive |-> !carry_valid && buffer_words <= WordCountW'(READ_LATENCY - 1))
+  else $error("bf_buf_reader: cell arrived with more words waiting than the carry queue holds");
+
+  a_carry_at_top :
+  assert property (@(posedge clk) disable iff (rst) read_arrive && buffer_words != '0 |->
+      32'(buffer_index) + 32'(buffer_words) == WordsPerCell)
+  else $error("bf_buf_reader: words to carry are not the top words of the buffer");
 
   a_read_after_start :
-  assert property (@(posedge clk) disable iff (rst) read_request && read_grant |-> started)
-  else $error("bf_buf_reader: cell read before the copy started");
+  assert property (@(posedge clk) disable iff (rst) read_request && read_grant |->
+      started || (complete ? frame_good : status_arrive ? status_good :
+      copy_ct && written >= CellCountW'(ct_start_cells)))
+  else $error("bf_buf_reader: cell read before the copy may start");
 
 endmodule
