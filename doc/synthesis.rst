@@ -244,9 +244,11 @@ paths:
 Results
 -------
 
-The full-size ``make synth`` has finished on the present design, in which no
-path has been changed for timing yet, with ``SYNTH_JOBS=4`` on a shared eight-core machine (load
-12 to 18). The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
+One full-size ``make synth`` has finished, with ``SYNTH_JOBS=4`` on a shared
+eight-core machine (load 12 to 18). It ran on the design before the new
+``bf_edit`` datapath, the smaller MAC FIFOs, the cell RAM read pipeline, the
+stream gate history and the guard band changes, and no path has been changed
+for timing yet. The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
 (19 minutes, most of it in ABC) and the cell RAM array (14 minutes), and the
 timing of all units at both corners took 8 minutes. No partition needed more
 than 1.2 GB and no timing run more than 4.2 GB.
