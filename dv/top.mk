@@ -26,7 +26,10 @@ TOP_CHK_LISTS := $(sort $(wildcard rtl/chk/*.f))
 TOP_SOURCES := $(shell cat rtl/bf_bridge.f $(TOP_CHK_LISTS) 2>/dev/null | grep -v '^-f') \
                $(wildcard rtl/*/*.sv rtl/*/*.svh dv/tb/* dv/model/* dv/tests/*.svh)
 
-TOP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# Functions are split because the instrumented build puts about 40,000
+# coverage inserts into one generated function, which took gcc over 45
+# minutes at -O1 (13 minutes for the whole build when split).
+TOP_VFLAGS := --binary --timing --assert --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 -CFLAGS -O1 --build-jobs $(JOBS) \
               -Idv/tb -Idv/tests $(SCHED_VFLAGS) $(COV_FLAGS)
 
