@@ -102,11 +102,11 @@ Full size, seed 7, each figure from the make target named. The `make synth` rows
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| cut-through, XGMII start to start, 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 211 bytes, branch run before the merge) | `make top-cut_through_latency` |
+| cut-through, XGMII start to start, 64 to 1,518 bytes | 400 ns | 391.6 ns worst (at 210 bytes) | `make top-cut_through_latency` |
 | line rate, all eight ports, 64, 69, 1,518 bytes and mixed | 10 Gb/s, no loss | no loss, every port within 52.3 ns of an ideal port (branch run before the merge) | `make top-line_rate` |
 | transmit rate of one port, back-to-back frames | 10 Gb/s | 100.005 % of line rate | `make unit-mac_tx` |
-| express wait, two bridges back to back, other classes saturated | 178.4 ns (114.4 ns model bound plus 20 cycles) | 65.8 ns worst, every frame byte for byte (branch run before the merge) | `make top-uc2_preempt` |
-| express wait at every word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 127.3 ns worst over 347 cases, smallest fragments 68 and 64 bytes (branch run before the merge) | `make top-pre_sweep` |
+| express wait, two bridges back to back, other classes saturated | 178.4 ns (114.4 ns model bound plus 20 cycles) | 83.1 ns worst (616-byte express frame), every frame byte for byte | `make top-uc2_preempt` |
+| express wait at every word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.8 ns worst over 347 cases, smallest fragments 68 (non-final) and 64 bytes (final) | `make top-pre_sweep` |
 | express frames behind a preemptable mPacket, `hold` unused, `addFragSize` 0 to 3 | no frame ends after its gate closes | none late after the fix (2 and 5 of 24 late before it at `addFragSize` 2 and 3) | `make top-pre_express_guard0` to `3` |
 | gate change at transmission selection | within one core clock | first cycle at or after its time in all of 556,289 cycles, 54 list changes, 25 steps | `make unit-sched_gate` |
 | gate states against the model, random lists and list changes | within one core clock | 64,014 cycles compared, 1,767 changes in their exact cycle, 16 at list changes | `make top-sched_uc3_gates` |
@@ -152,7 +152,7 @@ Failing tests:
 - `make top-time_uc6`: its own cover point (a transmit timestamp starting on lane 4 of port 3) was missed after the design's timing changed, so the accuracy figure below is from the previous release.
 
 Weaknesses:
-- Cut-through has 8.4 ns of margin (391.6 ns at 211 bytes); another transmit clock phase may show up to 394.8 ns, because the start falls on lane boundaries of a clock with its own phase.
+- Cut-through has 8.4 ns of margin (391.6 ns at 210 bytes); another transmit clock phase may show up to 394.8 ns, because the start falls on lane boundaries of a clock with its own phase.
 - An express window loses up to 117.6 ns (`P`) at its end whenever the port has a preemptable class, also when `hold` keeps the wire free, because the guard band cannot see whether a preemptable mPacket is on the wire.
 - `P` covers one preemptable mPacket per express burst; a continuation that slips between two express frames at the MAC can delay the later one again (found by reasoning, no test).
 - After a rest cut by `hold`, no preemptable frame is selected until that rest ends, so the preemptable line idles for one selection-to-wire delay.
