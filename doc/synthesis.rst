@@ -188,13 +188,19 @@ each group has its own select of its rows and its own mux of them:
 
 - At ``READ_LATENCY`` 2 the first mux level is registered in each group, and
   the mux across the groups is left to the next cycle.
-- At 3, each group also gets its own register of the write enable, write
-  address, write data, read enable and read address. The write and the read
-  pass the same register, so their order is that of the behavioural model.
+- At 3, each group also gets its own register of the read enable and read
+  address.
 - At 4, the mux across the groups is registered as well.
 
 The ports see the same latency either way, so the behavioural model ignores
 the parameter. Only the cell RAM uses it, with 16 rows a group at latency 4.
+
+Every tiled array, grouped or not, sends its write through two stages of
+registers before the tiles, one copy per write group of rows and then one
+copy per tile row (data per write group), and a read that would miss a write
+still in those stages takes the word from a bypass copy. The Shared
+primitives document, section RAM wrappers, gives the stages and the read
+rule, which is that of the behavioural model.
 
 The register file simulation models are in ``dv/models``. A read of the line
 being written returns the old line there, as the wrappers promise, and the
@@ -209,9 +215,11 @@ The 32,768 x 527 cell RAM is the largest array by far. As tiles it is 256
 rows of nine 128 x 64 tiles, 2,304 macros, and its read mux selects one of
 256 rows for each of 527 bits, about 134,000 two-input mux equivalents. With
 ``GROUP_ROWS`` = 16 and ``READ_LATENCY`` 4 the 16 groups each register their
-inputs (about 550 bits), their first mux level (576 bits) is registered, and
-so is the 527-bit output. A write data bit then drives 16 group registers,
-and each of those drives 16 tiles. The mux and the fan-out are an artifact of
+read inputs, their first mux level (576 bits) is registered, and so is the
+527-bit output. The write passes 16 group registers and 256 row registers of
+its enable and line. A write data bit drives the bypass copy, which drives 16
+group registers, and each of those drives 16 tiles. The mux and the fan-out
+are an artifact of
 the platform. A production port of the design would map the cell RAM, and the
 other large tables, to the foundry's two-port SRAM macros, where the row
 select and the sense amplifiers are inside the macro.
@@ -223,9 +231,10 @@ These were the risks known from reading the RTL before the first timing
 report. The cell RAM and the frame status RAMs of ``bf_buf`` have been
 restructured for the core clock:
 
-- The cell RAM registers its inputs in each of its 16 groups of 16 tile
-  rows, so the read address chosen by the wheel and the write data cross the
-  array in a cycle of their own. Macro access plus a 16-to-1 mux of 576 bits
+- The cell RAM registers its read inputs in each of its 16 groups of 16 tile
+  rows, and its write passes two register stages, so the read address chosen
+  by the wheel and the write data cross the array in cycles of their own.
+  Macro access plus a 16-to-1 mux of 576 bits
   end in the group registers, and the 16-to-1 mux across the groups ends in
   the output register. The readers load from that register.
 - Both frame status copies have an output register, so the maximum SDU

@@ -34,6 +34,70 @@ old word when the write is in the same cycle. For synthesis with
 timing. The Synthesis and timing document, section RAMs, describes the
 mapping and where the tiled array places the registers of a longer latency.
 
+In the tiled array a write reaches the tiles two cycles after it is
+presented, through a distribution tree of registers, so that no logic of the
+caller drives a tile pin and no register drives more than a few dozen of
+them. Rows of tiles form write groups of 16 rows divided by the number of
+words packed to a line (at least one row). The write port ends in the first
+stage after a compare of the group bits of ``waddr``.
+
+.. list-table:: Write stages of ``bf_ram_tiles``
+   :header-rows: 1
+
+   * - stage
+     - copies
+     - contents
+     - tile pins driven per register bit
+   * - 1
+     - one per write group
+     - enable for its group, row in the group, line, word in the line
+     - none (feeds stage 2)
+   * - 1
+     - one
+     - enable, full address, data (also the bypass copy)
+     - none (feeds stage 2)
+   * - 2
+     - one per tile row
+     - enable for its row, line, word select
+     - tile columns of the row (address), ``WIDTH`` (mask)
+   * - 2
+     - one per write group
+     - data
+     - rows of the group times words per line, at most 16
+   * - 2
+     - one
+     - enable, full address, data (bypass only)
+     - none
+
+A read issued to the tiles would miss the writes still in these stages, so
+it compares its address with the single bypass copy and takes the word of
+the youngest match instead of the tile word. A read whose inputs pass the
+read group registers (``READ_LATENCY`` 3 or 4 with ``GROUP_ROWS``) reaches
+the tiles a cycle later and compares with stage 2 only. The ports therefore
+keep the rule of the behavioural model exactly, which is what every caller
+relies on:
+
+.. list-table:: Read of one address around a write in cycle t
+   :header-rows: 1
+
+   * - read issued in cycle
+     - ``rdata``, ``READ_LATENCY`` cycles later
+   * - t - 1 or earlier
+     - old word
+   * - t
+     - old word
+   * - t + 1 or later
+     - written word, until the next write
+
+The stage registers load every cycle (enables) or only with their own
+write (address and data). They have no reset, because the wrappers have
+none. A register of enables holds a defined value from the first clock edge
+at which the caller's ``we`` is defined, and a caller keeps ``we`` low
+during its reset, so two edges of reset are enough to empty the stages.
+The ``ram_tiles`` unit test compares the tiled array with the behavioural
+model, also on reads one, two and three cycles after a write of the same
+word.
+
 .. list-table:: ``bf_ram_1r1w #(DEPTH = 1024, WIDTH = 32, READ_LATENCY = 1)``
    :header-rows: 1
 
@@ -484,7 +548,9 @@ Expected values come from models in the testbench or from Python's zlib.
        several tile columns, a depth that is not a multiple of the tile,
        latencies 1 to 4, row groups with and without their input registers
        (among them a short last group and the cell RAM's 527-bit word in
-       groups of 16 rows) and one-port use
+       groups of 16 rows) and one-port use. A quarter of the reads address
+       the word written one, two or three cycles before, and each of those
+       distances must be compared at least 200 times per shape
    * - ``fifo``
      - 60,000 cycles on depths 5 and 8 against queue models, with phases of
        heavy and light traffic and one-cycle resets in mid-traffic followed

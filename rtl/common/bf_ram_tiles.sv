@@ -1,9 +1,11 @@
 // Simple dual-port RAM built from ASAP7 register file tiles, for synthesis.
 // Narrow words are packed several to a tile line and written through the bit
 // mask, wide words span several tiles side by side, and deep arrays stack
-// rows of tiles. With GROUP_ROWS set, the rows form groups that each get
-// their own copy of the write and read inputs and their own first mux level,
-// so that no net crosses the whole array in one cycle.
+// rows of tiles. We send the write through two registers, one copy per write
+// group of rows and then one per row, and a read that would miss one of those
+// pending writes takes the word from the write pipeline, so the ports keep
+// the timing of the behavioural model. With GROUP_ROWS set, the rows also
+// form read groups with their own read inputs and first mux level.
 module bf_ram_tiles #(
     parameter int DEPTH        = 1024,
     parameter int WIDTH        = 32,
@@ -42,9 +44,9 @@ module bf_ram_tiles #(
   localparam int WordWidth = (Fold > 1) ? FoldLog2 : 1;
   localparam int PaddedWidth = Columns * TileWidth;
 
-  // Row groups and where the read latency goes. A grouped array registers
-  // its inputs per group from READ_LATENCY 3 and its first mux level from
-  // READ_LATENCY 2. Whatever latency is left registers the output.
+  // Read groups and where the read latency goes. A grouped array registers
+  // its read inputs per group from READ_LATENCY 3 and its first mux level
+  // from READ_LATENCY 2. Whatever latency is left registers the output.
   localparam bit Grouped = (GROUP_ROWS > 1) && (Rows > GROUP_ROWS);
   localparam bit InputRegister = Grouped && (READ_LATENCY >= 3);
   localparam bit SplitMux = Grouped && (READ_LATENCY >= 2);
@@ -58,35 +60,67 @@ module bf_ram_tiles #(
     $error("bf_ram_tiles: GROUP_ROWS must be a power of two");
   end
 
-  logic [     RowWidth-1:0] write_row;
-  logic [TileAddrWidth-1:0] write_line;
-  logic [    WordWidth-1:0] write_word;
-  logic [     RowWidth-1:0] read_row;
-  logic [TileAddrWidth-1:0] read_line;
-  logic [    WordWidth-1:0] read_word;
+  // Write distribution
+  // A write group has as many rows as keep each data bit at 16 tile pins. The
+  // read bypass looks at the write stages that a read issued to the tiles
+  // cannot see yet.
+  localparam int WriteStages = 2;
+  localparam int DataPinsLog2 = 4;
+  localparam int WriteGroupLog2 = (FoldLog2 >= DataPinsLog2) ? 0 : DataPinsLog2 - FoldLog2;
+  localparam int WriteGroupRows = 1 << WriteGroupLog2;
+  localparam int WriteGroups = (Rows + WriteGroupRows - 1) >> WriteGroupLog2;
+  localparam int WriteMemberWidth = (WriteGroupLog2 > 0) ? WriteGroupLog2 : 1;
+  localparam int IssueStage = int'(InputRegister);
 
-  // Inputs as each group sees them
-  logic [       Groups-1:0] group_we;
-  logic [  MemberWidth-1:0] group_write_member  [Groups];
-  logic [TileAddrWidth-1:0] group_write_line    [Groups];
-  logic [    WordWidth-1:0] group_write_word    [Groups];
-  logic [        WIDTH-1:0] group_wdata         [Groups];
-  logic [       Groups-1:0] group_re;
-  logic [  MemberWidth-1:0] group_read_member   [Groups];
-  logic [TileAddrWidth-1:0] group_read_line     [Groups];
+  logic [        RowWidth-1:0] write_row;
+  logic [   TileAddrWidth-1:0] write_line;
+  logic [       WordWidth-1:0] write_word;
+  logic [        RowWidth-1:0] read_row;
+  logic [   TileAddrWidth-1:0] read_line;
+  logic [       WordWidth-1:0] read_word;
+
+  // Write pipeline, one copy for the bypass
+  logic                        pending_we           [WriteStages];
+  logic [       AddrWidth-1:0] pending_addr         [WriteStages];
+  logic [           WIDTH-1:0] pending_data         [WriteStages];
+
+  // Write pipeline towards the tiles
+  logic [     WriteGroups-1:0] write_group_we;
+  logic [WriteMemberWidth-1:0] write_group_member   [WriteGroups];
+  logic [   TileAddrWidth-1:0] write_group_line     [WriteGroups];
+  logic [       WordWidth-1:0] write_group_word     [WriteGroups];
+  logic [           WIDTH-1:0] write_group_data     [WriteGroups];
+  logic [            Rows-1:0] row_we;
+  logic [   TileAddrWidth-1:0] row_write_line       [       Rows];
+  logic [            Fold-1:0] row_word_select      [       Rows];
+
+  // Read bypass
+  logic [       AddrWidth-1:0] issue_raddr;
+  logic                        bypass_hit;
+  logic [           WIDTH-1:0] bypass_word;
+  logic                        bypass_held;
+  logic [           WIDTH-1:0] bypass_word_held;
+  logic                        bypass_selected;
+  logic [           WIDTH-1:0] bypass_word_selected;
+
+  // Read inputs as each group sees them
+  logic [          Groups-1:0] group_re;
+  logic [     MemberWidth-1:0] group_read_member    [     Groups];
+  logic [   TileAddrWidth-1:0] group_read_line      [     Groups];
 
   // Read select, as the last mux level sees it
-  logic                     select_re;
-  logic [   GroupWidth-1:0] select_group;
-  logic [    WordWidth-1:0] select_word;
-  logic [   GroupWidth-1:0] group_held;
-  logic [    WordWidth-1:0] word_held;
+  logic                        select_re;
+  logic [      GroupWidth-1:0] select_group;
+  logic [       WordWidth-1:0] select_word;
+  logic [      GroupWidth-1:0] group_held;
+  logic [       WordWidth-1:0] word_held;
 
-  logic [  PaddedWidth-1:0] row_rdata           [  Rows];
-  logic [  PaddedWidth-1:0] member_line         [Groups];
-  logic [  PaddedWidth-1:0] selected_line;
-  logic [    WordWidth-1:0] selected_word_index;
-  logic [        WIDTH-1:0] selected_word;
+  logic [     PaddedWidth-1:0] row_rdata            [       Rows];
+  logic [     PaddedWidth-1:0] member_line          [     Groups];
+  logic [     PaddedWidth-1:0] selected_line;
+  logic [       WordWidth-1:0] selected_word_index;
+  logic [           WIDTH-1:0] selected_word;
+  logic [           WIDTH-1:0] read_word_out;
 
   // Address split
   always_comb begin
@@ -102,46 +136,84 @@ module bf_ram_tiles #(
     read_word        = (Fold > 1) ? WordWidth'(raddr) : '0;
   end
 
-  // Distribution to the groups
-  // Write and read go through the same number of registers, so a read still
-  // sees every write issued before it and the old word of a write issued with
-  // it, as the behavioural model does.
+  // Write stages for the bypass
+  always_ff @(posedge clk) begin
+    pending_we[0] <= we;
+    if (we) begin
+      pending_addr[0] <= waddr;
+      pending_data[0] <= wdata;
+    end
+    for (int stage = 1; stage < WriteStages; stage++) begin
+      pending_we[stage] <= pending_we[stage-1];
+      if (pending_we[stage-1]) begin
+        pending_addr[stage] <= pending_addr[stage-1];
+        pending_data[stage] <= pending_data[stage-1];
+      end
+    end
+  end
+
+  // Write distribution to groups and rows
+  // Each copy loads only for its own group or row. Besides saving power, the
+  // different enables keep synthesis from merging the copies back into one
+  // register. The data takes its first stage from the bypass copy, because
+  // it fans out only at the second.
+  for (genvar group = 0; group < WriteGroups; group++) begin : g_write_group
+    localparam int FirstRow = group * WriteGroupRows;
+    localparam int Members = (Rows - FirstRow < WriteGroupRows) ? Rows - FirstRow : WriteGroupRows;
+
+    logic group_we_next;
+
+    assign group_we_next = we && ((write_row >> WriteGroupLog2) == RowWidth'(group));
+
+    always_ff @(posedge clk) begin
+      write_group_we[group] <= group_we_next;
+      if (group_we_next) begin
+        write_group_member[group] <= WriteMemberWidth'(write_row) & WriteMemberWidth'(WriteGroupRows - 1);
+        write_group_line[group] <= write_line;
+        write_group_word[group] <= write_word;
+      end
+      if (write_group_we[group]) begin
+        write_group_data[group] <= pending_data[0];
+      end
+    end
+
+    for (genvar member = 0; member < Members; member++) begin : g_write_row
+      logic row_we_next;
+
+      assign row_we_next = write_group_we[group] &&
+          (write_group_member[group] == WriteMemberWidth'(member));
+
+      always_ff @(posedge clk) begin
+        row_we[FirstRow+member] <= row_we_next;
+        if (row_we_next) begin
+          row_write_line[FirstRow+member] <= write_group_line[group];
+          for (int word = 0; word < Fold; word++) begin
+            row_word_select[FirstRow+member][word] <= write_group_word[group] == WordWidth'(word);
+          end
+        end
+      end
+    end
+  end
+
+  // Read distribution to the groups
   for (genvar group = 0; group < Groups; group++) begin : g_issue
-    logic                   we_next;
     logic                   re_next;
-    logic [MemberWidth-1:0] write_member_next;
     logic [MemberWidth-1:0] read_member_next;
 
-    assign we_next = we && (GroupWidth'(write_row >> MemberWidth) == GroupWidth'(group) || !Grouped);
     assign re_next = re && (GroupWidth'(read_row >> MemberWidth) == GroupWidth'(group) || !Grouped);
-    assign write_member_next = MemberWidth'(write_row);
     assign read_member_next = MemberWidth'(read_row);
 
-    // Each group loads only for its own accesses. Besides saving power, the
-    // different enables keep synthesis from merging the group copies back
-    // into one register.
+    // Each group loads only for its own reads, as the write copies do
     if (InputRegister) begin : g_register
       always_ff @(posedge clk) begin
-        group_we[group] <= we_next;
         group_re[group] <= re_next;
-        if (we_next) begin
-          group_write_member[group] <= write_member_next;
-          group_write_line[group] <= write_line;
-          group_write_word[group] <= write_word;
-          group_wdata[group] <= wdata;
-        end
         if (re_next) begin
           group_read_member[group] <= read_member_next;
           group_read_line[group]   <= read_line;
         end
       end
     end else begin : g_direct
-      assign group_we[group] = we_next;
       assign group_re[group] = re_next;
-      assign group_write_member[group] = write_member_next;
-      assign group_write_line[group] = write_line;
-      assign group_write_word[group] = write_word;
-      assign group_wdata[group] = wdata;
       assign group_read_member[group] = read_member_next;
       assign group_read_line[group] = read_line;
     end
@@ -152,11 +224,37 @@ module bf_ram_tiles #(
       select_re <= re;
       select_group <= GroupWidth'(read_row >> MemberWidth);
       select_word <= read_word;
+      if (re) begin
+        issue_raddr <= raddr;
+      end
     end
   end else begin : g_select_direct
     assign select_re = re;
     assign select_group = GroupWidth'(read_row >> MemberWidth);
     assign select_word = read_word;
+    assign issue_raddr = raddr;
+  end
+
+  // Read bypass
+  // The tiles lack the writes still in the write stages. A read compares its
+  // address with the stages it would miss (both, or only the second when its
+  // inputs are registered), and the youngest match wins.
+  always_comb begin
+    bypass_hit  = 1'b0;
+    bypass_word = pending_data[WriteStages-1];
+    for (int stage = WriteStages - 1; stage >= IssueStage; stage--) begin
+      if (pending_we[stage] && (pending_addr[stage] == issue_raddr)) begin
+        bypass_hit  = 1'b1;
+        bypass_word = pending_data[stage];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_re) begin
+      bypass_held <= bypass_hit;
+      bypass_word_held <= bypass_word;
+    end
   end
 
   // Tile groups
@@ -164,28 +262,27 @@ module bf_ram_tiles #(
     localparam int FirstRow = group * GroupRows;
     localparam int Members = (Rows - FirstRow < GroupRows) ? Rows - FirstRow : GroupRows;
 
-    logic [PaddedWidth-1:0] line_data;
-    logic [PaddedWidth-1:0] line_mask;
     logic [MemberWidth-1:0] member_held;
 
-    // Write data and bit mask
-    always_comb begin
-      line_data = '0;
-      line_mask = '0;
-      for (int word = 0; word < Fold; word++) begin
-        line_data[word*WIDTH+:WIDTH] = group_wdata[group];
-        if ((Fold == 1) || (group_write_word[group] == WordWidth'(word))) begin
-          line_mask[word*WIDTH+:WIDTH] = '1;
+    for (genvar member = 0; member < Members; member++) begin : g_row
+      localparam int Row = FirstRow + member;
+      localparam int WriteGroup = Row >> WriteGroupLog2;
+
+      logic row_re;
+      logic [PaddedWidth-1:0] line_data;
+      logic [PaddedWidth-1:0] line_mask;
+
+      assign row_re = group_re[group] && (group_read_member[group] == MemberWidth'(member));
+
+      // Write data and bit mask
+      always_comb begin
+        line_data = '0;
+        line_mask = '0;
+        for (int word = 0; word < Fold; word++) begin
+          line_data[word*WIDTH+:WIDTH] = write_group_data[WriteGroup];
+          line_mask[word*WIDTH+:WIDTH] = {WIDTH{(Fold == 1) || row_word_select[Row][word]}};
         end
       end
-    end
-
-    for (genvar member = 0; member < Members; member++) begin : g_row
-      logic row_we;
-      logic row_re;
-
-      assign row_we = group_we[group] && (group_write_member[group] == MemberWidth'(member));
-      assign row_re = group_re[group] && (group_read_member[group] == MemberWidth'(member));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
         bf_ram_tile #(
@@ -193,13 +290,13 @@ module bf_ram_tiles #(
             .WIDTH(TileWidth)
         ) u_tile (
             .clk  (clk),
-            .we   (row_we),
-            .waddr(group_write_line[group]),
+            .we   (row_we[Row]),
+            .waddr(row_write_line[Row]),
             .wdata(line_data[column*TileWidth+:TileWidth]),
             .wmask(line_mask[column*TileWidth+:TileWidth]),
             .re   (row_re),
             .raddr(group_read_line[group]),
-            .rdata(row_rdata[FirstRow+member][column*TileWidth+:TileWidth])
+            .rdata(row_rdata[Row][column*TileWidth+:TileWidth])
         );
       end
     end
@@ -241,7 +338,9 @@ module bf_ram_tiles #(
         group_line[group] <= member_line[group];
       end
       group_picked <= group_held;
-      word_picked  <= word_held;
+      word_picked <= word_held;
+      bypass_selected <= bypass_held;
+      bypass_word_selected <= bypass_word_held;
     end
 
     assign selected_line = group_line[group_picked];
@@ -249,6 +348,8 @@ module bf_ram_tiles #(
   end else begin : g_whole
     assign selected_line = member_line[group_held];
     assign selected_word_index = word_held;
+    assign bypass_selected = bypass_held;
+    assign bypass_word_selected = bypass_word_held;
   end
 
   always_comb begin
@@ -260,6 +361,8 @@ module bf_ram_tiles #(
     end
   end
 
+  assign read_word_out = bypass_selected ? bypass_word_selected : selected_word;
+
   // Output registers
   // The tiles and the held selects keep the word between reads, so these
   // follow the mux every cycle
@@ -267,7 +370,7 @@ module bf_ram_tiles #(
     logic [WIDTH-1:0] stage_word[OutputStages];
 
     always_ff @(posedge clk) begin
-      stage_word[0] <= selected_word;
+      stage_word[0] <= read_word_out;
       for (int stage = 1; stage < OutputStages; stage++) begin
         stage_word[stage] <= stage_word[stage-1];
       end
@@ -275,7 +378,7 @@ module bf_ram_tiles #(
 
     assign rdata = stage_word[OutputStages-1];
   end else begin : g_direct
-    assign rdata = selected_word;
+    assign rdata = read_word_out;
   end
 
 endmodule

@@ -4,6 +4,7 @@ module tb_ram_tiles;
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 1000;
   localparam int Shapes = 15;
+  localparam int RecentWrites = 3;
 
   // Shapes cover every tile kind, packed narrow words, several columns, a
   // depth that is not a multiple of the tile, read latencies 1 to 4, and the
@@ -50,9 +51,10 @@ module tb_ram_tiles;
 
   logic clk;
   int   cycle;
-  int   checked     [Shapes];
-  int   same_checked[Shapes];
-  bit   done        [Shapes];
+  int   checked       [Shapes];
+  int   same_checked  [Shapes];
+  int   recent_checked[Shapes] [1:RecentWrites];
+  bit   done          [Shapes];
 
   initial begin
     clk = 1'b0;
@@ -139,11 +141,17 @@ module tb_ram_tiles;
       );
     end
 
-    // Random traffic, a third of the dual-port cycles on one address
+    // Random traffic, a third of the dual-port cycles on one address, and a
+    // quarter of the reads on a word written one to three cycles before
     initial begin
-      logic [Width-1:0] word;
-      logic             known[Latency+1];
-      logic             same [Latency+1];
+      logic [    Width-1:0] word;
+      logic                 known       [     Latency+1];
+      logic                 same        [     Latency+1];
+      int                   recent      [     Latency+1];
+      logic                 history_we  [RecentWrites+1];
+      logic [AddrWidth-1:0] history_addr[RecentWrites+1];
+      int                   distance;
+      bit                   recent_read;
 
       void'($urandom(32'd20261220 + shape));
       checked[shape] = 0;
@@ -151,9 +159,15 @@ module tb_ram_tiles;
       done[shape] = 1'b0;
       for (int i = 0; i < Depth; i++) written[i] = 1'b0;
       for (int i = 0; i <= Latency; i++) begin
-        known[i] = 1'b0;
-        same[i]  = 1'b0;
+        known[i]  = 1'b0;
+        same[i]   = 1'b0;
+        recent[i] = 0;
       end
+      for (int i = 0; i <= RecentWrites; i++) begin
+        history_we[i]   = 1'b0;
+        history_addr[i] = '0;
+      end
+      for (int i = 1; i <= RecentWrites; i++) recent_checked[shape][i] = 0;
       we    = 1'b0;
       re    = 1'b0;
       waddr = '0;
@@ -165,8 +179,13 @@ module tb_ram_tiles;
         @(negedge clk);
 
         for (int i = Latency; i > 0; i--) begin
-          known[i] = known[i-1];
-          same[i]  = same[i-1];
+          known[i]  = known[i-1];
+          same[i]   = same[i-1];
+          recent[i] = recent[i-1];
+        end
+        for (int i = RecentWrites; i > 0; i--) begin
+          history_we[i]   = history_we[i-1];
+          history_addr[i] = history_addr[i-1];
         end
 
         // The word seen now was read Latency cycles ago
@@ -184,6 +203,7 @@ module tb_ram_tiles;
           end
           checked[shape]++;
           if (same[Latency]) same_checked[shape]++;
+          if (recent[Latency] > 0) recent_checked[shape][recent[Latency]]++;
         end
 
         we = ($urandom % 3) != 0;
@@ -191,22 +211,40 @@ module tb_ram_tiles;
         waddr = AddrWidth'($urandom % Depth);
         raddr = AddrWidth'($urandom % Depth);
         if (!ShapeSinglePort[shape] && (($urandom % 3) == 0)) raddr = waddr;
+        distance = 1 + ($urandom % RecentWrites);
+        recent_read = (($urandom % 4) == 0) && history_we[distance];
+        if (recent_read) begin
+          raddr = history_addr[distance];
+          re = 1'b1;
+        end
         if (ShapeSinglePort[shape]) begin
-          raddr = waddr;
-          if (we) re = 1'b0;
+          if (recent_read) begin
+            we = 1'b0;
+            waddr = raddr;
+          end else begin
+            raddr = waddr;
+            if (we) re = 1'b0;
+          end
         end
         for (int bit_index = 0; bit_index < Width; bit_index++) word[bit_index] = 1'($urandom);
         wdata = word;
 
         // A word that is not read keeps the last known comparison
         if (re) begin
-          known[0] = written[raddr];
-          same[0]  = we && (waddr == raddr);
+          known[0]  = written[raddr];
+          same[0]   = we && (waddr == raddr);
+          recent[0] = 0;
+          for (int i = RecentWrites; i > 0; i--) begin
+            if (history_we[i] && (history_addr[i] == raddr)) recent[0] = i;
+          end
         end else begin
-          known[0] = known[1];
-          same[0]  = 1'b0;
+          known[0]  = known[1];
+          same[0]   = 1'b0;
+          recent[0] = 0;
         end
         if (we) written[waddr] = 1'b1;
+        history_we[0]   = we;
+        history_addr[0] = waddr;
       end
 
       done[shape] = 1'b1;
@@ -232,6 +270,12 @@ module tb_ram_tiles;
         fail($sformatf("too few reads compared on shape %0d", shape));
       if (!ShapeSinglePort[shape] && (same_checked[shape] < Cycles / 50)) begin
         fail($sformatf("too few same-address reads on shape %0d", shape));
+      end
+      for (int i = 1; i <= RecentWrites; i++) begin
+        $display("ram_tiles: shape %0d: %0d reads of a word written %0d cycles before", shape,
+                 recent_checked[shape][i], i);
+        if (recent_checked[shape][i] < Cycles / 100)
+          fail($sformatf("too few reads %0d cycles after a write on shape %0d", i, shape));
       end
     end
     $display("PASS ram_tiles");
