@@ -320,17 +320,20 @@ module bf_buf
   );
 
   // Frame status, one copy for the stage and the frees, one for the readers
+  // Only the context in the write slot can retire, so retire_valid is one-hot
+  // or zero and an AND-OR replaces the priority chain and the indexed mux,
+  // which were too deep for the core clock in front of the RAM write port.
   always_comb begin
-    retire_ctx = '0;
+    retire_ctx   = '0;
+    status_waddr = '0;
+    status_wdata = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (retire_valid[ctx]) begin
-        retire_ctx = ctx_t'(ctx);
-      end
+      retire_ctx   = retire_ctx | (retire_valid[ctx] ? ctx_t'(ctx) : '0);
+      status_waddr = status_waddr | (retire_valid[ctx] ? retire_head[ctx] : '0);
+      status_wdata = status_t'(status_wdata | (retire_valid[ctx] ? retire_status[ctx] : '0));
     end
   end
   assign status_we = retire_valid != '0;
-  assign status_waddr = retire_head[retire_ctx];
-  assign status_wdata = retire_status[retire_ctx];
 
   // Output register, so that the SDU compare and the free path start at a flop
   bf_ram_1r1w #(

@@ -18,7 +18,8 @@ bind bf_buf bf_buf_cells_chk #(
     .free_head(free_in.head),
     .splice_push(u_alloc.read_in_flight),
     .splice_head(u_alloc.read_head),
-    .splice_cells(u_alloc.freed_cells)
+    .splice_cells(u_alloc.freed_cells),
+    .retire_valid(retire_valid)
 );
 
 bind bf_buf_alloc bf_buf_alloc_chk #(

@@ -19,8 +19,14 @@ module bf_buf_cells_chk
     input cell_t free_head,
     input logic splice_push,
     input cell_t splice_head,
-    input logic [CellCountW-1:0] splice_cells
+    input logic [CellCountW-1:0] splice_cells,
+    input logic [NumCtx-1:0] retire_valid
 );
+
+  // The status write selects the retiring context by AND-OR
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(retire_valid))
+  else $error("bf_buf: %0d contexts retire in one cycle", $countones(retire_valid));
 
   // The shadow costs three bits and a pointer per cell, so it is kept only in
   // the reduced builds that simulation and the proofs use.
