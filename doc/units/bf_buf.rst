@@ -116,6 +116,9 @@ last cell retires the record. In that same clock edge the frame status is
 written to both status RAMs at the head's address, and ``done_head``,
 ``done_len`` and ``done_good`` take the frame's result. They keep it until the
 context retires its next frame, which is at least one wheel revolution later.
+Only the context that holds the write slot can retire, so at most one record
+retires per cycle and the status write takes its head and status by an AND-OR
+of the contexts, without a priority select.
 
 A frame is therefore in one of three states for anyone outside the writer:
 
