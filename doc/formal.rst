@@ -91,16 +91,23 @@ counts), and the bound checker asserts it in simulation.
        because a lost or doubled update changes the result.
    * - zero only at the last update
      - A count reaches zero only with the last update in flight of its head,
-       and the free queue then has room.
+       and the free queue has room when the write stage pushes the head.
    * - freed in time
-     - A head at zero reaches the free port within 2 x (queue depth + free
-       queue depth + 2) cycles in which ``free_ready`` is high (16 here).
+     - A head at zero reaches the free port within 4 x (queue depth + free
+       queue depth + 2) cycles in which ``free_ready`` is high (40 here).
+
+The bound follows the pipeline. With a full free queue each update ahead of
+the last one of a head can take four such cycles, three in the pipeline and
+one to leave the free queue, where the earlier two-stage pipeline took two.
 
 The main size has 4 heads (``CELLS`` = 4), an update queue of 4, a reader
-accept level of 2 and a free queue of 2. The ``time`` run uses the smallest
-size at which updates still merge and wait: 2 heads, sets of up to 2 copies,
-an update queue of 2, a reader accept level of 1 and a free queue of 1, so
-the bound there is 10 cycles.
+accept level of 2 and a free queue of 4. The free queue must hold at least
+three so that the pipeline can pop in consecutive cycles and both forwarding
+paths are reached, and a power of two keeps its pointers inside the array in
+every state that induction starts from. The ``time`` run uses the smallest size at which updates still
+merge and wait: 2 heads, sets of up to 2 copies, an update queue of 2, a
+reader accept level of 1 and a free queue of 1, so the bound there is 20
+cycles.
 
 Allocator
 ---------
@@ -545,7 +552,10 @@ know the properties can fail.
      - change
      - caught by
    * - ``no_count_forwarding``
-     - stage 2 never takes the last write
+     - the modify stage never takes the count from the write stage
+     - ``bf_qm_refcount`` bmc
+   * - ``no_written_count_forwarding``
+     - the modify stage never takes the count from the last write
      - ``bf_qm_refcount`` bmc
    * - ``reader_merged_twice``
      - a reader update merged into the release is also queued on its own
@@ -611,7 +621,7 @@ Limits
   only with the earliest free. The property is therefore not shown, and it
   is checked in simulation by the SVA form.
 * Freed in time is proven unbounded only at the smallest size. At the main
-  size its bound of 16 cycles is out of reach of the 10-cycle run.
+  size its bound of 40 cycles is out of reach of the 10-cycle run.
 * The proofs restrict the neighbours: one open frame at a time, frames of
   up to three cells, one cell taken per cycle, reader decrements of any
   size but never a reader set, and no update queue overflow.

@@ -5,7 +5,7 @@ module bf_qm_refcount_formal
     parameter int CELLS = 4,
     parameter int QUEUE_DEPTH = 4,
     parameter int REF_ACCEPT_LEVEL = 2,
-    parameter int FREE_DEPTH = 2,
+    parameter int FREE_DEPTH = 4,
     parameter int MAX_COPIES = 9
 ) (
     input logic clk,
@@ -28,8 +28,9 @@ module bf_qm_refcount_formal
   localparam int PendingW = $clog2(QUEUE_DEPTH + 4) + 1;
   localparam int WaitW = 8;
   // Cycles with free_ready high from a count of zero to the free. Each
-  // update ahead needs at most two such cycles when the free queue is full.
-  localparam int FreeBound = 2 * (QUEUE_DEPTH + FREE_DEPTH + 2);
+  // update ahead needs at most four such cycles when the free queue is
+  // full, three in the pipeline and one to leave the free queue.
+  localparam int FreeBound = 4 * (QUEUE_DEPTH + FREE_DEPTH + 2);
 
   // Reset in the first cycle
   logic started = 1'b0;
@@ -108,8 +109,21 @@ module bf_qm_refcount_formal
   assign ref_take = ref_valid && ref_ready;
   assign ref_start = ref_valid && !ref_held;
   assign free_take = free_valid && free_ready;
-  assign stage_valid = u_dut.stage_valid;
-  assign stage_head = u_dut.stage_update.head;
+  assign stage_valid = u_dut.modify_valid;
+
+  // The write of the last cycle, which the count RAM now holds
+  logic  written_valid;
+  cell_t written_head;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= u_dut.write_valid;
+    end
+    written_head <= u_dut.write_head;
+  end
+  assign stage_head   = u_dut.modify_update.head;
   assign stage_result = u_dut.result;
 
   always_ff @(posedge clk) begin
@@ -211,8 +225,10 @@ module bf_qm_refcount_formal
       end
       if (u_dut.reaches_zero) begin
         assert (pending[HeadW'(stage_head)] == PendingW'(1));
-        assert (u_dut.free_push_ready);
       end
+    end
+    if (!rst && u_dut.write_free) begin
+      assert (u_dut.free_push_ready);
     end
   end
 
@@ -229,7 +245,8 @@ module bf_qm_refcount_formal
 `endif
 
   // Induction lemmas. The pipeline state, folded from the count RAM through
-  // the stage and every queued update of a head, gives its shadow count.
+  // the write and modify stages and every queued update of a head, gives
+  // its shadow count.
   localparam int PtrW = $clog2(QUEUE_DEPTH);
   localparam int FreeLevelW = $clog2(FREE_DEPTH + 1);
   localparam int FreeAddrW = (FREE_DEPTH > 1) ? $clog2(FREE_DEPTH) : 1;
@@ -238,19 +255,26 @@ module bf_qm_refcount_formal
     if (!rst) begin
       assert (32'(u_dut.queue_level) <= QUEUE_DEPTH);
       assert (u_dut.queue_wr == u_dut.queue_rd + PtrW'(u_dut.queue_level));
-      assert (32'(u_dut.u_free_queue.level) + 32'(stage_valid) <= FREE_DEPTH);
+      assert (32'(u_dut.u_free_queue.level) + 32'(u_dut.in_flight) <= FREE_DEPTH);
       assert (32'(u_dut.u_free_queue.wr_addr) ==
           (32'(u_dut.u_free_queue.rd_addr) + 32'(u_dut.u_free_queue.level)) % FREE_DEPTH);
-      if (u_dut.last_write_valid) begin
-        assert (u_dut.last_write_head < cell_t'(CELLS));
-        assert (u_dut.u_count_ram.memory[HeadW'(u_dut.last_write_head)] == u_dut.last_write_value);
+      if (u_dut.write_valid) begin
+        assert (u_dut.write_head < cell_t'(CELLS));
+        assert (u_dut.write_free == (u_dut.write_value == '0));
       end
-      if (stage_valid && !(u_dut.last_write_valid && u_dut.last_write_head == stage_head)) begin
-        assert (u_dut.count_rdata == u_dut.u_count_ram.memory[HeadW'(stage_head)]);
+      if (written_valid) begin
+        assert (written_head < cell_t'(CELLS));
+        assert (u_dut.u_count_ram.memory[HeadW'(written_head)] == u_dut.written_value);
       end
       if (stage_valid) begin
-        assert (32'(u_dut.base) >= 32'(u_dut.stage_update.dec));
-        assert (u_dut.stage_update.is_set || u_dut.stage_update.dec != '0);
+        assert (u_dut.forward[0] == (u_dut.write_valid && u_dut.write_head == stage_head));
+        assert (u_dut.forward[1] == (!u_dut.forward[0] && written_valid &&
+            written_head == stage_head));
+        if (!(written_valid && written_head == stage_head)) begin
+          assert (u_dut.count_rdata == u_dut.u_count_ram.memory[HeadW'(stage_head)]);
+        end
+        assert (32'(u_dut.base) >= 32'(u_dut.modify_update.dec));
+        assert (u_dut.modify_update.is_set || u_dut.modify_update.dec != '0);
       end
       if (ref_held) begin
         assert (ref_valid);
@@ -268,6 +292,10 @@ module bf_qm_refcount_formal
       value = ShadowW'(u_dut.u_count_ram.memory[head]);
       entries = '0;
       seen = 1'b0;
+      if (u_dut.write_valid && u_dut.write_head == cell_t'(head)) begin
+        value = ShadowW'(u_dut.write_value);
+        seen  = 1'b1;
+      end
       if (stage_valid && stage_head == cell_t'(head)) begin
         value = stage_result;
         entries = PendingW'(1);
@@ -292,7 +320,7 @@ module bf_qm_refcount_formal
           seen = 1'b1;
         end
       end
-      in_free_queue = '0;
+      in_free_queue = FreeLevelW'(u_dut.write_free && u_dut.write_head == cell_t'(head));
       for (int index = 0; index < FREE_DEPTH; index++) begin
         logic [FreeAddrW-1:0] slot;
         slot = FreeAddrW'((32'(u_dut.u_free_queue.rd_addr) + index) % FREE_DEPTH);
@@ -348,7 +376,8 @@ module bf_qm_refcount_formal
       cover (u_dut.release_into_set);
       cover (u_dut.reader_into_set);
       cover (u_dut.reader_into_release);
-      cover (stage_valid && u_dut.last_write_valid && u_dut.last_write_head == stage_head);
+      cover (stage_valid && u_dut.forward[0]);
+      cover (stage_valid && u_dut.forward[1]);
       cover (u_dut.push_count == 2'd3);
       cover (set_valid && any_set_head == '0 && head_reused);
     end

@@ -112,8 +112,11 @@ start proof bf_gate_engine cover
 start proof bf_qm_order cover
 
 start planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
-  "(last_write_valid && last_write_head == stage_update.head) ?" \
-  "1'b0 ?" no_count_forwarding
+  "if (modify_valid && modify_update.head == pop_head) begin" \
+  "if (1'b0) begin" no_count_forwarding
+start planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
+  "end else if (write_valid && write_head == pop_head) begin" \
+  "end else if (1'b0) begin" no_written_count_forwarding
 start planted bf_qm_refcount bmc rtl/qm/bf_qm_refcount.sv \
   "merged_valid[2] = reader_take && !reader_into_set && !reader_into_release;" \
   "merged_valid[2] = reader_take && !reader_into_set;" reader_merged_twice

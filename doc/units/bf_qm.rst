@@ -131,16 +131,41 @@ frame's head cell. Three kinds of update arrive:
 
 Updates that name the same head in the same cycle are merged into one, with
 the set applied first. The merged updates go into a queue of 16, which feeds
-a two-stage read-modify-write pipeline at one update per cycle. Stage 1
-reads the count. Stage 2 adds the change and writes the result. Because the
-RAM returns the old word when it is read in the cycle of a write to it, stage
-2 takes the count from its own last write when the head matches, so
-back-to-back updates of one head never lose a decrement. A count that
-reaches zero puts its head into an eight-entry free queue that drives
-``bf_free_if``. A set of zero (no admitted copy and no writer reference) goes
-through the same pipeline and frees the frame about three cycles later. The
-pipeline pops an update only while the free queue has room for it and the
-update ahead.
+a three-stage read-modify-write pipeline at one update per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - pop
+     - p
+     - takes the oldest queued update, reads its count from the RAM and
+       compares its head with the updates in the modify and write stages
+   * - modify
+     - p+1
+     - takes the count from the younger match, or from the RAM, applies the
+       set or the decrement and decides whether the count is zero
+   * - write
+     - p+2
+     - writes the result to the RAM and pushes the head into the free queue
+       when the count is zero
+
+A read in cycle p sees every write made up to cycle p-1, and the RAM returns
+the old word when it is read in the cycle of a write to it. The two updates
+popped in cycles p-2 and p-1 have therefore not reached the word that the
+read returns. In cycle p+1 the one popped in p-1 is in the write stage, and
+the one popped in p-2 is the last write, whose value we keep in a register.
+The pop stage registers which of the two is the younger with the same head,
+so the modify stage has only a 4-bit mux in front of its subtract, and
+updates of one head in consecutive cycles never lose a decrement.
+
+A count that reaches zero puts its head into an eight-entry free queue that
+drives ``bf_free_if``. A set of zero (no admitted copy and no writer
+reference) goes through the same pipeline, and its head is offered on
+``bf_free_if`` four cycles after the set. The pipeline pops an update only
+while the free queue has room for it and for the two ahead of it.
 
 Sets and releases cannot be held back, so ``bf_ref_if.ready`` is high only
 while fewer than 8 updates wait. The queue then holds at most 7 + 3 = 10
@@ -220,8 +245,9 @@ Hazards
      - the trim of this cycle or of the previous cycle overrides the trim RAM
    * - two updates of one head in the same cycle
      - merged into one queue entry
-   * - updates of one head in consecutive cycles
-     - the second takes the first's result from the pipeline, not from RAM
+   * - updates of one head popped one or two cycles apart
+     - the later one takes the earlier one's result from the write stage or
+       the last write, the younger first, not from RAM
 
 Checkers
 --------

@@ -18,9 +18,10 @@ bind bf_qm_refcount bf_qm_refcount_chk #(
     .queue_level        (queue_level),
     .push_count         (push_count),
     .pop                (pop),
-    .stage_valid        (stage_valid),
+    .stage_valid        (modify_valid),
     .base               (base),
-    .stage_dec          (stage_update.dec),
+    .stage_dec          (modify_update.dec),
     .reaches_zero       (reaches_zero),
+    .free_push          (write_free),
     .free_push_ready    (free_push_ready)
 );

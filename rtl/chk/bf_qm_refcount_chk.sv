@@ -23,6 +23,7 @@ module bf_qm_refcount_chk
     input logic        [            RefCountW-1:0] base,
     input logic        [                DEC_W-1:0] stage_dec,
     input logic                                    reaches_zero,
+    input logic                                    free_push,
     input logic                                    free_push_ready
 );
 
@@ -45,7 +46,7 @@ module bf_qm_refcount_chk
   else $error("bf_qm_refcount: free of a head whose count is not zero");
 
   a_free_queue_room :
-  assert property (@(posedge clk) disable iff (rst) reaches_zero |-> free_push_ready)
+  assert property (@(posedge clk) disable iff (rst) free_push |-> free_push_ready)
   else $error("bf_qm_refcount: free queue full at a free");
 
   a_reader_set_alone :

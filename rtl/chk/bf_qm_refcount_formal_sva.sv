@@ -26,6 +26,7 @@ module bf_qm_refcount_formal_sva
     input cell_t                       stage_head,
     input logic        [    DEC_W-1:0] stage_result,
     input logic                        reaches_zero,
+    input logic                        free_push,
     input logic                        free_push_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -35,7 +36,7 @@ module bf_qm_refcount_formal_sva
   localparam int ShadowLimit = 4096;
   localparam int PendingW = $clog2(QUEUE_DEPTH + 4) + 1;
   localparam int WaitW = 8;
-  localparam int FreeBound = 2 * (QUEUE_DEPTH + FREE_DEPTH + 2);
+  localparam int FreeBound = 4 * (QUEUE_DEPTH + FREE_DEPTH + 2);
 
   if (CELLS <= ShadowLimit) begin : g_shadow
     logic live[CELLS];
@@ -110,9 +111,12 @@ module bf_qm_refcount_formal_sva
 
     a_zero_at_last_update :
     assert property (@(posedge clk) disable iff (rst)
-        reaches_zero |-> int'(stage_head) < CELLS &&
-        pending[int'(stage_head)] == PendingW'(1) && free_push_ready)
+        reaches_zero |-> int'(stage_head) < CELLS && pending[int'(stage_head)] == PendingW'(1))
     else $error("bf_qm_refcount: head %0d reaches zero before its last update", stage_head);
+
+    a_free_push_room :
+    assert property (@(posedge clk) disable iff (rst) free_push |-> free_push_ready)
+    else $error("bf_qm_refcount: free queue full at a free");
 
     a_freed_in_time :
     assert property (@(posedge clk) disable iff (rst) !overdue)
@@ -140,9 +144,10 @@ bind bf_qm_refcount bf_qm_refcount_formal_sva #(
     .free_valid     (free_valid),
     .free_ready     (free_ready),
     .free_head      (free_head),
-    .stage_valid    (stage_valid),
-    .stage_head     (stage_update.head),
+    .stage_valid    (modify_valid),
+    .stage_head     (modify_update.head),
     .stage_result   (result),
     .reaches_zero   (reaches_zero),
+    .free_push      (write_free),
     .free_push_ready(free_push_ready)
 );

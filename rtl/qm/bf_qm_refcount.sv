@@ -1,9 +1,9 @@
 // Reference counts of the frames in the buffer, indexed by head cell.
 // Sets from enqueue, writer releases and reader decrements land in one small
-// queue, merged when they name the same head in the same cycle. A two-stage
-// read-modify-write pipeline takes one queued update per cycle and forwards
-// its last write, and a count that reaches zero sends its head to the free
-// queue.
+// queue, merged when they name the same head in the same cycle. A three-stage
+// read-modify-write pipeline (pop and read, modify, write) takes one queued
+// update per cycle and forwards the two writes the read missed, and a count
+// that reaches zero sends its head to the free queue.
 module bf_qm_refcount
   import bf_pkg::*;
 #(
@@ -100,7 +100,7 @@ module bf_qm_refcount
   logic [1:0] push_count;
   logic pop;
   logic [FreeLevelW-1:0] free_level;
-  logic stage_valid;
+  logic [1:0] in_flight;
 
   assign push_count = 2'(merged_valid[0]) + 2'(merged_valid[1]) + 2'(merged_valid[2]);
 
@@ -108,8 +108,8 @@ module bf_qm_refcount
   // room for the sets and writer releases that cannot wait.
   assign ref_ready = !rst && (32'(queue_level) < REF_ACCEPT_LEVEL);
 
-  // Pop only with room in the free queue for this update and the one ahead
-  assign pop = (queue_level != '0) && (32'(free_level) + 32'(stage_valid) < FREE_DEPTH);
+  // Pop only with room in the free queue for this update and those ahead
+  assign pop = (queue_level != '0) && (32'(free_level) + 32'(in_flight) < FREE_DEPTH);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -134,65 +134,109 @@ module bf_qm_refcount
     end
   end
 
-  // Stage 1 read
-  update_t stage_update;
+  // Pipeline stages
+  // A read in the pop cycle misses the writes of the two updates ahead, one
+  // in the modify stage and one in the write stage. The pop compares its head
+  // with both, and the modify stage takes the younger match instead of the
+  // RAM word, so back-to-back updates of one head stay exact without a
+  // compare in series with the add.
+  localparam int ForwardWrite = 0;
+  localparam int ForwardWritten = 1;
+
+  cell_t pop_head;
+  logic [1:0] forward_next;
+
+  logic modify_valid;
+  update_t modify_update;
+  logic [1:0] forward;
   logic [RefCountW-1:0] count_rdata;
+
+  logic write_valid;
+  cell_t write_head;
+  logic [RefCountW-1:0] write_value;
+  logic write_free;
+
+  logic [RefCountW-1:0] written_value;
+
+  assign in_flight = 2'(modify_valid) + 2'(write_valid);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      stage_valid <= 1'b0;
+      modify_valid <= 1'b0;
+      write_valid  <= 1'b0;
     end else begin
-      stage_valid <= pop;
+      modify_valid <= pop;
+      write_valid  <= modify_valid;
+    end
+  end
+
+  // Pop and read
+  assign pop_head = queue[queue_rd].head;
+
+  always_comb begin
+    forward_next = '0;
+    if (modify_valid && modify_update.head == pop_head) begin
+      forward_next[ForwardWrite] = 1'b1;
+    end else if (write_valid && write_head == pop_head) begin
+      forward_next[ForwardWritten] = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      stage_update <= queue[queue_rd];
+      modify_update <= queue[queue_rd];
+      forward <= forward_next;
     end
   end
 
-  // Stage 2 modify and write
-  logic last_write_valid;
-  cell_t last_write_head;
-  logic [RefCountW-1:0] last_write_value;
+  // Modify
   logic [RefCountW-1:0] current;
   logic [RefCountW-1:0] base;
   logic [DecW-1:0] result;
   logic reaches_zero;
 
-  // The RAM returns the old count when its address was written last cycle
-  assign current = (last_write_valid && last_write_head == stage_update.head) ?
-      last_write_value : count_rdata;
-  assign base = stage_update.is_set ? stage_update.base : current;
-  assign result = DecW'(base) - stage_update.dec;
-  assign reaches_zero = stage_valid && (result == '0);
+  always_comb begin
+    current = count_rdata;
+    if (forward[ForwardWrite]) begin
+      current = write_value;
+    end else if (forward[ForwardWritten]) begin
+      current = written_value;
+    end
+  end
+
+  assign base = modify_update.is_set ? modify_update.base : current;
+  assign result = DecW'(base) - modify_update.dec;
+  assign reaches_zero = modify_valid && (result == '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      last_write_valid <= 1'b0;
+      write_free <= 1'b0;
     end else begin
-      last_write_valid <= stage_valid;
+      write_free <= reaches_zero;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid) begin
-      last_write_head  <= stage_update.head;
-      last_write_value <= result[RefCountW-1:0];
+    if (modify_valid) begin
+      write_head  <= modify_update.head;
+      write_value <= result[RefCountW-1:0];
+    end
+    if (write_valid) begin
+      written_value <= write_value;
     end
   end
 
+  // Write
   bf_ram_1r1w #(
       .DEPTH(CELLS),
       .WIDTH(RefCountW)
   ) u_count_ram (
       .clk  (clk),
-      .we   (stage_valid),
-      .waddr(stage_update.head[CellAddrW-1:0]),
-      .wdata(result[RefCountW-1:0]),
+      .we   (write_valid),
+      .waddr(write_head[CellAddrW-1:0]),
+      .wdata(write_value),
       .re   (pop),
-      .raddr(queue[queue_rd].head[CellAddrW-1:0]),
+      .raddr(pop_head[CellAddrW-1:0]),
       .rdata(count_rdata)
   );
 
@@ -207,9 +251,9 @@ module bf_qm_refcount
   ) u_free_queue (
       .clk     (clk),
       .rst     (rst),
-      .wr_valid(reaches_zero),
+      .wr_valid(write_free),
       .wr_ready(free_push_ready),
-      .wr_data (stage_update.head),
+      .wr_data (write_head),
       .rd_valid(free_valid),
       .rd_ready(free_ready),
       .rd_data (free_head),
