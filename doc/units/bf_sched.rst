@@ -305,8 +305,37 @@ been reached. A new head must also have had its length copy for three
 cycles, because the guard band bytes are formed from it in two register
 stages. After a pop, the next head of the same class therefore waits at
 least three cycles, even when its reader is idle again sooner, and a lower
-class may go first in that time. Every term is registered except the eligibility compare,
-which is a 32-bit subtract of registered values.
+class may go first in that time.
+
+Every term of the mask is a register, so the mask is a few gates deep and
+the selection starts early in its cycle. The gate states come straight from
+the engine's output register, so a gate edge reaches the selection in the
+cycle in which the engine shows it. The eligibility compare is made one
+cycle ahead. Because the tick counts every core cycle, a head is eligible in
+cycle t+1 when ``tick + 1 - elig`` in cycle t is not negative as a signed
+32-bit value, and we register that result. The RTL tests ``tick - elig`` for
+-1 or a non-negative value other than the largest one, which needs no
+second adder. The head seen in cycle t is the one
+judged in cycle t+1, because a new head waits the three cycles above.
+
+.. list-table:: Selection path of one port
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t-1
+     - eligibility for cycle t, the fit test, the length copy stages, the
+       credit and the charge pending bits are registered
+   * - t
+     - the mask is the AND of those registers with the gate states and
+       ``held_rest``, each context picks its highest class, and the port
+       makes its request
+   * - t, in parallel
+     - the next backlog is formed for every class as if it were selected,
+       and for no request
+   * - end of t
+     - the request picks one of those backlog values, and the counters of
+       the selected class are loaded
 
 Guard band
 ~~~~~~~~~~
@@ -338,6 +367,11 @@ nothing, because the preemptable part does not move between the two, and
 this also keeps the part from growing without bound under express
 traffic. The sum is updated with the same terms rather than
 added up from the two parts, so the preemptable test sees no extra adder.
+The adds do not wait for the request. For every class we form the next
+value of its own part and of the sum as if it were selected, with the cut
+that its context would cause, and the request then only picks one of them.
+A class is in the preemptable context exactly when it is one of
+``preemptable_classes``, so its part is known before the pick.
 The preemptable part stops during hold because a frame cut by hold keeps
 its remainder in the MAC. If the count ran on, a preemptable frame selected
 after the release would pass its test although it goes on the wire only

@@ -93,6 +93,7 @@ module bf_sched_port
   logic [BytesW-1:0] guard[NumClasses];
   logic [BytesW-1:0] guard_used[NumClasses];
   logic [BytesW-1:0] wire_bytes[NumClasses];
+  logic [BacklogW-1:0] wire_cut_bytes[NumClasses];
   logic [NumClasses-1:0] tracked_1;
   logic [NumClasses-1:0] tracked_2;
   logic [GateHorizonW-1:0] horizon_held[NumClasses];
@@ -101,12 +102,15 @@ module bf_sched_port
     for (int c = 0; c < NumClasses; c++) begin
       logic signed [4:0] head_delta;
       logic [BytesW-1:0] sent;
+      logic [BytesW-1:0] head_wire;
       head_delta = edit_delta(head[c].vlan_valid, head[c].untag, head[c].rtag_op, head[c].l2_len);
       sent = sent_of(length[c], head_delta);
       known[c] <= length_known[c];
       delta[c] <= head_delta;
+      head_wire = length_known[c] ? sent + BytesW'(24) : max_frame_len + BytesW'(20);
+      wire_bytes[c] <= head_wire;
+      wire_cut_bytes[c] <= BacklogW'(head_wire) + CutBytes;
       if (length_known[c]) begin
-        wire_bytes[c] <= sent + BytesW'(24);
         if (preemptable_classes[c] && sent >= split_length) begin
           guard[c] <= first_fragment_wire;
         end else if (preemptable_classes[c]) begin
@@ -115,7 +119,6 @@ module bf_sched_port
           guard[c] <= sent + express_known_extra;
         end
       end else begin
-        wire_bytes[c] <= max_frame_len + BytesW'(20);
         guard[c] <= preemptable_classes[c] ? unknown_preemptable_wire :
             max_frame_len + express_unknown_extra;
       end
@@ -146,13 +149,11 @@ module bf_sched_port
   logic [BacklogW-1:0] backlog_preemptable;
   logic [BacklogW-1:0] backlog_all_used;
   logic [BacklogW-1:0] backlog_express_used;
-  logic [BacklogW-1:0] selected_wire;
   logic [HoldReach-1:0] hold_recent;
   logic [2:0] express_taken;
   logic [2:0] preemptable_taken;
-  logic cut;
-
-  assign selected_wire = BacklogW'(wire_bytes[deq_class]);
+  logic cut_idle;
+  logic cut_express;
 
   always_comb begin
     logic [2:0] left;
@@ -163,8 +164,39 @@ module bf_sched_port
     end else begin
       preemptable_taken = (backlog_preemptable > BacklogW'(left)) ? left : backlog_preemptable[2:0];
     end
-    cut = backlog_preemptable != '0 &&
-        ((hold && !hold_recent[0]) || (deq_valid && !deq_preemptable && backlog_express == '0));
+    cut_idle = backlog_preemptable != '0 && hold && !hold_recent[0];
+    cut_express = backlog_preemptable != '0 && (hold && !hold_recent[0] || backlog_express == '0);
+  end
+
+  // Next backlog for every class that may be selected, and for no
+  // selection. The selection only picks one of them, so the adds are not in
+  // series with it. The selected class is in the preemptable context exactly
+  // when it is one of preemptable_classes.
+  logic [BacklogW-1:0] drained_all;
+  logic [BacklogW-1:0] drained_express;
+  logic [BacklogW-1:0] drained_preemptable;
+  logic [BacklogW-1:0] idle_all;
+  logic [BacklogW-1:0] idle_preemptable;
+  logic [BacklogW-1:0] express_cut_preemptable;
+  logic [BacklogW-1:0] selected_all[NumClasses];
+  logic [BacklogW-1:0] selected_part[NumClasses];
+
+  always_comb begin
+    drained_all = backlog_all - BacklogW'(express_taken + preemptable_taken);
+    drained_express = backlog_express - BacklogW'(express_taken);
+    drained_preemptable = backlog_preemptable - BacklogW'(preemptable_taken);
+    idle_all = drained_all + (cut_idle ? CutBytes : '0);
+    idle_preemptable = drained_preemptable + (cut_idle ? CutBytes : '0);
+    express_cut_preemptable = drained_preemptable + (cut_express ? CutBytes : '0);
+    for (int c = 0; c < NumClasses; c++) begin
+      if (preemptable_classes[c]) begin
+        selected_all[c]  = drained_all + (cut_idle ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
+        selected_part[c] = idle_preemptable + BacklogW'(wire_bytes[c]);
+      end else begin
+        selected_all[c]  = drained_all + (cut_express ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
+        selected_part[c] = drained_express + BacklogW'(wire_bytes[c]);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -176,12 +208,19 @@ module bf_sched_port
       backlog_express_used <= '0;
       hold_recent <= '0;
     end else begin
-      backlog_all <= backlog_all - BacklogW'(express_taken) - BacklogW'(preemptable_taken) +
-          (cut ? CutBytes : '0) + (deq_valid ? selected_wire : '0);
-      backlog_express <= backlog_express - BacklogW'(express_taken) +
-          ((deq_valid && !deq_preemptable) ? selected_wire : '0);
-      backlog_preemptable <= backlog_preemptable - BacklogW'(preemptable_taken) +
-          (cut ? CutBytes : '0) + ((deq_valid && deq_preemptable) ? selected_wire : '0);
+      if (!deq_valid) begin
+        backlog_all <= idle_all;
+        backlog_express <= drained_express;
+        backlog_preemptable <= idle_preemptable;
+      end else if (deq_preemptable) begin
+        backlog_all <= selected_all[deq_class];
+        backlog_express <= drained_express;
+        backlog_preemptable <= selected_part[deq_class];
+      end else begin
+        backlog_all <= selected_all[deq_class];
+        backlog_express <= selected_part[deq_class];
+        backlog_preemptable <= express_cut_preemptable;
+      end
       backlog_all_used <= backlog_all;
       backlog_express_used <= backlog_express;
       hold_recent <= {hold_recent[HoldReach-2:0], hold};
@@ -221,10 +260,12 @@ module bf_sched_port
       for (int c = 0; c < NumClasses; c++) begin
         if (deq_valid && deq_class == class_t'(c)) begin
           remaining[c] <= drain(
-              (deq_preemptable ? backlog_all_used : backlog_express_used) + BacklogW'(guard_used[c])
+              (preemptable_classes[c] ? backlog_all_used : backlog_express_used) +
+              BacklogW'(guard_used[c])
           );
           sending[c] <= drain(
-              (deq_preemptable ? backlog_all_used : backlog_express_used) + BacklogW'(wire_bytes[c])
+              (preemptable_classes[c] ? backlog_all_used : backlog_express_used) +
+              BacklogW'(wire_bytes[c])
           );
         end else begin
           remaining[c] <= drain(remaining[c]);
@@ -306,13 +347,35 @@ module bf_sched_port
     end
   end
 
+  // Eligibility, decided a cycle ahead
+  // The tick counts every core cycle, so the head is eligible in the next
+  // cycle when tick + 1 - elig is not negative now. We test tick - elig for
+  // -1 or a non-negative value below the largest, without a second adder.
+  // A new head is tracked for three cycles before it may start, so the head
+  // seen here is the one judged in the next cycle.
+  localparam logic [TickW-1:0] SinceLast = {1'b0, {(TickW - 1) {1'b1}}};
+
+  logic [NumClasses-1:0] eligible;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      eligible <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        logic [TickW-1:0] since;
+        since = tick - head[c].elig;
+        eligible[c] <= (since == '1) || (!since[TickW-1] && since != SinceLast);
+      end
+    end
+  end
+
   // May start
+  // Every term is a register, and the gates are the engine's own state of
+  // this cycle, so a gate edge reaches the selection in its own cycle.
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      logic [TickW-1:0] since;
-      since = tick - head[c].elig;
       may_start[c] = gates[c] && fits[c] && length_tracked[c] && tracked_1[c] && tracked_2[c] &&
-          (!shaped[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && !since[TickW-1] &&
+          (!shaped[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && eligible[c] &&
           !(preemptable_classes[c] && held_rest);
     end
   end
