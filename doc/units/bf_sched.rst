@@ -311,18 +311,20 @@ Every term of the mask is a register, so the mask is a few gates deep and
 the selection starts early in its cycle. The gate states come straight from
 the engine's output register, so a gate edge reaches the selection in the
 cycle in which the engine shows it. The eligibility compare is made one
-cycle ahead. Because the tick counts every core cycle, a head is eligible in
-cycle t+1 when ``tick + 1 - elig`` in cycle t is not negative as a signed
-32-bit value, and we register that result. The RTL tests ``tick - elig`` for
--1 or a non-negative value other than the largest one, which needs no
-second adder. The head seen in cycle t is the one
-judged in cycle t+1, because a new head waits the three cycles above.
+cycle ahead, on a registered copy of the tick, because the tick arrives late
+from the time unit. The tick counts every core cycle, so the copy in cycle t
+is the tick of cycle t+1 less 2, and a head is eligible in cycle t+1 when
+the copy plus 2 less ``elig`` is not negative as a signed 32-bit value. We
+register that result. The head seen in cycle t is the one judged in cycle
+t+1, because a new head waits the three cycles above.
 
 .. list-table:: Selection path of one port
    :header-rows: 1
 
    * - cycle
      - work
+   * - t-2
+     - the tick is registered
    * - t-1
      - eligibility for cycle t, the fit test, the length copy stages, the
        credit and the charge pending bits are registered

@@ -348,14 +348,18 @@ module bf_sched_port
   end
 
   // Eligibility, decided a cycle ahead
-  // The tick counts every core cycle, so the head is eligible in the next
-  // cycle when tick + 1 - elig is not negative now. We test tick - elig for
-  // -1 or a non-negative value below the largest, without a second adder.
-  // A new head is tracked for three cycles before it may start, so the head
-  // seen here is the one judged in the next cycle.
-  localparam logic [TickW-1:0] SinceLast = {1'b0, {(TickW - 1) {1'b1}}};
-
+  // The tick counts every core cycle, and we register it before the compare
+  // because it arrives late from the time unit. The head is then eligible in
+  // the next cycle when tick_held + 2 - elig is not negative, which we test
+  // on tick_held - elig (-2, -1, or non-negative and below the largest two)
+  // without a second adder. A new head is tracked for three cycles before it
+  // may start, so the head seen here is the one judged in the next cycle.
+  tick_t tick_held;
   logic [NumClasses-1:0] eligible;
+
+  always_ff @(posedge clk) begin
+    tick_held <= tick;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -363,8 +367,8 @@ module bf_sched_port
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         logic [TickW-1:0] since;
-        since = tick - head[c].elig;
-        eligible[c] <= (since == '1) || (!since[TickW-1] && since != SinceLast);
+        since = tick_held - head[c].elig;
+        eligible[c] <= (since[TickW-1:1] == '1) || (!since[TickW-1] && since[TickW-2:1] != '1);
       end
     end
   end
