@@ -330,6 +330,15 @@ passed in 7 minutes 17 seconds.
      - PASS
      - 58 s, 20 s
 
+After the count pipeline went to three stages, the four ``bf_qm_refcount``
+tasks and its three planted bugs were run by themselves, with the ``sby``
+commands of ``formal/run.sh``, two at a time on a machine at a load average
+of about 19. All four tasks passed: ``prove`` in 48 s, ``time`` in 285 s,
+``bmc`` in 76 s and ``cover`` in 2 s with all seven cover statements
+reached, both forwarding paths among them. All three planted bugs were
+caught, and the SVA runs of ``qm_refcount`` and ``qm_queues`` passed. The
+other blocks were not run again, because the change does not touch them.
+
 The earlier runs below were made one task at a time.
 
 The last run of the whole ``make formal`` was on the merged design, on an eight-thread

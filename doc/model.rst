@@ -23,7 +23,7 @@ only in its own slot, so every collision that the wheel allows is among the mode
 
 The state holds the RAMs that the protocol shares (cell words with their next pointer, link,
 frame status, reference count), the free-list registers, the splice queue, the count queue,
-the two pipeline stages and the register of the last count write. A word that nobody may read
+the three pipeline stages and the register of the last count write. A word that nobody may read
 (the link of a free-list tail, the status of a freed frame, a count that was never set) is
 undefined in the model, so any read of it stops the run with an error. This also keeps the
 state count down.
@@ -45,7 +45,7 @@ cells per frame                   1 or 2
 header records per writer         2 (1 in the three-frame run)
 queue entries per egress port     2 (1 in the three-frame run)
 count queue depth                 2
-count pipeline stages             2 (read, then modify and write)
+count pipeline stages             3 (read, modify, write)
 splice queue depth                3
 frames started                    2 (3 in the three-frame run)
 transmit reset                    on (off in the three-frame run)
@@ -131,10 +131,12 @@ must do the same or the models must be changed first.
    stalls, a queue of two always has an entry free for admission, so admission never waits.
    The model asserts this.
 6. The count RAM returns the old word when it is read and written at one address in one cycle.
-   Stage 1 reads, and stage 2 adds the update and writes. Stage 2 takes the count from the
-   register of the last cycle's write instead of the RAM data when the heads match. That is the
-   only forwarding path that a two-stage pipeline needs.
-7. A count that reaches zero sends the head to the splice queue at once. The splice queue never
+   Stage 1 reads, stage 2 adds the update, and stage 3 writes. Stage 2 takes the count from
+   stage 3 when the heads match, else from the register of the last cycle's write, and only
+   then from the RAM data. These are the two forwarding paths that a three-stage pipeline
+   needs, because the read misses the writes of the two updates ahead of it. The RTL makes the
+   head compare one stage earlier against the same registers, which chooses the same source.
+7. A count that reaches zero sends the head to the splice queue in the write stage. The splice queue never
    overflows at depth 3 in the model (asserted).
 8. The allocator grants one request per cycle. A pop from the free list reads the link of the
    head, and in the next cycle the read data is used as the head. The link RAM also returns
@@ -207,7 +209,28 @@ the same state counts. No error was found in any of the three.
 ``make model`` was run twice more on the merged design, on the same kind of machine with a
 load average of about 20 to 30. Both runs gave the state counts above for cell_ownership and
 merge_sublayer and caught every planted bug, but cell_three_frames reached no result within
-its 300 s limit, so both runs failed. Its 157 s above were measured at a lower load. The planted bugs below are deliberate test bugs,
+its 300 s limit, so both runs failed. Its 157 s above were measured at a lower load.
+
+The count pipeline then went from two stages to three (rule 6), and ``make model`` was run
+on that model on the same kind of machine at a load average of about 19. No error was found.
+Every planted bug stopped its run, but no_writer_reference now stops on another assertion
+(see the table below), which its pattern in ``model/run.sh`` did not name, so that run
+reported it as not caught. The pattern now names both messages, and a second run of
+``make model`` passed with the same state counts, cell_three_frames in 172 s, and every
+planted bug caught.
+
+=====================  ===========  ============  ========
+run                    states       rules fired   time
+=====================  ===========  ============  ========
+cell_ownership         3,859,699    5,736,154     48 s
+cell_three_frames      13,222,379   20,806,576    223 s
+merge_sublayer         224,188      659,577       1 s
+=====================  ===========  ============  ========
+
+The three-frame run now comes within 77 s of its 300 s limit, so under a heavier load it can
+fail on time.
+
+The planted bugs below are deliberate test bugs,
 each applied by ``model/run.sh`` to a copy of a model in ``build/model/``. Each must be caught,
 so that we know the checks can fail. The cell bugs run in the small size (two frames, queues
 of one, no transmit reset) on one thread, so the trace is a shortest one.
@@ -218,10 +241,14 @@ planted bug                   change                                            
 splice_on_popped_tail         splice links to the old tail even when it is      free list holds exactly the free cells
                               popped in the same cycle                          (6 cycles)
 no_count_forwarding           stage 2 never takes the last write                count update uses a count that was never
-                                                                                set (6 cycles), or a leak when traffic has
+                                                                                set (7 cycles), or a leak when traffic has
                                                                                 stopped
-no_writer_reference           count set to the copies alone although the        frame freed while still referenced
-                              frame has not ended                               (6 cycles)
+no_write_stage_forwarding     stage 2 never takes the count from stage 3        count update uses a count that was never
+                                                                                set (6 cycles)
+no_writer_reference           count set to the copies alone although the        reference count below zero (6 cycles).
+                              frame has not ended                               With the two-stage pipeline the splice
+                                                                                came first and the message was frame
+                                                                                freed while still referenced
 read_ahead_of_progress        reader may read one cell beyond progress          reader reads a cell that was not written
                                                                                 (6 cycles)
 frag_count_stuck              fragment count not incremented                    receive error on a clean link (16 steps)

@@ -121,6 +121,9 @@ var
   s2_valid : boolean;
   s2       : update_t;
   s2_read  : count_t;
+  s3_valid : boolean;
+  s3_head  : cell_t;
+  s3_value : count_t;
   lw_valid : boolean;
   lw_head  : cell_t;
   lw_value : count_t;
@@ -178,6 +181,7 @@ begin
   end;
   if s1_valid & s1.head = h then return true; end;
   if s2_valid & s2.head = h then return true; end;
+  if s3_valid & s3_head = h then return true; end;
   return false;
 end;
 
@@ -649,20 +653,23 @@ var
   read_data : count_t;
   read_valid : boolean;
 begin
-  -- stage 1 read, the RAM returns the old word on a read during a write
+  -- stage 1 pop and read, the RAM returns the old word on a read during a write
   read_valid := false;
   if s1_valid & !s1.set & !isundefined(count[s1.head]) then
     read_valid := true;
     read_data := count[s1.head];
   end;
 
-  -- stage 2 modify and write, forwarded from the write of the last cycle
+  -- stage 2 modify, from the younger of the two writes that the read missed.
+  -- The RTL registers this choice in stage 1 against the same registers.
   if s2_valid then
     assert live_head(s2.head) "count update for a frame that is not live";
     if s2.set then
       result := s2.value;
     else
-      if lw_valid & lw_head = s2.head then
+      if s3_valid & s3_head = s2.head then
+        base := s3_value;
+      elsif lw_valid & lw_head = s2.head then
         base := lw_value;
       else
         assert !isundefined(s2_read) "count update uses a count that was never set";
@@ -672,22 +679,35 @@ begin
     end;
     assert result >= 0 "reference count below zero";
     assert result <= MAX_COUNT "reference count overflow";
-    lw_valid := true;
-    lw_head := s2.head;
-    lw_value := result;
-    if result = 0 then
-      undefine count[s2.head];
-      push_splice(s2.head);
+  end;
+
+  -- stage 3 write, and the free of a count at zero
+  if s3_valid then
+    if s3_value = 0 then
+      undefine count[s3_head];
+      push_splice(s3_head);
     else
-      count[s2.head] := result;
+      count[s3_head] := s3_value;
     end;
-  else
-    lw_valid := false;
-    undefine lw_head;
-    undefine lw_value;
   end;
 
   -- advance
+  lw_valid := s3_valid;
+  if s3_valid then
+    lw_head := s3_head;
+    lw_value := s3_value;
+  else
+    undefine lw_head;
+    undefine lw_value;
+  end;
+  s3_valid := s2_valid;
+  if s2_valid then
+    s3_head := s2.head;
+    s3_value := result;
+  else
+    undefine s3_head;
+    undefine s3_value;
+  end;
   s2_valid := s1_valid;
   if s1_valid then
     s2 := s1;
@@ -774,7 +794,7 @@ end;
 
 function quiescent() : boolean;
 begin
-  if splice_count > 0 | cq_count > 0 | s1_valid | s2_valid then return false; end;
+  if splice_count > 0 | cq_count > 0 | s1_valid | s2_valid | s3_valid then return false; end;
   for i : writer_t do
     if w[i].busy | w[i].release | w[i].desc_count > 0 then return false; end;
   end;
@@ -882,6 +902,9 @@ begin
   s2_valid := false;
   undefine s2;
   undefine s2_read;
+  s3_valid := false;
+  undefine s3_head;
+  undefine s3_value;
   lw_valid := false;
   undefine lw_head;
   undefine lw_value;

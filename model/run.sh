@@ -85,7 +85,9 @@ run bug_splice_on_popped_tail cell_ownership.m off 'free list holds exactly the 
   's/list_empty_now := empty_now | popping_last;/list_empty_now := empty_now;/'
 run bug_no_count_forwarding cell_ownership.m off 'no frame is left when traffic has stopped|count update uses a count that was never set|reference count below zero' "${small[@]}" \
   's/if lw_valid & lw_head = s2.head then/if false then/'
-run bug_no_writer_reference cell_ownership.m off 'frame freed while still referenced' "${small[@]}" \
+run bug_no_write_stage_forwarding cell_ownership.m off 'no frame is left when traffic has stopped|count update uses a count that was never set|reference count below zero' "${small[@]}" \
+  's/if s3_valid & s3_head = s2.head then/if false then/'
+run bug_no_writer_reference cell_ownership.m off 'frame freed while still referenced|reference count below zero' "${small[@]}" \
   's/admit_update.value := copies + 1;/admit_update.value := copies;/'
 run bug_read_ahead_of_progress cell_ownership.m off 'reader reads' "${small[@]}" \
   's/r\[i\].index < cells_ready(r\[i\].head, r\[i\].source) &/r[i].index <= cells_ready(r[i].head, r[i].source) \& r[i].index < FRAME_CELLS \&/'
