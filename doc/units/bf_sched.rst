@@ -588,3 +588,12 @@ Not built yet
 
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.
+* The request is still combinational from three unit inputs: ``head_valid``
+  (a register in ``bf_qm``), ``reader_idle`` (a register in ``bf_buf``) and
+  ``held_rest`` (a synchronizer register in ``bf_mac``). The whole path from
+  those registers through the selection into ``bf_qm`` is short, but timing
+  unit by unit (Synthesis and timing, section Flow) gives a path from a
+  unit input to a unit output no budget, so these paths fail there. Taking
+  them out needs a registered copy of each input, which costs a cycle of
+  reader turnaround and of ``held_rest``, or the next idle state from the
+  reader.
