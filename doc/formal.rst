@@ -91,16 +91,23 @@ counts), and the bound checker asserts it in simulation.
        because a lost or doubled update changes the result.
    * - zero only at the last update
      - A count reaches zero only with the last update in flight of its head,
-       and the free queue then has room.
+       and the free queue has room when the write stage pushes the head.
    * - freed in time
-     - A head at zero reaches the free port within 2 x (queue depth + free
-       queue depth + 2) cycles in which ``free_ready`` is high (16 here).
+     - A head at zero reaches the free port within 4 x (queue depth + free
+       queue depth + 2) cycles in which ``free_ready`` is high (40 here).
+
+The bound follows the pipeline. With a full free queue each update ahead of
+the last one of a head can take four such cycles, three in the pipeline and
+one to leave the free queue, where the earlier two-stage pipeline took two.
 
 The main size has 4 heads (``CELLS`` = 4), an update queue of 4, a reader
-accept level of 2 and a free queue of 2. The ``time`` run uses the smallest
-size at which updates still merge and wait: 2 heads, sets of up to 2 copies,
-an update queue of 2, a reader accept level of 1 and a free queue of 1, so
-the bound there is 10 cycles.
+accept level of 2 and a free queue of 4. The free queue must hold at least
+three so that the pipeline can pop in consecutive cycles and both forwarding
+paths are reached, and a power of two keeps its pointers inside the array in
+every state that induction starts from. The ``time`` run uses the smallest size at which updates still
+merge and wait: 2 heads, sets of up to 2 copies, an update queue of 2, a
+reader accept level of 1 and a free queue of 1, so the bound there is 20
+cycles.
 
 Allocator
 ---------
@@ -322,6 +329,15 @@ passed in 7 minutes 17 seconds.
      - 16, 24 cycles
      - PASS
      - 58 s, 20 s
+
+After the count pipeline went to three stages, the four ``bf_qm_refcount``
+tasks and its three planted bugs were run by themselves, with the ``sby``
+commands of ``formal/run.sh``, two at a time on a machine at a load average
+of about 19. All four tasks passed: ``prove`` in 48 s, ``time`` in 285 s,
+``bmc`` in 76 s and ``cover`` in 2 s with all seven cover statements
+reached, both forwarding paths among them. All three planted bugs were
+caught, and the SVA runs of ``qm_refcount`` and ``qm_queues`` passed. The
+other blocks were not run again, because the change does not touch them.
 
 The earlier runs below were made one task at a time.
 
@@ -545,7 +561,10 @@ know the properties can fail.
      - change
      - caught by
    * - ``no_count_forwarding``
-     - stage 2 never takes the last write
+     - the modify stage never takes the count from the write stage
+     - ``bf_qm_refcount`` bmc
+   * - ``no_written_count_forwarding``
+     - the modify stage never takes the count from the last write
      - ``bf_qm_refcount`` bmc
    * - ``reader_merged_twice``
      - a reader update merged into the release is also queued on its own
@@ -611,7 +630,7 @@ Limits
   only with the earliest free. The property is therefore not shown, and it
   is checked in simulation by the SVA form.
 * Freed in time is proven unbounded only at the smallest size. At the main
-  size its bound of 16 cycles is out of reach of the 10-cycle run.
+  size its bound of 40 cycles is out of reach of the 10-cycle run.
 * The proofs restrict the neighbours: one open frame at a time, frames of
   up to three cells, one cell taken per cycle, reader decrements of any
   size but never a reader set, and no update queue overflow.

@@ -305,8 +305,39 @@ been reached. A new head must also have had its length copy for three
 cycles, because the guard band bytes are formed from it in two register
 stages. After a pop, the next head of the same class therefore waits at
 least three cycles, even when its reader is idle again sooner, and a lower
-class may go first in that time. Every term is registered except the eligibility compare,
-which is a 32-bit subtract of registered values.
+class may go first in that time.
+
+Every term of the mask is a register, so the mask is a few gates deep and
+the selection starts early in its cycle. The gate states come straight from
+the engine's output register, so a gate edge reaches the selection in the
+cycle in which the engine shows it. The eligibility compare is made one
+cycle ahead, on a registered copy of the tick, because the tick arrives late
+from the time unit. The tick counts every core cycle, so the copy in cycle t
+is the tick of cycle t+1 less 2, and a head is eligible in cycle t+1 when
+the copy plus 2 less ``elig`` is not negative as a signed 32-bit value. We
+register that result. The head seen in cycle t is the one judged in cycle
+t+1, because a new head waits the three cycles above.
+
+.. list-table:: Selection path of one port
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t-2
+     - the tick is registered
+   * - t-1
+     - eligibility for cycle t, the fit test, the length copy stages, the
+       credit and the charge pending bits are registered
+   * - t
+     - the mask is the AND of those registers with the gate states and
+       ``held_rest``, each context picks its highest class, and the port
+       makes its request
+   * - t, in parallel
+     - the next backlog is formed for every class as if it were selected,
+       and for no request
+   * - end of t
+     - the request picks one of those backlog values, and the counters of
+       the selected class are loaded
 
 Guard band
 ~~~~~~~~~~
@@ -338,6 +369,11 @@ nothing, because the preemptable part does not move between the two, and
 this also keeps the part from growing without bound under express
 traffic. The sum is updated with the same terms rather than
 added up from the two parts, so the preemptable test sees no extra adder.
+The adds do not wait for the request. For every class we form the next
+value of its own part and of the sum as if it were selected, with the cut
+that its context would cause, and the request then only picks one of them.
+A class is in the preemptable context exactly when it is one of
+``preemptable_classes``, so its part is known before the pick.
 The preemptable part stops during hold because a frame cut by hold keeps
 its remainder in the MAC. If the count ran on, a preemptable frame selected
 after the release would pass its test although it goes on the wire only
@@ -552,3 +588,12 @@ Not built yet
 
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.
+* The request is still combinational from three unit inputs: ``head_valid``
+  (a register in ``bf_qm``), ``reader_idle`` (a register in ``bf_buf``) and
+  ``held_rest`` (a synchronizer register in ``bf_mac``). The whole path from
+  those registers through the selection into ``bf_qm`` is short, but timing
+  unit by unit (Synthesis and timing, section Flow) gives a path from a
+  unit input to a unit output no budget, so these paths fail there. Taking
+  them out needs a registered copy of each input, which costs a cycle of
+  reader turnaround and of ``held_rest``, or the next idle state from the
+  reader.
