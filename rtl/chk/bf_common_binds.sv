@@ -33,6 +33,20 @@ bind bf_fifo bf_fifo_chk #(
     .level   (level)
 );
 
+bind bf_skid bf_skid_chk #(
+    .WIDTH(WIDTH)
+) u_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .full     (full)
+);
+
 bind bf_cdc_fifo bf_cdc_fifo_chk #(
     .WIDTH     (WIDTH),
     .DEPTH_LOG2(DEPTH_LOG2)

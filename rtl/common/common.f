@@ -6,6 +6,7 @@ rtl/common/bf_sync_word.sv
 rtl/common/bf_gray_sync.sv
 rtl/common/bf_cdc_fifo.sv
 rtl/common/bf_fifo.sv
+rtl/common/bf_skid.sv
 rtl/common/bf_crc32_d64.sv
 rtl/common/bf_rr_arb.sv
 rtl/common/bf_arb_2level.sv

@@ -206,19 +206,71 @@ module bf_mac
 
   assign tx[HostCtx].active = host_rst_hold;
 
+  // Skid buffers on both inputs, because the adapter's ready follows
+  // m_axis_tready and the word offered within the cycle
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    logic [63:0] data;
+    logic [3:0] nbytes;
+    host_rec_t rec;
+  } host_word_t;
+
+  host_word_t host_word;
+  logic host_frame_valid;
+  logic host_frame_ready;
+  host_word_t host_frame;
+  logic host_ts_valid;
+  logic host_ts_ready;
+  txts_t host_ts;
+
+  assign host_word = '{
+          sop: tx[HostCtx].sop,
+          eop: tx[HostCtx].eop,
+          data: tx[HostCtx].data,
+          nbytes: tx[HostCtx].nbytes,
+          rec: tx[HostCtx].host_rec
+      };
+
+  bf_skid #(
+      .WIDTH($bits(host_word_t))
+  ) u_frame_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (tx[HostCtx].valid),
+      .in_ready (tx[HostCtx].ready),
+      .in_data  (host_word),
+      .out_valid(host_frame_valid),
+      .out_ready(host_frame_ready),
+      .out_data (host_frame)
+  );
+
+  bf_skid #(
+      .WIDTH($bits(txts_t))
+  ) u_ts_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (txts.valid),
+      .in_ready (txts.ready),
+      .in_data  (txts.txts),
+      .out_valid(host_ts_valid),
+      .out_ready(host_ts_ready),
+      .out_data (host_ts)
+  );
+
   bf_mac_host_tx u_host_tx (
       .clk          (clk),
       .rst          (rst),
-      .frame_valid  (tx[HostCtx].valid),
-      .frame_ready  (tx[HostCtx].ready),
-      .frame_sop    (tx[HostCtx].sop),
-      .frame_eop    (tx[HostCtx].eop),
-      .frame_data   (tx[HostCtx].data),
-      .frame_nbytes (tx[HostCtx].nbytes),
-      .frame_rec    (tx[HostCtx].host_rec),
-      .ts_valid     (txts.valid),
-      .ts_ready     (txts.ready),
-      .ts           (txts.txts),
+      .frame_valid  (host_frame_valid),
+      .frame_ready  (host_frame_ready),
+      .frame_sop    (host_frame.sop),
+      .frame_eop    (host_frame.eop),
+      .frame_data   (host_frame.data),
+      .frame_nbytes (host_frame.nbytes),
+      .frame_rec    (host_frame.rec),
+      .ts_valid     (host_ts_valid),
+      .ts_ready     (host_ts_ready),
+      .ts           (host_ts),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
