@@ -73,10 +73,11 @@ bind bf_mac_port bf_mac_port_chk u_chk (
 );
 
 bind bf_mac_cnt bf_mac_cnt_chk u_chk (
-    .clk  (clk),
-    .rst  (rst),
-    .add  (add),
-    .total(total)
+    .clk    (clk),
+    .rst    (rst),
+    .add    (add),
+    .total  (total),
+    .nonzero(nonzero)
 );
 
 bind bf_mac_host_rx bf_mac_host_rx_chk u_chk (

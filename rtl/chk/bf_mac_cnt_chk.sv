@@ -5,7 +5,8 @@ module bf_mac_cnt_chk
     input logic                                                   clk,
     input logic                                                   rst,
     input logic [MacCntIndexes-1:0][MacCntCodes-1:0][CntAddW-1:0] add,
-    input logic [MacCntIndexes-1:0][MacCntCodes-1:0][       15:0] total
+    input logic [MacCntIndexes-1:0][MacCntCodes-1:0][       15:0] total,
+    input logic [MacCntIndexes-1:0][MacCntCodes-1:0]              nonzero
 );
 
   logic [MacCntIndexes-1:0][MacCntCodes-1:0] wraps;
@@ -21,5 +22,13 @@ module bf_mac_cnt_chk
   a_no_wrap :
   assert property (@(posedge clk) disable iff (rst) wraps == '0)
   else $error("bf_mac_cnt: accumulator would wrap");
+
+  for (genvar i = 0; i < MacCntIndexes; i++) begin : g_index
+    for (genvar k = 0; k < MacCntCodes; k++) begin : g_code
+      a_nonzero_flag :
+      assert property (@(posedge clk) disable iff (rst) nonzero[i][k] == (total[i][k] != '0))
+      else $error("bf_mac_cnt: flag of index %0d code %0d is %0b", i, k, nonzero[i][k]);
+    end
+  end
 
 endmodule

@@ -5,6 +5,8 @@
 // and no count is lost. A waiting CNT_TX_HOLD count goes out in the first
 // cycle whose scanned pair is zero, or takes the scan's cycle after waiting
 // one, because hold keeps rising while software reads that count.
+// Each accumulator has a flag that is set while it is non-zero, so the hold
+// turn is decided from one-bit flags while both candidate totals are read.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -24,8 +26,13 @@ module bf_mac_cnt
   localparam logic [CodeW-1:0] LastCode = CodeW'(MacCntCodes - 1);
 
   logic [MacCntIndexes-1:0][MacCntCodes-1:0][15:0] total;
+  logic [MacCntIndexes-1:0][MacCntCodes-1:0] nonzero;
+  logic [MacCntIndexes-1:0][MacCntCodes-1:0] visited;
   logic [IndexW-1:0] scan_index;
   logic [CodeW-1:0] scan_code;
+  logic scan_nonzero;
+  logic [15:0] scan_value;
+  logic [15:0] hold_value;
   logic [15:0] scan_total;
   logic [MacCntIndexes-1:0] hold_waiting;
   logic [IndexW-1:0] hold_index;
@@ -39,35 +46,50 @@ module bf_mac_cnt
   always_comb begin
     hold_index = '0;
     for (int i = MacCntIndexes - 1; i >= 0; i--) begin
-      hold_waiting[i] = total[i][CNT_TX_HOLD] != '0;
+      hold_waiting[i] = nonzero[i][CodeW'(CNT_TX_HOLD)];
       if (hold_waiting[i]) hold_index = IndexW'(i);
     end
   end
 
-  assign hold_forced = hold_waiting != '0 && hold_age == 2'd1;
-  assign hold_turn   = hold_forced || (hold_waiting != '0 && total[scan_index][scan_code] == '0);
-  assign visit_index = hold_turn ? hold_index : scan_index;
-  assign visit_code  = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
-  assign scan_total  = total[visit_index][visit_code];
+  // Both candidates are read in parallel with the turn decision
+  assign scan_nonzero = nonzero[scan_index][scan_code];
+  assign scan_value   = total[scan_index][scan_code];
+  assign hold_value   = total[hold_index][CodeW'(CNT_TX_HOLD)];
+  assign hold_forced  = hold_waiting != '0 && hold_age == 2'd1;
+  assign hold_turn    = hold_forced || (hold_waiting != '0 && !scan_nonzero);
+  assign visit_index  = hold_turn ? hold_index : scan_index;
+  assign visit_code   = hold_turn ? CodeW'(CNT_TX_HOLD) : scan_code;
+  assign scan_total   = hold_turn ? hold_value : scan_value;
+
+  always_comb begin
+    for (int i = 0; i < MacCntIndexes; i++) begin
+      for (int k = 0; k < MacCntCodes; k++) begin
+        if (hold_turn) begin
+          visited[i][k] = k == int'(CNT_TX_HOLD) && IndexW'(i) == hold_index;
+        end else begin
+          visited[i][k] = IndexW'(i) == scan_index && CodeW'(k) == scan_code;
+        end
+      end
+    end
+  end
 
   // Accumulators
   always_ff @(posedge clk) begin
     if (rst) begin
-      total <= '0;
+      total   <= '0;
+      nonzero <= '0;
     end else begin
-      // The 5.052 linter calls this loop unused once there are 22 codes. It is
-      // used, and make unit-mac_top sees its counter events.
-      /* verilator lint_off UNUSEDLOOP */
       for (int i = 0; i < MacCntIndexes; i++) begin
         for (int k = 0; k < MacCntCodes; k++) begin
-          if (IndexW'(i) == visit_index && CodeW'(k) == visit_code) begin
-            total[i][k] <= 16'(add[i][k]);
+          if (visited[i][k]) begin
+            total[i][k]   <= 16'(add[i][k]);
+            nonzero[i][k] <= add[i][k] != '0;
           end else begin
-            total[i][k] <= total[i][k] + 16'(add[i][k]);
+            total[i][k]   <= total[i][k] + 16'(add[i][k]);
+            nonzero[i][k] <= nonzero[i][k] || add[i][k] != '0;
           end
         end
       end
-      /* verilator lint_on UNUSEDLOOP */
     end
   end
 
@@ -104,7 +126,7 @@ module bf_mac_cnt
       index   <= '0;
       amount  <= '0;
     end else begin
-      valid   <= scan_total != '0;
+      valid   <= hold_turn || scan_nonzero;
       counter <= 6'(visit_code);
       index   <= StreamW'(visit_index);
       amount  <= scan_total;
