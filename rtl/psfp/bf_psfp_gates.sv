@@ -1,9 +1,11 @@
 // Stream gates of the stream policing stage.
 // Each of the 32 gates runs its own gate list engine, whose entries carry the
 // open state, the IPV and the octet budget. Every gate keeps its last twelve
-// changes with the tick of each, and when a beat enters the stage we look up
-// for every gate what a frame captured at the beat's tick saw. The gate check
-// in the next cycle then only selects one gate and compares the octets left.
+// changes with the tick of each. When a beat enters the stage we compare its
+// capture tick with every change and register the results, shifted the way
+// the history itself shifts at that edge. In the next cycle each gate picks
+// the newest change at or before the capture, and the gate check selects one
+// gate and compares the octets left.
 module bf_psfp_gates
   import bf_pkg::*;
 #(
@@ -248,6 +250,22 @@ module bf_psfp_gates
     end
   end
 
+  // A gate records a change when its view differs from the newest one kept
+  view_t [GATES-1:0] view_now;
+  logic  [GATES-1:0] history_shift;
+
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      view_now[g] = '{
+          running: running_shown[g],
+          open: shown[g].open,
+          ipv_valid: shown[g].ipv_valid,
+          ipv: shown[g].ipv
+      };
+      history_shift[g] = view_now[g] != history[g][0].view;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       age_gate <= '0;
@@ -259,22 +277,15 @@ module bf_psfp_gates
     end else begin
       age_gate <= (age_gate == GateW'(GATES - 1)) ? '0 : age_gate + 1'b1;
       for (int g = 0; g < GATES; g++) begin
-        view_t   view;
-        change_t aged [HistoryDepth];
-        view = '{
-            running: running_shown[g],
-            open: shown[g].open,
-            ipv_valid: shown[g].ipv_valid,
-            ipv: shown[g].ipv
-        };
+        change_t aged[HistoryDepth];
         for (int k = 0; k < HistoryDepth; k++) begin
           aged[k] = history[g][k];
           if (age_gate == GateW'(g) && age_old[k]) begin
             aged[k].old = 1'b1;
           end
         end
-        if (view != history[g][0].view) begin
-          history[g][0] <= '{view: view, tick: tick[HistoryTickW-1:0], old: 1'b0};
+        if (history_shift[g]) begin
+          history[g][0] <= '{view: view_now[g], tick: tick[HistoryTickW-1:0], old: 1'b0};
           for (int k = 1; k < HistoryDepth; k++) begin
             history[g][k] <= aged[k-1];
           end
@@ -303,13 +314,16 @@ module bf_psfp_gates
   end
 
   // ---------------------------------------------------------------------
-  // Cycle 0: what a frame of this capture tick saw at every gate
+  // Cycle 0: capture tick against every change
   // ---------------------------------------------------------------------
 
-  logic [GATES-1:0] open1;
-  logic [GATES-1:0] counts1;
-  logic [GATES-1:0] ipv_valid1;
-  logic [2:0] ipv1[GATES];
+  // A change counts when it is at or before the capture, or old. The change
+  // that the history takes in at this edge carries the present tick.
+  logic [GATES-1:0][HistoryDepth-1:0] early1;
+  view_t [GATES-1:0] oldest1;
+  logic [GATES-1:0] in_entry1;
+  control_t control1[GATES];
+  logic probe_recent1;
   logic probe_recent;
   tick_t probe_age;
 
@@ -317,37 +331,69 @@ module bf_psfp_gates
   assign probe_recent = probe_age < OldAge;
 
   always_ff @(posedge clk) begin
+    probe_recent1 <= probe_recent;
     for (int g = 0; g < GATES; g++) begin
+      logic [HistoryDepth-1:0] early;
+      logic [HistoryTickW-1:0] to_now;
       tick_t since_entry;
-      view_t arrival;
-      since_entry = probe_tick - entry_tick[g];
+      for (int k = 0; k < HistoryDepth; k++) begin
+        logic [HistoryTickW-1:0] distance;
+        distance = probe_tick[HistoryTickW-1:0] - history[g][k].tick;
+        early[k] = history[g][k].old || !distance[HistoryTickW-1];
+      end
+      to_now = probe_tick[HistoryTickW-1:0] - tick[HistoryTickW-1:0];
+      if (history_shift[g]) begin
+        early1[g] <= {early[HistoryDepth-2:0], !to_now[HistoryTickW-1]};
+      end else begin
+        early1[g] <= early;
+      end
 
-      // Newest change at or before the capture, else the oldest kept
-      arrival = history[g][HistoryDepth-1].view;
-      if (probe_recent) begin
+      // The oldest change stands in when none of the kept ones is early
+      // enough, also the one that the shift drops at this edge
+      oldest1[g] <= history[g][HistoryDepth-1].view;
+      since_entry = probe_tick - entry_tick[g];
+      in_entry1[g] <= !since_entry[TickW-1];
+      control1[g]  <= control[g];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Cycle 1: what a frame of this capture tick saw at every gate
+  // ---------------------------------------------------------------------
+
+  logic [GATES-1:0] open1;
+  logic [GATES-1:0] counts1;
+  logic [GATES-1:0] ipv_valid1;
+  logic [2:0] ipv1[GATES];
+
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      view_t arrival;
+
+      // Newest change at or before the capture
+      arrival = oldest1[g];
+      if (probe_recent1) begin
         for (int k = HistoryDepth - 1; k >= 0; k--) begin
-          logic [HistoryTickW-1:0] distance;
-          distance = probe_tick[HistoryTickW-1:0] - history[g][k].tick;
-          if (history[g][k].old || !distance[HistoryTickW-1]) begin
+          if (early1[g][k]) begin
             arrival = history[g][k].view;
           end
         end
       end
 
-      if (!control[g].enable) begin
-        open1[g]      <= 1'b1;
-        ipv_valid1[g] <= 1'b0;
-        counts1[g]    <= 1'b0;
+      if (!control1[g].enable) begin
+        open1[g]      = 1'b1;
+        ipv_valid1[g] = 1'b0;
+        counts1[g]    = 1'b0;
       end else if (!arrival.running) begin
-        open1[g]      <= control[g].admin_open;
-        ipv_valid1[g] <= 1'b0;
-        counts1[g]    <= 1'b0;
+        open1[g]      = control1[g].admin_open;
+        ipv_valid1[g] = 1'b0;
+        counts1[g]    = 1'b0;
       end else begin
-        open1[g]      <= arrival.open;
-        ipv_valid1[g] <= arrival.ipv_valid;
-        counts1[g]    <= !since_entry[TickW-1];
+        open1[g]      = arrival.open;
+        ipv_valid1[g] = arrival.ipv_valid;
+        counts1[g]    = in_entry1[g];
       end
-      ipv1[g] <= arrival.ipv;
+      ipv1[g] = arrival.ipv;
     end
   end
 
