@@ -212,6 +212,17 @@ character, the CRC so far as a stomped FCS and the terminate. The rest of that
 frame is read and discarded when it arrives, and ``CNT_TX_UNDERRUN`` is
 counted.
 
+``xgmii_txd`` and ``xgmii_txc`` come straight from the output register of
+``bf_mac_tx``, with no logic between the flop and the port. The SDC asks for
+a maximum output delay of 2,000 ps and a minimum of -200 ps on these ports
+(Synthesis and timing, Constraints). The Interface document gives no XGMII
+pin timing, so these figures are the flow's and not the specification's. A
+minimum of -200 ps means the data must not change until 200 ps after the
+clock edge, which is more than the clock-to-output delay of a flop. Before
+placement the outputs therefore fail hold by 112 ps at the slow corner and
+157 ps at the fast corner. We rely on the hold repair of the layout flow,
+which inserts delay buffers on these nets, and do not add delay in the RTL.
+
 Transmit capture
 ----------------
 
@@ -595,8 +606,15 @@ beat that reaches the limit and the rest dropped). A last beat with
 ``bf_mac_host_tx`` sends frame records from ``tx[16]`` and timestamp records
 from ``txts`` on ``m_axis``. At a record boundary a waiting timestamp record
 goes first unless the last record was one, so neither kind starves. The
-output register holds a beat while ``m_axis_tready`` is low, and
-``tx[16].ready`` and ``txts.ready`` follow it.
+output register holds a beat while ``m_axis_tready`` is low, and the
+adapter's frame and timestamp ready follow it within the cycle. Its frame
+ready also depends on the sop of the word offered, because a word without
+sop outside a record is dropped at once. So that neither ``m_axis_tready``
+nor ``tx[16].valid`` reaches a ready output of the unit in the same cycle,
+``bf_mac`` puts a skid buffer (``bf_skid``) on each of the two inputs of
+``bf_mac_host_tx``. ``tx[16].ready`` and ``txts.ready`` are then flops that
+are set while the spare register is empty. An empty skid buffer passes the
+word straight through, so the host records gain no cycle.
 
 Counters
 --------
@@ -619,6 +637,18 @@ first) takes any cycle whose scanned pair is zero, and after waiting one
 cycle it takes the scan's cycle, which then stands still. Without hold the
 scan runs exactly as above. ``make unit-mac_cnt_hold`` measures at most 22
 cycles from a rise to its event with every pair busy.
+
+The hold turn must not wait for the scanned total to be read and compared
+with zero before the visited total is read, because two 234-to-1
+multiplexers of 16-bit totals in series do not fit one core cycle. Each accumulator therefore
+has a flag that is set exactly while it is not zero. It is set by any
+non-zero increment and cleared with the accumulator when a visit finds no
+increment. The accumulators never wrap, so the flag matches the total. The
+turn is decided from the flags of the scanned pair and of the hold pairs,
+while the scanned total and the lowest waiting hold total are read in
+parallel, and the turn picks one of the two in the last step.
+``bf_mac_cnt_chk`` asserts that every flag equals its accumulator's
+non-zero test.
 
 .. list-table::
    :header-rows: 1

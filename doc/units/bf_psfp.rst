@@ -21,11 +21,12 @@ pattern:
    * - cycle
      - step
    * - 0
-     - read the filter of the handle (or of the management index), work out
-       what the frame's capture tick sees at every stream gate
+     - read the filter of the handle (or of the management index), compare
+       the frame's capture tick with every change kept by every stream gate
    * - 1
-     - filter, gate and known-length SDU decision, read the meter named by the
-       filter, start a stream gate list command
+     - pick what the capture tick saw at every stream gate, filter, gate and
+       known-length SDU decision, read the meter named by the filter, start a
+       stream gate list command
    * - 2
      - write the filter when it changed, take the meter entry and the
        elapsed ticks dt
@@ -60,11 +61,11 @@ Stream gates
 ``bf_gate_engine`` of 16 entries, the engine that also runs the transmission
 gates. An engine entry carries 37 state bits: open, the IPV with its valid
 bit, and the 32-bit octet budget, so the IPV and the budget swap with the
-lists like the gate state does. Beside each engine we keep a change history,
-and in cycle 0 we look up in every gate's history what a frame of the
-entering beat's capture tick saw. Cycle 1 then selects the filter's gate and
-compares the octets left with L, which keeps the cycle short enough for the
-filter forwarding ahead of it. The octets left are reloaded from the
+lists like the gate state does. Beside each engine we keep a change history.
+In cycle 0 the entering beat's capture tick is compared with every change of
+every gate, and in cycle 1 each gate picks the change that the capture tick
+saw while the filter is read, and the filter's gate is selected and the
+octets left are compared with L. The octets left are reloaded from the
 engine's states when its entry tick moves, and a passing frame takes L in
 the cycle of its check. The entry tick is needed beside the history because
 a one-entry list, or a cycle shorter than entry 0, restarts its entry
@@ -88,7 +89,23 @@ the first configuration change every frame sees the admin state.
 The lookup takes, for every gate, the newest record that is old or whose
 tick is at or before the capture tick (the sign of the 16-bit difference).
 When no record qualifies, or the frame's capture is 2\ :sup:`14` ticks or
-more in the past, the oldest record is used. An age sweep visits one gate
+more in the past, the oldest record is used.
+
+The lookup is split over two cycles, because the 384 subtractions, the
+choice of the newest qualifying record and the gate select do not fit one
+core cycle behind the capture tick at the unit's input. In cycle 0 we only
+compute one bit per record (old, or at or before the capture) and register
+it with the oldest record's view and the sign of the capture tick minus the
+entry tick. The history can take in a change at the same edge. The
+registered bits are then shifted the same way as the records, and the bit
+of the new record in front is the sign of the capture tick minus the
+present tick, so each bit still belongs to its record in cycle 1. The
+oldest record registered in cycle 0 stands in when no bit is set, also when
+the shift has just dropped it. The result is the same as a lookup of the
+whole history in cycle 0. In cycle 1 each gate picks the newest record with
+its bit set, which takes only flops as inputs and runs beside the filter
+read, so the gate select behind the filter's gate number is no longer than
+before. An age sweep visits one gate
 per cycle and sets the old flag of every record that is 2\ :sup:`14` ticks
 or older. A record that is not old is therefore less than
 2\ :sup:`14` + 32 ticks old, and a frame that is looked up is less than
@@ -105,7 +122,9 @@ and a frame checked within 2.0 µs of its capture has at most 11 changes
 after its capture, which leaves the record at or before the capture in the
 history. A 1,518-byte frame alone takes 1.22 µs on the wire from its start
 character. The history adds 32 x 12 x 23 = 8,832 flops, 384 16-bit
-subtractions in the cycle-0 lookup and 12 in the age sweep. ``make
+subtractions in the cycle-0 compare and 12 in the age sweep. The split
+lookup registers 737 bits between its two cycles, against the 192 bits of
+gate results that the lookup in one cycle registered. ``make
 unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
 at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
 460 and 618 ticks before the check, and checks each against its model of the
