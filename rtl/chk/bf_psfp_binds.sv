@@ -25,6 +25,10 @@ bind bf_psfp_gates bf_psfp_gates_chk #(
     .clk         (clk),
     .rst         (rst),
     .tick        (tick),
+    .probe_tick  (probe_tick),
+    .check_valid (check_valid),
     .history_tick(history_tick),
-    .history_old (history_old)
+    .history_old (history_old),
+    .history_view(history_view),
+    .arrival     (arrival1)
 );

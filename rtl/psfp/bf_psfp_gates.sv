@@ -298,10 +298,11 @@ module bf_psfp_gates
     end
   end
 
-  // Ticks and old flags for the bound checker
+  // Records for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [HistoryTickW-1:0] history_tick[GATES] [HistoryDepth];
-  logic [HistoryDepth-1:0] history_old [GATES];
+  logic [ HistoryTickW-1:0] history_tick[GATES] [HistoryDepth];
+  logic [ HistoryDepth-1:0] history_old [GATES];
+  logic [$bits(view_t)-1:0] history_view[GATES] [HistoryDepth];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -309,6 +310,7 @@ module bf_psfp_gates
       for (int k = 0; k < HistoryDepth; k++) begin
         history_tick[g][k] = history[g][k].tick;
         history_old[g][k]  = history[g][k].old;
+        history_view[g][k] = history[g][k].view;
       end
     end
   end
@@ -361,39 +363,42 @@ module bf_psfp_gates
   // Cycle 1: what a frame of this capture tick saw at every gate
   // ---------------------------------------------------------------------
 
+  view_t [GATES-1:0] arrival1;
   logic [GATES-1:0] open1;
   logic [GATES-1:0] counts1;
   logic [GATES-1:0] ipv_valid1;
   logic [2:0] ipv1[GATES];
 
+  // Newest change at or before the capture
   always_comb begin
     for (int g = 0; g < GATES; g++) begin
-      view_t arrival;
-
-      // Newest change at or before the capture
-      arrival = oldest1[g];
+      arrival1[g] = oldest1[g];
       if (probe_recent1) begin
         for (int k = HistoryDepth - 1; k >= 0; k--) begin
           if (early1[g][k]) begin
-            arrival = history[g][k].view;
+            arrival1[g] = history[g][k].view;
           end
         end
       end
+    end
+  end
 
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
       if (!control1[g].enable) begin
         open1[g]      = 1'b1;
         ipv_valid1[g] = 1'b0;
         counts1[g]    = 1'b0;
-      end else if (!arrival.running) begin
+      end else if (!arrival1[g].running) begin
         open1[g]      = control1[g].admin_open;
         ipv_valid1[g] = 1'b0;
         counts1[g]    = 1'b0;
       end else begin
-        open1[g]      = arrival.open;
-        ipv_valid1[g] = arrival.ipv_valid;
+        open1[g]      = arrival1[g].open;
+        ipv_valid1[g] = arrival1[g].ipv_valid;
         counts1[g]    = in_entry1[g];
       end
-      ipv1[g] = arrival.ipv;
+      ipv1[g] = arrival1[g].ipv;
     end
   end
 
