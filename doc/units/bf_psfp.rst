@@ -101,8 +101,12 @@ registered bits are then shifted the same way as the records, and the bit
 of the new record in front is the sign of the capture tick minus the
 present tick, so each bit still belongs to its record in cycle 1. The
 oldest record registered in cycle 0 stands in when no bit is set, also when
-the shift has just dropped it. The result is the same as a lookup of the
-whole history in cycle 0. In cycle 1 each gate picks the newest record with
+the shift has just dropped it. For a capture tick before the present one,
+which every frame in the pipeline has, the result is the same as a lookup of
+the whole history in cycle 0, and ``bf_psfp_gates_chk`` asserts that for
+every checked frame by doing that lookup itself. A capture in the present
+cycle (which only a unit testbench can make) also sees a change recorded at
+that edge. In cycle 1 each gate picks the newest record with
 its bit set, which takes only flops as inputs and runs beside the filter
 read, so the gate select behind the filter's gate number is no longer than
 before. An age sweep visits one gate
