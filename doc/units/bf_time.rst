@@ -312,16 +312,16 @@ Hazards
 Timing
 ------
 
-In the full-size ``make synth`` of this release ``bf_time`` meets setup
-with 676 ps of slack at the slow corner on its worst path, which takes
-``txcap`` through 18 levels into the first stage of the transmit mapping. Hold fails by
-up to 17.4 ps (slow corner) and 7.9 ps (fast corner) at 21 flops that load a
-unit input (``txcap`` or a ``tsmap`` request) with no logic between. The
-unit is timed alone there, and its inputs get a minimum delay of 0 ps. In
-the whole design both inputs are driven from registers of other units (the
-capture merge of ``bf_mac`` and the first stage of stream identification in
-``bf_parse``), whose clock-to-output delay covers the hold time, and
-anything left is for the hold repair of the layout flow.
+In the full-size ``make synth`` of this release ``bf_time`` meets setup with
+676 ps of slack at the slow corner on its worst path, which takes ``txcap``
+through 18 levels into the first stage of the transmit mapping. Hold fails
+by up to 17.4 ps (slow corner) and 7.9 ps (fast corner) at 21 flops that
+load a unit input (``txcap`` or a ``tsmap`` request) with no logic between.
+The unit is timed alone there, and its inputs get a minimum delay of 0 ps.
+In the whole design both inputs are driven from registers of other units
+(the capture merge of ``bf_mac`` and the first stage of stream
+identification in ``bf_parse``), whose clock-to-output delay covers the hold
+time, and anything left is for the hold repair of the layout flow.
 
 Verification
 ------------
