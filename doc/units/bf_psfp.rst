@@ -21,11 +21,12 @@ pattern:
    * - cycle
      - step
    * - 0
-     - read the filter of the handle (or of the management index), work out
-       what the frame's capture tick sees at every stream gate
+     - read the filter of the handle (or of the management index), compare
+       the frame's capture tick with every change kept by every stream gate
    * - 1
-     - filter, gate and known-length SDU decision, read the meter named by the
-       filter, start a stream gate list command
+     - pick what the capture tick saw at every stream gate, filter, gate and
+       known-length SDU decision, read the meter named by the filter, start a
+       stream gate list command
    * - 2
      - write the filter when it changed, take the meter entry and the
        elapsed ticks dt
@@ -60,11 +61,11 @@ Stream gates
 ``bf_gate_engine`` of 16 entries, the engine that also runs the transmission
 gates. An engine entry carries 37 state bits: open, the IPV with its valid
 bit, and the 32-bit octet budget, so the IPV and the budget swap with the
-lists like the gate state does. Beside each engine we keep a change history,
-and in cycle 0 we look up in every gate's history what a frame of the
-entering beat's capture tick saw. Cycle 1 then selects the filter's gate and
-compares the octets left with L, which keeps the cycle short enough for the
-filter forwarding ahead of it. The octets left are reloaded from the
+lists like the gate state does. Beside each engine we keep a change history.
+In cycle 0 the entering beat's capture tick is compared with every change of
+every gate, and in cycle 1 each gate picks the change that the capture tick
+saw while the filter is read, and the filter's gate is selected and the
+octets left are compared with L. The octets left are reloaded from the
 engine's states when its entry tick moves, and a passing frame takes L in
 the cycle of its check. The entry tick is needed beside the history because
 a one-entry list, or a cycle shorter than entry 0, restarts its entry
@@ -88,7 +89,27 @@ the first configuration change every frame sees the admin state.
 The lookup takes, for every gate, the newest record that is old or whose
 tick is at or before the capture tick (the sign of the 16-bit difference).
 When no record qualifies, or the frame's capture is 2\ :sup:`14` ticks or
-more in the past, the oldest record is used. An age sweep visits one gate
+more in the past, the oldest record is used.
+
+The lookup is split over two cycles, because the 384 subtractions, the
+choice of the newest qualifying record and the gate select do not fit one
+core cycle behind the capture tick at the unit's input. In cycle 0 we only
+compute one bit per record (old, or at or before the capture) and register
+it with the oldest record's view and the sign of the capture tick minus the
+entry tick. The history can take in a change at the same edge. The
+registered bits are then shifted the same way as the records, and the bit
+of the new record in front is the sign of the capture tick minus the
+present tick, so each bit still belongs to its record in cycle 1. The
+oldest record registered in cycle 0 stands in when no bit is set, also when
+the shift has just dropped it. For a capture tick before the present one,
+which every frame in the pipeline has, the result is the same as a lookup of
+the whole history in cycle 0, and ``bf_psfp_gates_chk`` asserts that for
+every checked frame by doing that lookup itself. A capture in the present
+cycle (which only a unit testbench can make) also sees a change recorded at
+that edge. In cycle 1 each gate picks the newest record with
+its bit set, which takes only flops as inputs and runs beside the filter
+read, so the gate select behind the filter's gate number is no longer than
+before. An age sweep visits one gate
 per cycle and sets the old flag of every record that is 2\ :sup:`14` ticks
 or older. A record that is not old is therefore less than
 2\ :sup:`14` + 32 ticks old, and a frame that is looked up is less than
@@ -105,7 +126,9 @@ and a frame checked within 2.0 µs of its capture has at most 11 changes
 after its capture, which leaves the record at or before the capture in the
 history. A 1,518-byte frame alone takes 1.22 µs on the wire from its start
 character. The history adds 32 x 12 x 23 = 8,832 flops, 384 16-bit
-subtractions in the cycle-0 lookup and 12 in the age sweep. ``make
+subtractions in the cycle-0 compare and 12 in the age sweep. The split
+lookup registers 737 bits between its two cycles, against the 192 bits of
+gate results that the lookup in one cycle registered. ``make
 unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
 at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
 460 and 618 ticks before the check, and checks each against its model of the
@@ -154,6 +177,13 @@ two lists of 16 entries of 71 bits in flip-flops (72,704 bits for all 32,
 each list RAM being below the macro size), and each has its own sequencer,
 planner and executor with 64-bit adds, compares and a three-deep change
 queue.
+
+The full-size ``make synth`` of the design just before the split lookup
+gives the same picture with the flow's cells. ``bf_psfp`` has 1,349,416
+standard cells. Each of the 32 gate engines has 21,798 cells and its
+executor 15,398 more, so the engines with their executors take 1,190,272
+cells (88 % of the unit),
+``bf_psfp_gates`` itself 134,672 and the rest of ``bf_psfp`` 24,472.
 
 The area stays for now. A shared engine would hold all lists in one RAM of
 1,024 entries, which maps to macros, and sequence the lists of all gates
