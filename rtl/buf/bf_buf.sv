@@ -49,6 +49,7 @@ module bf_buf
   cell_t alloc_cell;
   logic [NumCtx-1:0] cell_taken;
   logic [NumCtx-1:0] no_cell;
+  logic [NumCtx-1:0] cut_short;
   logic [NumCtx-1:0] write_ready;
   logic [NumCtx-1:0] write_first;
   cell_t write_addr[NumCtx];
@@ -184,6 +185,7 @@ module bf_buf
         .head(ctxhead.head[ctx]),
         .head_valid(ctxhead.head_valid[ctx]),
         .no_cell(no_cell[ctx]),
+        .cut_short(cut_short[ctx]),
         .alloc_request(alloc_request[ctx]),
         .alloc_urgent(alloc_urgent[ctx]),
         .alloc_grant(alloc_grant[ctx]),
@@ -593,6 +595,7 @@ module bf_buf
       .high_water_clear(high_water_clear),
       .ct_start_cells(ct_start_cells),
       .no_cell(no_cell),
+      .cut_short(cut_short),
       .tx_discard(tx_discard),
       .bad_frame(bad_frame),
       .bad_frame_ctx(bad_frame_ctx),

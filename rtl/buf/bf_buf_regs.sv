@@ -24,6 +24,7 @@ module bf_buf_regs
 
     // Drop events
     input logic [NumCtx-1:0] no_cell,
+    input logic [NumCtx-1:0] cut_short,
     input logic [NumEgCtx-1:0] tx_discard,
     input logic bad_frame,
     input ctx_t bad_frame_ctx,
@@ -34,7 +35,7 @@ module bf_buf_regs
     output logic [15:0] cnt_amount
 );
 
-  localparam int Sources = 3 * NumDest;
+  localparam int Sources = 4 * NumDest;
   localparam int AccW = 8;
   localparam logic [15:0] AddrFree = 16'h0000;
   localparam logic [15:0] AddrInUse = 16'h0004;
@@ -97,7 +98,7 @@ module bf_buf_regs
     end
   end
 
-  // Drop events per port and host, collected and sent one per cycle
+  // Drop and truncation events per port and host, sent one per cycle
   always_comb begin
     for (int source = 0; source < Sources; source++) begin
       added[source] = '0;
@@ -105,9 +106,11 @@ module bf_buf_regs
     for (int port = 0; port < NumPorts; port++) begin
       added[port] = 2'(no_cell[2*port]) + 2'(no_cell[2*port+1]);
       added[NumDest+port] = 2'(tx_discard[2*port]) + 2'(tx_discard[2*port+1]);
+      added[3*NumDest+port] = 2'(cut_short[2*port]) + 2'(cut_short[2*port+1]);
     end
     added[HostDest] = 2'(no_cell[HostCtx]);
     added[NumDest+HostDest] = 2'(tx_discard[HostCtx]);
+    added[3*NumDest+HostDest] = 2'(cut_short[HostCtx]);
     if (bad_frame) begin
       if (bad_frame_ctx == ctx_t'(HostCtx)) begin
         added[2*NumDest+HostDest] = 2'd1;
@@ -156,9 +159,12 @@ module bf_buf_regs
     end else if (offset < 16'(2 * NumDest)) begin
       cnt_counter <= CNT_DROP_TX_RESET;
       cnt_index   <= StreamW'(offset - 16'(NumDest));
-    end else begin
+    end else if (offset < 16'(3 * NumDest)) begin
       cnt_counter <= CNT_DROP_BAD_FRAME;
       cnt_index   <= StreamW'(offset - 16'(2 * NumDest));
+    end else begin
+      cnt_counter <= CNT_RX_TRUNCATED;
+      cnt_index   <= StreamW'(offset - 16'(3 * NumDest));
     end
   end
 

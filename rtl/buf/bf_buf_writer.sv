@@ -26,6 +26,7 @@ module bf_buf_writer
     output cell_t head,
     output logic  head_valid,
     output logic  no_cell,
+    output logic  cut_short,
 
     // Pre-allocation
     output logic  alloc_request,
@@ -115,12 +116,14 @@ module bf_buf_writer
 
   logic in_frame;
   logic discarding;
+  logic starved;
   cell_t last_written;
 
   logic word;
   logic start_ok;
   logic continue_ok;
   logic need_cell;
+  logic cell_short;
   logic open_violation;
   logic [FrameSlots-1:0] violation;
   logic take_pre;
@@ -128,6 +131,8 @@ module bf_buf_writer
   logic [LenW:0] grown_len;
   logic [FrameSlots-1:0] claim_hit;
   logic retiring;
+  logic starve_now;
+  logic end_good;
 
   function automatic logic [StageW-1:0] stage_inc(logic [StageW-1:0] index);
     return index == StageW'(StageCells - 1) ? '0 : index + 1'b1;
@@ -159,12 +164,19 @@ module bf_buf_writer
   assign open_violation = in_frame && violation[record_open];
   assign grown_len = {1'b0, open_len} + (LenW + 1)'(rx_nbytes);
   assign need_cell = entry[entry_current].words == WordCountW'(WordsPerCell);
-  assign continue_ok = pre_count != '0 && entry_count != (StageW + 1)'(StageCells) &&
-      grown_len <= (LenW + 1)'(MaxFrameLenLimit);
+  assign cell_short = pre_count == '0 || entry_count == (StageW + 1)'(StageCells);
+  assign continue_ok = !cell_short && grown_len <= (LenW + 1)'(MaxFrameLenLimit);
   assign take_pre = (rx_valid && rx_sop && !in_frame && !discarding && start_ok) ||
       (word && !open_violation && need_cell && continue_ok);
   assign cell_taken = take_pre;
   assign no_cell = rx_valid && rx_sop && !in_frame && !discarding && !start_ok;
+
+  // A frame cut for want of a cell counts once its wire end shows it good. A
+  // frame that ends bad is counted by the MAC under its own error instead,
+  // so no frame counts twice among the receive errors.
+  assign starve_now = word && !open_violation && need_cell && cell_short;
+  assign end_good = rx_valid && !rx_sop && rx_eop && rx_good(rx_status);
+  assign cut_short = end_good && (starve_now || (discarding && starved));
 
   // Write side
   assign write_ready = entry[entry_read].valid &&
@@ -221,6 +233,7 @@ module bf_buf_writer
       record_open <= '0;
       in_frame <= 1'b0;
       discarding <= 1'b0;
+      starved <= 1'b0;
       sdu_pending <= 1'b0;
       progress_valid <= 1'b0;
       done_valid <= 1'b0;
@@ -305,6 +318,7 @@ module bf_buf_writer
           record[record_open].truncated <= 1'b1;
           in_frame <= 1'b0;
           discarding <= !rx_eop;
+          starved <= !rx_eop && cell_short;
         end else begin
           if (need_cell) begin
             entry[entry_current].next <= pre_cell[0];
@@ -338,6 +352,7 @@ module bf_buf_writer
         end
       end else if (rx_valid && !rx_sop && discarding && rx_eop) begin
         discarding <= 1'b0;
+        starved <= 1'b0;
       end
 
       // Cell write

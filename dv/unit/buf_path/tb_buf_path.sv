@@ -190,6 +190,7 @@ module tb_buf_path;
     int refs;
     int ct_started_early;
     int lane;
+    bit length_seen;
   endclass
 
   frame_c frames[$];
@@ -251,6 +252,10 @@ module tb_buf_path;
     int pick;
     pick = $urandom_range(0, 99);
     if (pick < 6) f.fcs_bad = 1'b1;
+
+    // Half of port 2's frames end bad while the buffer runs out, so that some
+    // frame is cut for want of a cell and then fails its FCS
+    if (exhaustion && f.port == 2 && pick >= 50) f.fcs_bad = 1'b1;
     for (int p = 0; p < TestPorts; p++) begin
       if ($urandom_range(0, 2) == 0) f.dest[p] = 1'b1;
     end
@@ -415,6 +420,7 @@ module tb_buf_path;
   bit copy_tx_down[NumEgCtx][$];
   int free_queue[$];
   int tx_reset_expected[NumDest];
+  int truncated_expected[NumDest];
   int bad_frame_descs[NumDest];
   int desc_count = 0;
   int eof_count = 0;
@@ -424,6 +430,7 @@ module tb_buf_path;
   int ct_no_copy_release = 0;
   int tx_down_during_write = 0;
   int cut_frames = 0;
+  int cut_bad_frames = 0;
   int sdu_ended = 0;
   int sdu_unended = 0;
   int stomped = 0;
@@ -468,6 +475,17 @@ module tb_buf_path;
 
   function automatic int port_index(int ctx);
     return ctx == HostCtx ? HostDest : ctx / 2;
+  endfunction
+
+  // A frame stored shorter than sent was cut for want of a cell, unless its
+  // maximum SDU cut it while open. Only a frame that ended good on the wire
+  // counts in CNT_RX_TRUNCATED, whatever its lookup decided.
+  function automatic void note_length(frame_c f, int len, bit ended);
+    if (f.length_seen) return;
+    f.length_seen = 1'b1;
+    if (len >= f.len || (f.exp_sdu && !ended)) return;
+    if (f.fcs_bad) cut_bad_frames++;
+    else truncated_expected[port_index(f.ctx)]++;
   endfunction
 
   function automatic void drop_ref(frame_c f, string why);
@@ -580,6 +598,7 @@ module tb_buf_path;
             report_error($sformatf("frame %0d: open frame descriptor changed", f.id));
           end
           if (d.reason == DROP_BAD_FRAME) bad_frame_descs[port_index(f.ctx)]++;
+          if (!d.writer_ref) note_length(f, int'(d.len), 1'b1);
           if (d.writer_ref && f.exp_sdu) sdu_unended++;
           if (d.writer_ref && f.ct_cand && d.dest == '0) ct_no_copy_release++;
 
@@ -626,6 +645,7 @@ module tb_buf_path;
             report_error($sformatf("frame %0d: release cell count", f.id));
           if (f.drop == DROP_NONE)
             check_result(f, eof.eof.good, int'(eof.eof.len), 1'b0, "release");
+          note_length(f, int'(eof.eof.len), 1'b0);
           drop_ref(f, "release");
         end
       end
@@ -832,6 +852,7 @@ module tb_buf_path;
 
   int cnt_no_cell  [NumDest];
   int cnt_tx_reset [NumDest];
+  int cnt_truncated[NumDest];
   int cnt_bad_frame[NumDest];
 
   always @(posedge clk) begin
@@ -840,6 +861,7 @@ module tb_buf_path;
         CNT_DROP_NO_CELL: cnt_no_cell[int'(cnt.index)] += int'(cnt.amount);
         CNT_DROP_TX_RESET: cnt_tx_reset[int'(cnt.index)] += int'(cnt.amount);
         CNT_DROP_BAD_FRAME: cnt_bad_frame[int'(cnt.index)] += int'(cnt.amount);
+        CNT_RX_TRUNCATED: cnt_truncated[int'(cnt.index)] += int'(cnt.amount);
         default: report_error($sformatf("unexpected counter code %0d", cnt.counter));
       endcase
     end
@@ -885,6 +907,13 @@ module tb_buf_path;
         report_error($sformatf("tx reset count of port %0d", p));
       if (cnt_bad_frame[p] != bad_frame_descs[p])
         report_error($sformatf("bad frame count of port %0d", p));
+      if (cnt_truncated[p] != truncated_expected[p])
+        report_error($sformatf(
+                     "truncated count of port %0d is %0d, expected %0d",
+                     p,
+                     cnt_truncated[p],
+                     truncated_expected[p]
+                     ));
     end
   endtask
 
@@ -921,9 +950,11 @@ module tb_buf_path;
     for (int d = 0; d < NumDest; d++) begin
       no_cell_expected[d] = 0;
       tx_reset_expected[d] = 0;
+      truncated_expected[d] = 0;
       bad_frame_descs[d] = 0;
       cnt_no_cell[d] = 0;
       cnt_tx_reset[d] = 0;
+      cnt_truncated[d] = 0;
       cnt_bad_frame[d] = 0;
     end
     mgmt_seen = mgmt_sent;
@@ -1182,6 +1213,12 @@ module tb_buf_path;
     if (err || rdata != 0) report_error("high-water mark not cleared");
     if (cnt_no_cell[0] + cnt_no_cell[1] + cnt_no_cell[2] == 0)
       report_error("no frame dropped for no cell");
+    $display("cut for want of a cell: %0d good on the wire, %0d bad",
+             truncated_expected[0] + truncated_expected[1] + truncated_expected[2], cut_bad_frames);
+    if (truncated_expected[0] + truncated_expected[1] + truncated_expected[2] == 0)
+      report_error("no good frame cut for want of a cell");
+    if (cut_bad_frames == 0) report_error("no bad frame cut for want of a cell");
+    check_counters();
 
     // Short frames after the buffer has been through its free lists
     fork
