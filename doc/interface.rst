@@ -175,7 +175,13 @@ dequeued before the FIFO handshake ends.
        port p: the frame cut on the wire, the frames in the port's transmit
        FIFOs, the frame being written to them, and every copy dequeued for
        port p until the transmit domain is out of reset and its FIFOs have
-       completed their reset handshake.
+       completed their reset handshake. A copy counts also when its frame
+       has ended bad or ends bad later. Selection of port p goes on by the
+       Scheduling rules meanwhile, and a discarded copy adds to ``B`` and
+       is charged to its shaper like a sent one, so gates, guard band and
+       shapers pace the discards as they pace transmission. Without an
+       operational list or a shaper, copies are discarded as fast as the
+       contexts select.
      - Transmission resumes with the next queued frame, which starts with a
        full preamble.
    * - core reset
@@ -216,25 +222,43 @@ register has held.
      - a preemptable frame keeps the ``addFragSize`` it started with for all
        of its fragments. The verify time is taken when a verify is sent.
 
-A value takes effect at the XGMII side within 16 cycles of that side's clock
-(102.4 ns) after the write response. A frame whose start character (or SMD-S)
-is on the XGMII pins 16 cycles or more after the write response is handled
-with the new value. A receive frame whose start character came 4 receive
-cycles or more before the write response, and a transmit frame that started
-on ``xgmii_txd`` before it, is handled with the old value. A frame between
-these bounds gets one of the two. Several writes within the bound may skip
-the values in between, but the copy always ends with the last value
-written. Changes of preemption enable and verify enable take effect within
-the same bound and then follow the rules of Frame preemption.
+The bounds below count rising edges of the clock of the copy's side
+(``xgmii_rx_clk[p]`` or ``xgmii_tx_clk[p]``). A frame is placed at the edge
+at which the word holding its start character (or SMD-S) is presented on
+``xgmii_rxd``, or is on ``xgmii_txd`` to be sampled, as for timestamps. A
+write is placed at the rising edge of ``clk_core`` that begins the first
+cycle in which ``s_axil_bvalid`` is high for it, whether or not
+``s_axil_bready`` is high in that cycle. A reset ends at the first rising
+edge of its own clock at which it is low.
 
-A reset of one side leaves the other side's copy untouched:
+.. list-table::
+   :header-rows: 1
 
-* A receive or transmit reset of port p keeps that side's copies. A value
-  written during the reset, or not yet loaded when it began, is loaded
-  within 32 cycles after the reset ends.
-* A core reset returns the registers to their reset values. The XGMII copies
-  keep the values from before the reset until the reset values are loaded,
-  within 24 XGMII cycles (153.6 ns) after the core reset ends.
+   * - frame placed
+     - handled with
+   * - at the 16th edge after the write or later, at the 32nd edge or later
+       after the end of the last reset of its own side, and at the 24th
+       edge or later after the end of the last core reset
+     - the written value, or that of a later write
+   * - receive: at the 4th edge before the write or earlier. Transmit:
+       before the write.
+     - the value from before the write
+   * - otherwise
+     - either of the two
+
+For example, with receive edges at 0.8 ns, 7.2 ns, 13.6 ns and so on, and a
+write placed at 100 ns long after any reset, a receive frame placed at
+199.2 ns or later takes the new value, one placed at 77.6 ns or earlier the
+old one, and one placed from 84.0 to 192.8 ns either. Several writes within 16 edges may skip the values in between, but
+the copy always ends with the last value written. Changes of preemption
+enable and verify enable take effect within the same bounds and then follow
+the rules of Frame preemption.
+
+A receive or transmit reset of port p keeps that side's copies, and a value
+written during the reset reaches the copy after it, within the 32 edges of
+the first row. A core reset returns the registers to their reset values as
+if they were written when the core reset ends, with 24 edges in place of
+16. Until then the XGMII copies keep the values from before the core reset.
 
 ``PORT_CTRL[p]`` bit 0 (receive enable) is a single bit and crosses to
 ``xgmii_rx_clk[p]`` through a two-flop synchronizer on its own.
@@ -629,6 +653,16 @@ minimum of 0 gives the class no guaranteed cells, so it takes only shared
 cells under its maximum. A class maximum of 0 leaves it only its minimum, and
 with both at 0 every copy of the class is refused and counted. A minimum above
 the maximum is allowed, and then the minimum decides.
+
+Buffer cells. A frame takes its cells from the shared buffer as it is
+received, one 64-byte cell at a time, and every receive context keeps up to
+two free cells for its next frame. A frame that finds no cell for its first
+word is dropped whole (``CNT_DROP_NO_CELL``). A frame that finds no cell
+later is truncated after its last whole cell: copies that have not started
+are dropped, cut-through copies that have started end with a stomped FCS,
+and all of its cells are freed once its copies are done. For example, a
+1,476-byte cut-through frame that runs out of cells after 8 cells reaches
+its cut-through egress as 512 frame bytes and a stomped FCS.
 
 Stream policing
 ---------------

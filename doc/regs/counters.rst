@@ -86,7 +86,8 @@ copies to the host).
      - frames shorter than 64 bytes
    * - 6
      - ``CNT_RX_TRUNCATED``
-     - frames cut short by a receive reset or by a full buffer
+     - frames cut short by a receive reset, and frames received good but
+       truncated for want of a buffer cell (Forwarding)
    * - 7
      - ``CNT_TX_FRAMES``
      - frames whose terminate character reached XGMII, stomped ones included
@@ -133,8 +134,12 @@ copies to the host).
      - reserved, reads 0
 
 A bad received frame counts once in codes 2 to 6, under the first of
-truncated, XGMII error, oversize, runt and FCS error that applies. The merge
-sublayer codes are in Frame preemption.
+truncated, XGMII error, oversize, runt and FCS error that applies. Codes 0
+and 1 count what arrived on the wire, so a frame received good counts there
+also when it is dropped or truncated for want of a buffer cell. Such a
+truncated frame counts in ``CNT_RX_TRUNCATED`` as well, and one that turns
+out bad on the wire after it was truncated counts only under its own error
+above. The merge sublayer codes are in Frame preemption.
 
 The per-stream codes are listed below. Recovery counts per recovery
 instance, which is the handle.
