@@ -292,5 +292,5 @@ the top level. They are kept in the same form.
      - The receive context counts a frame it cut for want of a cell in
        ``CNT_RX_TRUNCATED`` when the frame ends good on the wire. One that
        ends bad counts only under its MAC error.
-     - ``make unit-buf_path`` (failed before the fix: 16 cuts, none
-       counted), ``make top-err_no_cell``.
+     - ``make unit-buf_path`` (failed before the fix: 14 good frames cut,
+       none counted), ``make top-err_no_cell``.
