@@ -10,7 +10,8 @@
 module bf_psfp
   import bf_pkg::*;
 #(
-    parameter int STREAMS = StreamsMax
+    parameter int STREAMS = StreamsMax,
+    parameter int STREAM_GATES = 32
 ) (
     input  logic           clk,
     input  logic           rst,
@@ -29,7 +30,7 @@ module bf_psfp
   localparam int AddrW = $clog2(STREAMS);
   localparam int ViolQueueDepth = 4;
   localparam int DelayStages = 3;
-  localparam int StreamGates = 32;
+  localparam int StreamGateW = $clog2(STREAM_GATES);
   localparam int StreamGateEntries = 16;
   localparam logic [15:0] RegStatus = 16'h0000;
 
@@ -354,7 +355,7 @@ module bf_psfp
   logic gate_reg_window;
 
   bf_psfp_gates #(
-      .GATES  (StreamGates),
+      .GATES  (STREAM_GATES),
       .ENTRIES(StreamGateEntries)
   ) u_gates (
       .clk(clk),
@@ -366,7 +367,7 @@ module bf_psfp
       .probe_tick(beat_in.beat.frame.cap.tick),
       .check_valid    (lookup_valid && lookup_op == OP_FRAME && entry.valid && !entry.blocked &&
                        entry.gate_enable),
-      .check_gate(entry.gate),
+      .check_gate(entry.gate[StreamGateW-1:0]),
       .check_len(meter_len),
       .check_drop(gate_drop),
       .check_ipv_valid(gate_ipv_valid),

@@ -9,7 +9,8 @@ module bf_bridge
   parameter int MAC_BUCKETS = MacBuckets,
   parameter int VLANS = VlansMax,
   parameter int SID_WAY_DEPTH = StreamIdWayDepth,
-  parameter int GCL_ENTRIES = GateListEntries
+  parameter int GCL_ENTRIES = GateListEntries,
+  parameter int STREAM_GATES = 32
 ) (
   input  logic                           clk_core,
   input  logic                           rst_core,
@@ -190,7 +191,8 @@ module bf_bridge
   );
 
   bf_psfp #(
-    .STREAMS (STREAMS)
+    .STREAMS      (STREAMS),
+    .STREAM_GATES (STREAM_GATES)
   ) u_psfp (
     .clk       (clk_core),
     .rst       (rst_core),
