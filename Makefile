@@ -11,7 +11,7 @@ TOP      := bf_bridge
 RTL_F    := rtl/bf_bridge.f
 # Reduced build used by lint and by synthesis trials
 SMALL_G  := CELLS=1024 QUEUE_ENTRIES=256 STREAMS=64 MAC_BUCKETS=64 VLANS=64 \
-            SID_WAY_DEPTH=64 GCL_ENTRIES=16
+            SID_WAY_DEPTH=64 GCL_ENTRIES=16 STREAM_GATES=2
 SMALL_VG := $(addprefix -G,$(SMALL_G))
 SMALL_SG := $(addprefix -G ,$(SMALL_G))
 
@@ -116,18 +116,21 @@ model:
 # Synthesis of the full-size design in the OpenROAD flow, one partition per
 # unique repeated module and unit, then timing unit by unit at the slow and
 # fast corners. The flow runs outside CI and needs FLOW_HOME.
-# SYNTH_SIZE=small synthesizes the reduced build into build/synth-small.
+# SYNTH_SIZE=small synthesizes the reduced build into build/synth-small, and
+# SYNTH_STOP=netlist ends the run once the netlist is written.
 SYNTH_SIZE  ?= full
 SYNTH_DIR   := $(abspath $(BUILD)/$(if $(filter small,$(SYNTH_SIZE)),synth-small,synth))
 SYNTH_CORES ?= 2
 SYNTH_JOBS  ?= 2
+SYNTH_STOP  ?=
+OPENROAD    ?= openroad
 OPENSTA     ?= sta
 
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
-	@SYNTH_DIR=$(SYNTH_DIR) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_CORES=$(SYNTH_CORES) \
+	@SYNTH_DIR=$(SYNTH_DIR) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_CORES=$(SYNTH_CORES) SYNTH_STOP=$(SYNTH_STOP) \
 	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
-	  OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
+	  OPENROAD=$(OPENROAD) OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
 
 # Gate-level run of the reduced-size netlist from make synth SYNTH_SIZE=small
 # in Icarus, as described under Gate-level in Synthesis and timing. Needs

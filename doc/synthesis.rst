@@ -8,7 +8,8 @@ slack of every clock at each corner, and the twenty worst paths. The flow
 reads ``syn/config.mk`` and ``syn/constraints.sdc`` and writes to
 ``build/synth/``. It needs ``FLOW_HOME`` to point at the flow and is not part
 of CI. ``make synth SYNTH_SIZE=small`` synthesizes the reduced build of
-``make lint`` into ``build/synth-small/`` instead.
+``make lint`` into ``build/synth-small/`` instead, and ``SYNTH_STOP=netlist``
+ends either run once the netlist is written, without timing or a result.
 
 Flow
 ----
@@ -47,16 +48,22 @@ partitions, one Yosys process each:
 5. The netlists are concatenated into ``1_2_yosys.v`` of the base variant.
    Every partition module is defined exactly once, since a black box is not
    written, and the netlist keeps the hierarchy of the partitions.
-6. OpenSTA times the netlist one unit at a time, at the slow (``WC``) and
-   the fast (``BC``) corner in separate runs, two units at once.
-   ``syn/timing.tcl`` writes the slacks, the total negative slack of each
-   clock and the worst paths of each run.
+6. Every unit is taken on its own with its child partitions. OpenROAD
+   builds its buffer trees (``syn/repair.tcl``, see Electrical repair
+   below), and OpenSTA times the repaired netlist at the slow (``WC``) and
+   the fast (``BC``) corner in separate runs. ``syn/timing.tcl`` writes the
+   slacks, the total negative slack of each clock and the worst paths of
+   each run. Units go largest first, ``SYNTH_TIMING_JOBS`` (2) at once, and
+   each holds 1 GB plus 6 KB per cell of ``SYNTH_TIMING_GB`` (12) until it
+   is done, so the largest unit runs beside small ones only.
 7. ``syn/report.py`` prints them with the cells of each partition, of each
-   unit (its partitions multiplied by their instance counts) and the macros
-   by kind. It fails when a report or a section is missing or incomplete,
-   when a line cannot be parsed, when the instance counts of the stitched
-   netlist differ from those of the split, when a clock has no timed path,
-   or when any slack is negative.
+   unit (its partitions multiplied by their instance counts), the macros by
+   kind and the buffers inserted per unit. It fails when a report or a
+   section is missing or incomplete, when a line cannot be parsed, when the
+   instance counts of the stitched netlist differ from those of the split,
+   when a unit has no repair report or no timing report at either corner,
+   when the repair left a slew, capacitance or fanout violation, when a
+   clock has no timed path, or when any slack is negative.
 
 The partitions depart from the stock flow, which synthesizes the whole
 design in one process. That process does not finish in reasonable time on
@@ -79,9 +86,10 @@ RAM read (16 x 576 bits) are flop arrays.
 
 The whole netlist cannot be timed in one OpenSTA run on the shared machine.
 At 4.75 million cells it would need about 14 GB, going by the 3 KB per cell
-that OpenSTA took on ``bf_csr`` alone, and a first attempt was stopped at
-11 GB before it had timed a path. Every unit is therefore linked and timed
-alone with its child partitions. The SDC then sees the unit's ports: ``clk`` is ``clk_core``,
+that OpenSTA took on ``bf_csr`` alone, and the repair about 28 GB at the
+6 KB per cell that OpenROAD took on ``bf_buf`` and ``bf_qm``. Every unit is
+therefore linked, repaired and timed alone with its child partitions. The
+SDC then sees the unit's ports: ``clk`` is ``clk_core``,
 the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
 every other input and output gets a maximum delay of half a core period
 (1,600 ps) and a minimum of 0. A path from one unit to another passes when
@@ -91,10 +99,31 @@ combinational path from a unit input to a unit output always fails this way.
 The top level itself holds a tie cell and two OR4 gates, which gather the
 units' ``init_busy`` flags, and these are not timed.
 
-Before placement the reset nets are single wires from the ports to every flop
-of their domain. Their delay is meaningless until the placer buffers them, so
-``syn/timing.tcl`` leaves out the paths that start at a reset port. Every
-other path is timed, including those of the clock crossings.
+Electrical repair
+~~~~~~~~~~~~~~~~~
+
+Yosys builds no buffer trees, so every net of the synthesized netlist is
+driven by a single gate, whatever its load. A write mask of the status RAM
+tiles in ``bf_buf`` drove 8,195 pins this way, and its slew and delay fell
+far outside the library tables, with a slack of -3,219,920 ps. Before timing
+we therefore run ``repair_design -pre_placement`` of OpenROAD on every unit
+at the slow corner, with the platform's don't-use cells. It builds buffer
+trees for slew, capacitance and fanout, as the flow does after global
+placement, but it sizes no gate for setup and runs no ``repair_timing``, so
+every path keeps the logic depth that synthesis gave it. Nothing is placed
+yet, so the nets have no wire load and the trees are sized for pin loads.
+The slacks are those of a netlist with ideal wires, and wire delay after
+placement comes on top. The logic levels of a path in the report leave out
+the inserted buffers, whose instances are named ``gain<n>``.
+
+Every flop has a synchronous reset, so a reset reaches the flops through
+their data pins like any other signal, and the netlist holds no flop with an
+asynchronous reset and no clock gate. ``syn/timing.tcl`` leaves out the paths
+that start at a reset port (``rst``, ``rst_core``, ``xgmii_rx_rst`` and
+``xgmii_tx_rst``), because a reset is distributed from its port by a tree
+that the placer builds, and the half-period budget of a unit port says
+nothing about it. Every other path is timed, including those of the clock
+crossings.
 
 Constraints
 -----------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cells per unit, macros per kind and slack per clock from make synth."""
+"""Cells per unit, macros per kind, repair buffers and slack per clock from make synth."""
 
 import argparse
 import re
@@ -14,6 +14,7 @@ CROSSINGS = re.compile(r"^crossings (\d+) (\d+) (\d+)$")
 TNS = re.compile(r"^tns (WC|BC) (setup|hold) (\S+) (-?[\d.]+) (\d+)$")
 VIA = re.compile(r"^via (\d+) (\S+)$")
 PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
+REPAIR = re.compile(r"^(\S+) repair (\d+) (\d+) (\d+) (\d+) (\d+)$")
 CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
               "processes", "cells", "submodules"}
 
@@ -67,6 +68,9 @@ def main():
     parser.add_argument("--timing", required=True, nargs="+",
                         help="timing reports of syn/timing.tcl, every unit at WC and BC")
     parser.add_argument("--stats", required=True, help="flow reports folder with part_<name>")
+    parser.add_argument("--units", required=True, help="unit list of the split step")
+    parser.add_argument("--repair", required=True, nargs="+",
+                        help="repair reports of syn/repair.tcl, one per unit")
     args = parser.parse_args()
 
     # Partitions: name, instances in the design, RTLIL lines, first instance
@@ -126,6 +130,32 @@ def main():
     print()
     for kind in sorted(macros):
         print(f"macros {kind}: {macros[kind]}")
+    print()
+
+    # Buffers of the electrical repair, and the violations it left
+    unit_names = [line.split()[0] for line in read(args.units) if line.strip()]
+    repaired = {}
+    for source in args.repair:
+        lines = read(source)
+        match = REPAIR.match(lines[0]) if len(lines) == 1 else None
+        if not match:
+            fail(f"unparsed repair report {source}")
+        repaired[match.group(1)] = tuple(int(group) for group in match.groups()[1:])
+    for unit in unit_names:
+        if unit not in repaired:
+            fail(f"no repair report for {unit}")
+        for corner in ("WC", "BC"):
+            if not any(source.endswith(f"/{unit}_{corner}.rpt") for source in args.timing):
+                fail(f"no timing report for {unit} at {corner}")
+    print("repair buffers per unit, and the slew, capacitance and fanout violations left:")
+    print(f"{'unit':<22} {'instances':>10} {'buffers':>8} {'slew':>5} {'cap':>5} {'fanout':>6}")
+    left = 0
+    for unit in unit_names:
+        before, after, slew, cap, fanout = repaired[unit]
+        left += slew + cap + fanout
+        print(f"{unit:<22} {before:>10} {after - before:>8} {slew:>5} {cap:>5} {fanout:>6}")
+    print(f"{'total':<22} {sum(entry[0] for entry in repaired.values()):>10} "
+          f"{sum(entry[1] - entry[0] for entry in repaired.values()):>8}")
     print()
 
     # Slack per clock and the worst paths, over the timing runs of all units
@@ -211,6 +241,8 @@ def main():
 
     if missing:
         fail(f"{missing} clock and corner checks found no path")
+    if left:
+        fail(f"{left} slew, capacitance or fanout violations left after the repair")
     if negative:
         fail(f"{len(negative)} clock and corner checks with negative slack")
     print("PASS synth")

@@ -4,8 +4,10 @@
 #
 # Environment: FLOW_HOME, SYNTH_DIR (work folder), SYNTH_JOBS (partitions
 # synthesized at once), SYNTH_MIN_FREE_GB (free memory needed to start one),
-# SYNTH_CORES, SYNTH_PARAMS (top-level parameters as
-# "NAME VALUE ...", empty for full size), OPENSTA, PYTHON.
+# SYNTH_TIMING_JOBS and SYNTH_TIMING_GB (units repaired and timed at once,
+# and the memory they may hold together), SYNTH_CORES, SYNTH_PARAMS
+# (top-level parameters as "NAME VALUE ...", empty for full size), SYNTH_STOP
+# (netlist to end after the stitch), OPENROAD, OPENSTA, PYTHON.
 set -u -o pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -14,7 +16,11 @@ root=$(cd "$here/.." && pwd)
 SYNTH_JOBS=${SYNTH_JOBS:-2}
 SYNTH_CORES=${SYNTH_CORES:-2}
 SYNTH_PARAMS=${SYNTH_PARAMS:-}
+SYNTH_STOP=${SYNTH_STOP:-}
 SYNTH_MIN_FREE_GB=${SYNTH_MIN_FREE_GB:-4}
+SYNTH_TIMING_JOBS=${SYNTH_TIMING_JOBS:-2}
+SYNTH_TIMING_GB=${SYNTH_TIMING_GB:-12}
+OPENROAD=${OPENROAD:-openroad}
 OPENSTA=${OPENSTA:-sta}
 PYTHON=${PYTHON:-python3}
 
@@ -29,12 +35,13 @@ fail() {
 stamp() {
   echo "$(date -u +%H:%M:%S) $*" | tee -a "$SYNTH_DIR/steps.log"
 }
-# On a shared machine a partition starts only once SYNTH_MIN_FREE_GB are free
+# On a shared machine a step starts only once its memory (SYNTH_MIN_FREE_GB
+# for a partition) is free
 wait_memory() {
-  local waited=0
-  while [ "$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)" -lt "${SYNTH_MIN_FREE_GB:-4}" ]; do
+  local need=${1:-${SYNTH_MIN_FREE_GB:-4}} waited=0
+  while [ "$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)" -lt "$need" ]; do
     if [ $waited -eq 0 ]; then
-      stamp "  waiting for ${SYNTH_MIN_FREE_GB:-4} GB of free memory"
+      stamp "  waiting for $need GB of free memory"
     fi
     waited=1
     sleep 10
@@ -101,36 +108,97 @@ for name in $names; do
   cat "$results/part_$name/1_2_yosys.v" >> "$netlist"
 done
 cp "$root/syn/constraints.sdc" "$results/base/1_2_yosys.sdc"
+if [ "$SYNTH_STOP" = netlist ]; then
+  stamp "netlist written, repair, timing and report not run (SYNTH_STOP=netlist)"
+  exit 0
+fi
 
-# 5. Static timing, unit by unit and one corner at a time, two units at
-# once. The whole netlist, near five million cells, needs more memory in
-# OpenSTA than the machine can spare, so every unit is linked on its own and
-# a path between two units is checked against half a core period on each side.
-stamp "timing"
+# 5. Electrical repair and static timing, unit by unit. The whole netlist,
+# near five million cells, needs more memory than the machine can spare, so
+# every unit is linked on its own and a path between two units is checked
+# against half a core period on each side. OpenROAD first builds the buffer
+# trees of the unit at the slow corner, then OpenSTA times the repaired
+# netlist at each corner.
+stamp "repair and timing"
 for corner in WC BC; do
   flow_make print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p" > "$SYNTH_DIR/libs_$corner"
 done
+for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do
+  flow_make print-$name | sed -n "s/^$name: //p"
+done | tr '\n' ' ' > "$SYNTH_DIR/lefs"
+flow_make print-DONT_USE_CELLS | sed -n "s/^DONT_USE_CELLS: //p" > "$SYNTH_DIR/dont_use"
+for list in libs_WC libs_BC lefs dont_use; do
+  [ -n "$(tr -d ' ' < "$SYNTH_DIR/$list")" ] || fail "the flow gave no $list"
+done
 mkdir -p "$SYNTH_DIR/timing"
-rm -f "$SYNTH_DIR"/timing/*.rpt
-export OPENSTA here
-# shellcheck disable=SC2016
-cut -d' ' -f1 "$SYNTH_DIR/units.txt" | xargs -P 2 -I{} bash -c '
-  set -o pipefail
-  parts=$(grep "^{} " "$SYNTH_DIR/units.txt" | cut -d" " -f2-)
+rm -f "$SYNTH_DIR"/timing/*.rpt "$SYNTH_DIR"/timing/*.repair
+
+time_unit() {
+  local unit=$1 parts top corner
+  parts=$(grep "^$unit " "$SYNTH_DIR/units.txt" | cut -d' ' -f2-)
   top=${parts%% *}
   for name in $parts; do
     cat "$results/part_$name/1_2_yosys.v"
-  done > "$SYNTH_DIR/timing/{}.v"
+  done > "$SYNTH_DIR/timing/$unit.v"
+
+  stamp "  $unit repair"
+  NETLIST=$SYNTH_DIR/timing/$unit.v TOP=$top SDC=$root/syn/constraints.sdc \
+    LEFS="$(cat "$SYNTH_DIR/lefs")" LIBS="$(cat "$SYNTH_DIR/libs_WC")" \
+    DONT_USE="$(cat "$SYNTH_DIR/dont_use")" OUTPUT=$SYNTH_DIR/timing/${unit}_repaired.v \
+    REPORT=$SYNTH_DIR/timing/$unit.repair.new \
+    "$OPENROAD" -no_splash -exit "$here/repair.tcl" > "$SYNTH_DIR/timing/${unit}_repair.log" 2>&1 ||
+    { stamp "  FAILED repair of $unit"; return 1; }
+  echo "$unit $(cat "$SYNTH_DIR/timing/$unit.repair.new")" > "$SYNTH_DIR/timing/$unit.repair"
+  rm -f "$SYNTH_DIR/timing/$unit.repair.new"
+
   for corner in WC BC; do
-    stamp "  {} $corner"
-    NETLIST=$SYNTH_DIR/timing/{}.v TOP=$top PREFIX={} SDC=$root/syn/constraints.sdc CORNER=$corner \
-      LIBS="$(cat "$SYNTH_DIR/libs_$corner")" REPORT=$SYNTH_DIR/timing/{}_$corner.rpt \
-      "$OPENSTA" -no_splash -exit "$here/timing.tcl" > "$SYNTH_DIR/timing/{}_$corner.log" 2>&1 ||
-      { stamp "  FAILED timing of {} at $corner"; exit 1; }
-  done'
-[ $? -eq 0 ] || fail "timing (see $SYNTH_DIR/steps.log)"
+    stamp "  $unit $corner"
+    NETLIST=$SYNTH_DIR/timing/${unit}_repaired.v TOP=$top PREFIX=$unit SDC=$root/syn/constraints.sdc \
+      CORNER=$corner LIBS="$(cat "$SYNTH_DIR/libs_$corner")" REPORT=$SYNTH_DIR/timing/${unit}_$corner.rpt \
+      "$OPENSTA" -no_splash -exit "$here/timing.tcl" > "$SYNTH_DIR/timing/${unit}_$corner.log" 2>&1 ||
+      { stamp "  FAILED timing of $unit at $corner"; return 1; }
+  done
+}
+
+# Units largest first. OpenROAD takes about 6 KB a cell and OpenSTA less,
+# so a unit holds 1 GB and 6 KB a cell of SYNTH_TIMING_GB until it is done,
+# and a small unit can run beside the largest.
+while read -r unit parts; do
+  cells=0
+  for name in $parts; do
+    copies=$(awk -v name="$name" '$1 == name {print $2}' "$SYNTH_DIR/parts.txt")
+    each=$(grep -c '_ASAP7_75t_\|fakeregfile_' "$results/part_$name/1_2_yosys.v")
+    cells=$((cells + copies * each))
+  done
+  echo "$cells $unit"
+done < "$SYNTH_DIR/units.txt" | sort -rn > "$SYNTH_DIR/timing/order.txt"
+
+declare -A holding=()
+committed=0
+failed=0
+finish_one() {
+  local done_pid
+  wait -n -p done_pid || failed=1
+  committed=$((committed - holding[$done_pid]))
+  unset "holding[$done_pid]"
+}
+while read -r cells unit; do
+  need=$((cells * 6 / 1048576 + 1))
+  while [ ${#holding[@]} -ge "$SYNTH_TIMING_JOBS" ] ||
+    { [ ${#holding[@]} -gt 0 ] && [ $((committed + need)) -gt "$SYNTH_TIMING_GB" ]; }; do
+    finish_one
+  done
+  wait_memory "$need"
+  time_unit "$unit" &
+  holding[$!]=$need
+  committed=$((committed + need))
+done < "$SYNTH_DIR/timing/order.txt"
+while [ ${#holding[@]} -gt 0 ]; do
+  finish_one
+done
+[ $failed -eq 0 ] || fail "repair or timing of a unit (see $SYNTH_DIR/steps.log)"
 stamp "report"
 
 # 6. Report
 "$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --stats "$SYNTH_DIR/reports/$base" \
-  --timing "$SYNTH_DIR"/timing/*.rpt
+  --units "$SYNTH_DIR/units.txt" --repair "$SYNTH_DIR"/timing/*.repair --timing "$SYNTH_DIR"/timing/*.rpt

@@ -1,4 +1,4 @@
-# Static timing of one unit of the synthesized netlist at one corner. Run by
+# Static timing of one unit of the repaired netlist at one corner. Run by
 # make synth with NETLIST, TOP (the unit's module), PREFIX (its instance),
 # SDC, CORNER (WC or BC), LIBS and REPORT set.
 
@@ -18,10 +18,14 @@ read_sdc $::env(SDC)
 # left out here and timed after placement.
 set_false_path -from [get_ports -quiet {rst rst_core xgmii_rx_rst* xgmii_tx_rst*}]
 
+# Logic levels leave out the buffers of the repair step (gain<n>), so that
+# a path shows the depth that synthesis gave it
 proc logic_levels {path} {
   set levels 0
   foreach point [lrange [get_property $path points] 1 end] {
-    if {[get_property [get_property $point pin] direction] eq "output"} {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" &&
+        ![regexp {(^|/)gain\d+/[^/]+$} [get_full_name $pin]]} {
       incr levels
     }
   }
@@ -91,11 +95,12 @@ foreach {check delay} [dict get {WC {setup max} BC {hold min}} $corner] {
       [lindex $entry 0] [logic_levels $path] $start $end \
       [get_name [get_property $path endpoint_clock]]]
     # Named nets on the way, which are the ports of kept modules and a few
-    # registers, as the mapped nets of ABC carry no RTL name
+    # registers, as the mapped nets of ABC and the repair buffers' nets
+    # (net<n>) carry no RTL name
     if {$check eq "setup"} {
       foreach point [get_property $path points] {
         set net [[get_property $point pin] net]
-        if {$net ne "NULL" && ![regexp {(^|/)_\d+_$} [set net [get_full_name $net]]]} {
+        if {$net ne "NULL" && ![regexp {(^|/)(_\d+_|net\d+)$} [set net [get_full_name $net]]]} {
           puts $report [format "via %d %s/%s" $count $::env(PREFIX) $net]
         }
       }
