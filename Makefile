@@ -39,7 +39,7 @@ TOP_TESTS  :=
 -include dv/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
-        formal synth gl clean coverage coverage-report vlib
+        formal synth gl pnr clean coverage coverage-report vlib
 
 all: lint test elab
 
@@ -135,6 +135,18 @@ synth:
 gl:
 	@GL_NETLIST=$(abspath $(BUILD)/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v) \
 	  GL_DIR=$(abspath $(BUILD)/gl) bash dv/gl/run.sh
+
+# Layout of the reduced build block by block, as described under Layout in
+# Synthesis and timing. PNR_BLOCKS picks blocks of syn/pnr/blocks.txt (all by
+# default), each laid out with PNR_CORES threads into build/pnr/<block>.
+# The flow runs outside CI and needs FLOW_HOME.
+PNR_BLOCKS ?=
+PNR_CORES  ?= 3
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@PNR_DIR=$(abspath $(BUILD)/pnr) PNR_BLOCKS="$(PNR_BLOCKS)" PNR_CORES=$(PNR_CORES) \
+	  PNR_PARAMS="$(subst =, ,$(SMALL_G))" YOSYS=$(YOSYS) PYTHON=$(PYTHON) bash syn/pnr/run.sh
 
 formal: vlib
 	FORMAL_VLIB=$(VLIB) bash formal/run.sh

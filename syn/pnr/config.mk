@@ -1,0 +1,25 @@
+# Layout of one block of the reduced bf_bridge (make pnr)
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# make pnr sets DESIGN_NAME to the block, whose RTLIL it cuts from the
+# elaborated bridge
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Whole block flattened, one block under 40,000 cells
+export SYNTH_HIERARCHICAL = 0
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export CORE_MARGIN      = 2
+
+# Timing repair at both corners. The hold margin covers the difference
+# between the estimated and the extracted parasitics after routing.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT    = 100
+
+export PNR_MAX_BUFFER_PERCENT = 60
+export PRE_CTS_TCL            = $(BRIDGE_HOME)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL   = $(BRIDGE_HOME)/syn/pnr/repair.tcl

@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Layout of the blocks of the reduced bf_bridge in the stock OpenROAD flow.
+# Run by make pnr.
+set -u -o pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+: "${PNR_DIR:?}" "${FLOW_HOME:?}"
+PNR_CORES=${PNR_CORES:-3}
+PNR_PARAMS=${PNR_PARAMS:-}
+PYTHON=${PYTHON:-python3}
+YOSYS=${YOSYS:-yosys}
+
+flow_make() {
+  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$here/config.mk" NUM_CORES="$PNR_CORES" "$@"
+}
+fail() {
+  echo "FAIL pnr: $*"
+  exit 1
+}
+stamp() {
+  echo "$(date -u +%H:%M:%S) $*" | tee -a "$PNR_DIR/steps.log"
+}
+
+table=$(grep -v '^#' "$here/blocks.txt")
+blocks=${PNR_BLOCKS:-$(echo "$table" | awk '{print $1}')}
+mkdir -p "$PNR_DIR"
+
+# Elaboration of the whole reduced bridge, so that every block keeps the
+# parameters it has there
+stamp "elaborate"
+elab=$PNR_DIR/elab/results/asap7/bf_bridge/base/1_1_yosys_canonicalize.rtlil
+flow_make WORK_HOME="$PNR_DIR/elab" DESIGN_NAME=bf_bridge VERILOG_TOP_PARAMS="$PNR_PARAMS" \
+  "$elab" > "$PNR_DIR/elab.log" 2>&1 || fail "elaboration (see $PNR_DIR/elab.log)"
+
+status=0
+for block in $blocks; do
+  instance=$(echo "$table" | awk -v block="$block" '$1 == block {print $2}')
+  [ -n "$instance" ] || fail "$block is not in $here/blocks.txt"
+  work=$PNR_DIR/$block
+  results=$work/results/asap7/$block/base
+  mkdir -p "$results"
+
+  # The block's module and everything below it, renamed to the block. The
+  # cut is newer than the sources, so the flow does not elaborate again.
+  module=$(sed -n 's/^module \\//p' "$elab" | awk -v tail="\$bf_bridge.$instance" \
+    'substr($0, length($0) - length(tail) + 1) == tail {print; exit}')
+  [ -n "$module" ] || fail "no module for $instance in $elab"
+  if [ ! "$results/1_1_yosys_canonicalize.rtlil" -nt "$elab" ]; then
+    stamp "cut $block"
+    rm -rf "$work"
+    mkdir -p "$results"
+    printf 'read_rtlil %s\nhierarchy -top \\%s\nrename \\%s %s\nwrite_rtlil %s\n' \
+      "$elab" "$module" "$module" "$block" "$results/1_1_yosys_canonicalize.rtlil" > "$work/cut.ys"
+    "$YOSYS" -q -l "$work/cut.log" -s "$work/cut.ys" > /dev/null 2>&1 || fail "cut of $block (see $work/cut.log)"
+  fi
+
+  # A report of an earlier run never stands for this one
+  rm -f "$work/signoff.rpt"
+  stamp "flow $block"
+  if ! flow_make WORK_HOME="$work" DESIGN_NAME="$block" finish > "$work/flow.log" 2>&1; then
+    stamp "FAILED flow of $block (see $work/flow.log)"
+    status=1
+    continue
+  fi
+
+  stamp "signoff $block"
+  PNR_REPORT=$work/signoff.rpt flow_make WORK_HOME="$work" DESIGN_NAME="$block" run \
+    RUN_SCRIPT="$here/signoff.tcl" RUN_LOG_NAME_STEM=7_signoff > "$work/signoff.log" 2>&1 ||
+    { stamp "FAILED signoff of $block (see $work/signoff.log)"; status=1; }
+done
+
+stamp "report"
+"$PYTHON" "$here/report.py" --dir "$PNR_DIR" $blocks || status=1
+exit $status
