@@ -42,14 +42,19 @@ for block in $blocks; do
   mkdir -p "$results"
 
   # The block's module and everything below it, renamed to the block. The
-  # cut is newer than the sources, so the flow does not elaborate again.
+  # cut is written after the clock period file, so that it is newer than
+  # every input of the flow's own elaboration, which would otherwise start
+  # again from the sources with the block's default parameters.
   module=$(sed -n 's/^module \\//p' "$elab" | awk -v tail="\$bf_bridge.$instance" \
     'substr($0, length($0) - length(tail) + 1) == tail {print; exit}')
   [ -n "$module" ] || fail "no module for $instance in $elab"
-  if [ ! "$results/1_1_yosys_canonicalize.rtlil" -nt "$elab" ]; then
+  canonical_log=$work/logs/asap7/$block/base/1_1_yosys_canonicalize.log
+  if [ ! "$results/1_1_yosys_canonicalize.rtlil" -nt "$elab" ] || [ -e "$canonical_log" ]; then
     stamp "cut $block"
     rm -rf "$work"
     mkdir -p "$results"
+    flow_make WORK_HOME="$work" DESIGN_NAME="$block" "$results/clock_period.txt" > "$work/period.log" 2>&1 ||
+      fail "clock period of $block (see $work/period.log)"
     printf 'read_rtlil %s\nhierarchy -top \\%s\nrename \\%s %s\nwrite_rtlil %s\n' \
       "$elab" "$module" "$module" "$block" "$results/1_1_yosys_canonicalize.rtlil" > "$work/cut.ys"
     "$YOSYS" -q -l "$work/cut.log" -s "$work/cut.ys" > /dev/null 2>&1 || fail "cut of $block (see $work/cut.log)"
@@ -60,6 +65,11 @@ for block in $blocks; do
   stamp "flow $block"
   if ! flow_make WORK_HOME="$work" DESIGN_NAME="$block" finish > "$work/flow.log" 2>&1; then
     stamp "FAILED flow of $block (see $work/flow.log)"
+    status=1
+    continue
+  fi
+  if [ -e "$canonical_log" ]; then
+    stamp "FAILED $block, the flow elaborated it from the sources"
     status=1
     continue
   fi
