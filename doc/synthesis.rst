@@ -562,3 +562,150 @@ fails instead of pushing a shared machine into swap. A run needs a machine
 with about 48 GB of free memory, or a reduced build in which the MAC port
 slices and the stream gates shrink as well.
 
+
+Layout
+------
+
+``make pnr`` takes the reduced build of ``make lint`` through the whole
+stock OpenROAD flow, block by block, and checks each routed block. The
+reduced bridge is still far past the 40,000 cells that one layout run can
+take here (4,739,542 cells in ``make synth SYNTH_SIZE=small``), because the
+MAC port slices and the stream gates do not shrink with the table sizes. We
+therefore lay out one unit where it fits, and for a unit built of repeated
+slices one slice, each block under 40,000 cells. The blocks are listed in
+``syn/pnr/blocks.txt``, ``PNR_BLOCKS`` picks some of them, and every block
+gets its own flow folder ``build/pnr/<block>``. Like ``make synth`` it needs
+``FLOW_HOME`` and is not part of CI.
+
+Flow
+~~~~
+
+``syn/pnr/run.sh`` runs these steps:
+
+1. The flow's canonicalize step elaborates the whole reduced bridge once,
+   into ``build/pnr/elab``, so that every block keeps exactly the parameters
+   it gets inside the bridge.
+2. For each block, Yosys cuts the block's instance and everything below it
+   out of that design and renames it to the block name (``cut.ys`` in the
+   block folder). The cut is written after the flow's clock period file, so
+   the flow takes it as up to date. If the flow ever elaborates the block
+   from the sources again, with the block's default parameters, the block
+   fails.
+3. The flow runs from synthesis to ``finish`` with ``syn/pnr/config.mk``,
+   which includes ``syn/config.mk``, and with ``syn/constraints.sdc``.
+4. ``syn/pnr/signoff.tcl`` loads the final database with the parasitics
+   extracted by OpenRCX and writes ``signoff.rpt``: the standard cells and
+   macros (fill and tap cells left out), their area, the utilization of the
+   core, the signal nets with two or more pins and no wire, and the worst
+   slack and failing endpoints of every clock for setup and hold at both
+   corners. The three worst paths of each corner and check go beside it.
+5. ``syn/pnr/report.py`` prints one line per block. It fails when a report,
+   a figure or a clock is missing, when a line cannot be parsed, and when a
+   block has more than 40,000 cells, a violation in the router's last DRC
+   report (``5_route_drc.rpt``), an unrouted net, or a negative slack or a
+   failing endpoint at either corner.
+
+The steps of the flow are only redone when their inputs are newer. After a
+change of ``syn/pnr/config.mk`` the block folder has to be removed.
+
+.. list-table:: Settings of ``syn/pnr/config.mk`` beside those of ``syn/config.mk``
+   :header-rows: 1
+
+   * - setting
+     - value
+     - why
+   * - ``SYNTH_HIERARCHICAL``
+     - 0
+     - a block is small enough to flatten
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 40 %, 0.55
+     - room for the hold buffers and for the pins of slices with wide ports
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - covers the step from estimated to extracted parasitics
+   * - ``TNS_END_PERCENT``
+     - 100
+     - setup repair works on every failing endpoint
+   * - resizer buffer limit (``PNR_MAX_BUFFER_PERCENT``)
+     - 60 % of the instances
+     - see below
+
+``CORNERS`` is ``WC BC`` as for ``make synth``, so placement, CTS, timing
+repair and the final report see the slow and the fast corner. The register
+file macros come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with
+a halo of 2 um, and their input hold times (50 ps in the platform's
+libraries) are checked like any other hold check.
+
+At a block the SDC takes its branch for a unit timed alone: ``clk`` is
+``clk_core`` at 3,200 ps, and every other port has a maximum delay of half
+a core period (1,600 ps) and a minimum delay of 0. Two consequences matter
+for layout:
+
+- Every unit input reaches its flops with a minimum delay of 0 against the
+  ideal clock edge, while the flops see the whole clock tree. Hold repair
+  therefore puts buffers behind most input bits. In a first run of
+  ``bf_edit_ctx`` the repair after CTS reached the resizer's default limit
+  of 20 % of the instances after 966 buffers, with 80 ps still missing, and
+  the flow stopped with an error. ``syn/pnr/repair.tcl`` raises the limit
+  for the timing repair of CTS and global routing through the flow's
+  ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
+- A combinational path from a unit input to a unit output has no time left
+  once both halves are spent, so it always fails setup. Such a path is
+  listed as a failure of its block and is left to the RTL.
+
+OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
+fast library (a later release than the slow one) have timing groups that
+the slow library lacks. We checked one ``XNOR2x2`` instance with
+``report_dcalc``, which gives 87 ps at the slow corner and 39 ps at the
+fast one, so the fast corner does use fast delays for that cell.
+
+Blocks
+~~~~~~
+
+.. list-table:: Layout blocks, all from the reduced build
+   :header-rows: 1
+
+   * - block
+     - instance in ``bf_bridge``
+     - stands for
+   * - ``bf_frer``
+     - ``u_frer``
+     - the whole unit
+   * - ``bf_sched_port``
+     - ``u_sched.g_dest[0].g_port.u_port``
+     - the guard band, credit and start decision of each of the eight ports
+   * - ``bf_gate_engine``
+     - ``u_sched.g_engine[0].u_engine``
+     - the gate list engine of each port (sequencer, planner, executor and
+       list RAM)
+   * - ``bf_buf_reader``
+     - ``u_buf.g_reader[0].u_reader``
+     - each of the 17 egress readers
+   * - ``bf_buf_writer``
+     - ``u_buf.g_writer[0].u_writer``
+     - each of the 17 buffer writers
+   * - ``bf_qm_slice``
+     - ``u_qm.g_slice[0].g_port.u_slice``
+     - each of the eight port queue slices (the host slice differs in its
+       payload width)
+   * - ``bf_edit_ctx``
+     - ``u_edit.g_ctx[0].u_ctx``
+     - each of the 16 editing contexts (the host context passes words
+       through)
+   * - ``bf_time``
+     - ``u_time``
+     - the whole unit
+
+The rest of the bridge is not laid out. The shared logic of ``bf_buf``,
+``bf_qm``, ``bf_sched`` and ``bf_edit`` (slot wheel, allocator, cell and
+status RAMs, reference count pipeline, selection, ATS, edit registers) would
+fit in blocks of its own but was left out for run time. For the other units
+we have no slice known to be under 40,000 cells. In the full-size
+``make synth`` the MAC port slice alone has 51,511 cells without its
+receive, merge and transmit partitions, the stream gate block of
+``bf_psfp`` 134,672 without its 32 engines, ``bf_parse`` 50,544 without its
+17 header extractors, ``bf_fdb`` 50,590 and ``bf_csr`` 174,685. The MAC has
+no table size to reduce. The others were not counted at the reduced sizes,
+where a table RAM under 4,096 bits becomes flops, so their counts need not
+drop much. Their layout needs smaller blocks cut from
+inside them or a machine that can route a larger block.

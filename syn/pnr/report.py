@@ -12,6 +12,7 @@ MAX_CELLS = 40000
 FIGURE = re.compile(r"^(cells|macros|unrouted) (\d+)$")
 AREA = re.compile(r"^(area|core|utilization) ([\d.]+)$")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (\S+) (-?[\d.]+|none) (\d+)$")
+MACRO_HOLD = re.compile(r"^macro_hold (WC|BC) (-?[\d.]+|none)$")
 VIOLATION = re.compile(r"^\s*violation type:")
 
 
@@ -29,6 +30,7 @@ def block_figures(folder, block):
     problems = []
     figures = {}
     slacks = {}
+    macro_hold = {}
     lines = read(os.path.join(folder, "signoff.rpt"), problems)
     if lines is not None:
         if not lines or lines[-1] != "end":
@@ -43,6 +45,10 @@ def block_figures(folder, block):
                 corner, check, clock, slack, failing = match.groups()
                 slacks[(corner, check, clock)] = (None if slack == "none" else float(slack),
                                                   int(failing))
+                continue
+            match = MACRO_HOLD.match(line)
+            if match:
+                macro_hold[match.group(1)] = None if match.group(2) == "none" else float(match.group(2))
                 continue
             problems.append(f"unparsed line in signoff report: {line}")
 
@@ -61,6 +67,19 @@ def block_figures(folder, block):
         problems.append(f"{figures['unrouted']:.0f} unrouted nets")
     if figures.get("drc", 0) > 0:
         problems.append(f"{figures['drc']:.0f} DRC violations")
+
+    # Macro inputs have hold checks whenever the block has macros
+    for corner in CORNERS:
+        if lines is None:
+            break
+        if corner not in macro_hold:
+            problems.append(f"no macro hold figure at {corner}")
+        elif macro_hold[corner] is None and figures.get("macros", 0) > 0:
+            problems.append(f"no hold check at a macro input at {corner}")
+        elif macro_hold[corner] is not None and macro_hold[corner] < 0:
+            problems.append(f"macro input hold slack {macro_hold[corner]:.1f} ps at {corner}")
+    held = [value for value in macro_hold.values() if value is not None]
+    figures["macro_hold"] = min(held) if held else None
 
     # Worst slack per corner and check, over the clocks
     worst = {}
@@ -95,7 +114,7 @@ def main():
 
     columns = ["block", "cells", "macros", "area um2", "util %"]
     columns += [f"{check} {corner}" for corner in CORNERS for check in CHECKS]
-    columns += ["DRC", "unrouted"]
+    columns += ["macro hold", "DRC", "unrouted"]
     print(" ".join(f"{name:>12}" for name in columns))
     failed = []
     for block in args.blocks:
@@ -106,7 +125,8 @@ def main():
         row = [block, show(figures.get("cells"), ".0f"), show(figures.get("macros"), ".0f"),
                show(figures.get("area"), ".1f"), show(figures.get("utilization"), ".1f")]
         row += [show(worst[(corner, check)], ".1f") for corner in CORNERS for check in CHECKS]
-        row += [show(figures.get("drc"), ".0f"), show(figures.get("unrouted"), ".0f")]
+        row += [show(figures.get("macro_hold"), ".1f"), show(figures.get("drc"), ".0f"),
+                show(figures.get("unrouted"), ".0f")]
         print(" ".join(f"{item:>12}" for item in row))
         failed += [f"{block}: {problem}" for problem in problems]
 

@@ -74,5 +74,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Hold at the data, address and enable inputs of the register file macros,
+# already part of the figures above, once more on their own
+set macro_cells [get_cells -quiet -filter "ref_name =~ fakeregfile*" *]
+set macro_inputs {}
+if {[llength $macro_cells] > 0} {
+  set macro_inputs [get_pins -of_objects $macro_cells -filter "direction == input"]
+}
+foreach corner $::env(CORNERS) {
+  set worst ""
+  if {[llength $macro_inputs] > 0} {
+    foreach path [find_timing_paths -path_delay min -scenes $corner -to $macro_inputs \
+        -group_path_count 1 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+  }
+  puts $report [format "macro_hold %s %s" $corner [expr {$worst eq "" ? "none" : [format %.1f $worst]}]]
+}
+
 puts $report "end"
 close $report
