@@ -197,6 +197,63 @@ package bf_ref_sched_pkg;
     end
   endfunction
 
+  // Hold at the MAC. A word launched 12.8 ns or less after a change of hold
+  // at the scheduler does not see it, one launched more than 25.6 ns after
+  // does. Returns 0 or 1, or 2 where the edges leave it open.
+  localparam real HoldSeenPs[2] = '{12_800.0, 25_600.0};
+
+  function automatic int hold_at_mac(real launch_ps, const ref real rises[$], const ref real falls[$]);
+    bit early = hold_at(launch_ps - HoldSeenPs[1], rises, falls);
+    foreach (rises[r]) begin
+      if (rises[r] > launch_ps - HoldSeenPs[1] && rises[r] < launch_ps - HoldSeenPs[0]) return 2;
+    end
+    foreach (falls[f]) begin
+      if (falls[f] > launch_ps - HoldSeenPs[1] && falls[f] < launch_ps - HoldSeenPs[0]) return 2;
+    end
+    return int'(early);
+  endfunction
+
+  // Stop of the preemptable context behind the held rest of a frame, from
+  // the terminate times of its mPackets on XGMII. The stop begins 6.4 ns
+  // after the terminate of the first cut made while hold was asserted at
+  // the MAC and ends in a core cycle that begins from 3.2 ns before to
+  // 6.4 ns after the terminate of the last fragment (TimeNever while the
+  // frame has not ended). The words that decide a cut are the cut point
+  // and the mCRC behind it, launched up to three transmit cycles before the
+  // terminate is sampled. Returns 0 when no cut was made by hold, 1 when
+  // one was, and 2 when the hold edges leave a cut open.
+  localparam real RestStopFromPs = 6_400.0;
+  localparam real RestStopEndPs[2] = '{-3_200.0, 6_400.0};
+
+  function automatic int held_rest_stop(const ref real ends[$], input bit complete,
+                                        const ref real rises[$], const ref real falls[$],
+                                        output real from_ps, output real to_ps[2]);
+    from_ps = -1.0;
+    to_ps[0] = real'(TimeNever);
+    to_ps[1] = real'(TimeNever);
+    for (int i = 0; i + 1 < ends.size() || (!complete && i < ends.size()); i++) begin
+      int seen[3];
+      bit any_low = 0;
+      bit any_high = 0;
+      bit open = 0;
+      for (int w = 0; w < 3; w++) begin
+        seen[w] = hold_at_mac(ends[i] - real'(w + 1) * XgmiiPeriodPs, rises, falls);
+        any_low |= seen[w] == 0;
+        any_high |= seen[w] == 1;
+        open |= seen[w] == 2;
+      end
+      if (open || (any_low && any_high)) return 2;
+      if (!any_high) continue;
+      from_ps = ends[i] + RestStopFromPs;
+      if (complete) begin
+        to_ps[0] = ends[ends.size()-1] + RestStopEndPs[0];
+        to_ps[1] = ends[ends.size()-1] + RestStopEndPs[1];
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
   typedef struct {
     longint at_ns;
     bit value;

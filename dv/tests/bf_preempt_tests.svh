@@ -1329,11 +1329,11 @@ endtask
 // hold at the next express opening, where a 1,504-byte express frame is
 // waiting. The express frame is tested with the express part of B alone,
 // so it starts in that window, although the held rest of the class 0 frame
-// would not leave it room. A 1,004-byte class 1 frame that waits at the
-// release is tested with both parts, which still hold that rest, so it
-// is selected one cycle later. It goes on the wire behind the last
-// fragment of the class 0 frame, which does not fit into one preemptable
-// window and is cut by hold once more.
+// would not leave it room. A 1,004-byte class 1 frame waits from the
+// release on. The preemptable context selects nothing while the MAC holds
+// the rest of the class 0 frame, which does not fit into one preemptable
+// window and is cut by hold once more, so the class 1 frame is tested
+// only once the last fragment has ended, with B of that cycle.
 localparam longint GuardHoldCycleNs = 2000;
 localparam longint GuardHoldExpressNs = 1400;
 localparam int GuardHoldFirstCycle = 2;
@@ -1366,6 +1366,14 @@ task automatic test_pre_guard_hold();
   int hold_cuts;
   int pinned;
   int first_fragment;
+  int stop_kind;
+  real stop_from_ps;
+  real stop_to_ps[2];
+  real waiting_from_ps;
+  real waiting_to_ps;
+  real waiting_open_ps;
+  bf_wire_frame frames[$];
+  bf_wire_frame cut_frame;
   bf_sched_item items[$];
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
@@ -1450,13 +1458,30 @@ task automatic test_pre_guard_hold();
     return;
   end
 
+  // The class 0 frame on the wire and the stop of the preemptable context
+  // behind its held rest
+  wire_frames(1, frames);
+  foreach (frames[f]) if (frames[f].frame_bytes > 1400) cut_frame = frames[f];
+  if (cut_frame == null || !cut_frame.complete) begin
+    tb_error("pre_guard_hold: the class 0 frame did not leave port 1 whole");
+    return;
+  end
+  stop_kind = held_rest_stop(cut_frame.end_ps, cut_frame.complete, rises, falls, stop_from_ps, stop_to_ps);
+  if (stop_kind != 1) begin
+    tb_error($sformatf("pre_guard_hold: cover: %s", stop_kind == 0 ? "the class 0 frame was not cut by hold at the MAC" :
+                       "hold at the MAC is open at a cut of the class 0 frame"));
+    return;
+  end
+
   // Decisions of the model with the class 0 selection anywhere in its
-  // selection delay, at the first and the last cycle a selection may take
+  // selection delay, at the first and the last cycle a selection may take.
+  // The class 1 frame is tested in the first cycle after the stop, in the
+  // window that holds it, or else at the next opening of its gate.
   begin
     bit express_alone[2];
     bit express_with_rest[2];
-    bit first_window[2];
-    bit second_window[2];
+    int waiting_window[2][2];
+    real waiting_select_ps[2][2];
     real express_close_ps = first_release_ps;
     foreach (express_alone[s]) begin
       real select_ps = cut_open_ps + real'(s) * delay_ps;
@@ -1469,53 +1494,71 @@ task automatic test_pre_guard_hold();
                                     (express_close_ps - express_open_ps - late_ps) / 1000.0);
       express_with_rest[s] = guard_fits(preemptable_part + express_part + items[express_index].length + 8,
                                         0.0, (express_close_ps - express_open_ps - late_ps) / 1000.0);
-      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
-                    first_release_ps + late_ps, rises, falls, preemptable_part, express_part);
-      first_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
-                                   (closes[cut_window+1] - first_release_ps - late_ps) / 1000.0);
-      tb_note($sformatf("pre_guard_hold: class 0 selected %.1f ns after its opening: B at the release %0d + %0d bytes",
-                        late_ps / 1000.0, preemptable_part, express_part));
-      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
-                    second_release_ps + late_ps, rises, falls, preemptable_part, express_part);
-      second_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
-                                    (closes[cut_window+2] - second_release_ps - late_ps) / 1000.0);
-      tb_note($sformatf("pre_guard_hold: B at the second release %0d + %0d bytes", preemptable_part,
-                        express_part));
+      foreach (stop_to_ps[b]) begin
+        real test_ps = -1.0;
+        int window = -1;
+        foreach (opens[w]) begin
+          real at_ps = opens[w] > stop_to_ps[b] ? opens[w] : stop_to_ps[b];
+          if (window >= 0 || closes[w] <= at_ps) continue;
+          backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes, at_ps, rises, falls,
+                        preemptable_part, express_part);
+          tb_note($sformatf("pre_guard_hold: class 0 selected %.1f ns after its opening, stop end %s, window at %.1f ns: B %0d + %0d bytes, %.1f ns to the close",
+                            late_ps / 1000.0, b == 0 ? "early" : "late", opens[w] / 1000.0, preemptable_part,
+                            express_part, (closes[w] - at_ps) / 1000.0));
+          if (guard_fits(preemptable_part + express_part + waiting_bytes, 0.0, (closes[w] - at_ps) / 1000.0)) begin
+            window = w;
+            test_ps = at_ps;
+          end
+        end
+        if (window < 0) begin
+          tb_error("pre_guard_hold: the class 1 frame fits no window of the lists after the held rest");
+          return;
+        end
+        waiting_window[s][b] = window;
+        waiting_select_ps[s][b] = test_ps;
+      end
     end
     if (!(express_alone[0] && express_alone[1]) || express_with_rest[0] || express_with_rest[1] ||
-        first_window[0] || first_window[1] || !(second_window[0] && second_window[1])) begin
-      tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, first release %0b%0b, second %0b%0b)",
+        waiting_window[0][0] != waiting_window[0][1] || waiting_window[0][0] != waiting_window[1][0] ||
+        waiting_window[0][0] != waiting_window[1][1]) begin
+      tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, class 1 windows %0d %0d %0d %0d)",
                          express_alone[0], express_alone[1], express_with_rest[0], express_with_rest[1],
-                         first_window[0], first_window[1], second_window[0], second_window[1]));
+                         waiting_window[0][0], waiting_window[0][1], waiting_window[1][0], waiting_window[1][1]));
     end
+    waiting_from_ps = waiting_select_ps[0][0];
+    waiting_to_ps = waiting_select_ps[0][0];
+    foreach (waiting_select_ps[s, b]) begin
+      if (waiting_select_ps[s][b] < waiting_from_ps) waiting_from_ps = waiting_select_ps[s][b];
+      if (waiting_select_ps[s][b] > waiting_to_ps) waiting_to_ps = waiting_select_ps[s][b];
+    end
+    waiting_open_ps = opens[waiting_window[0][0]];
   end
 
-  // Starts on XGMII against the decisions
+  // Starts on XGMII against the decisions. The class 1 frame is selected
+  // no sooner than its test above and within the selection delay and the
+  // look-ahead of the merge sublayer after its latest test.
   begin
     real express_low = express_open_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
     real express_high = express_open_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs + sched_latency.slack_ps;
-    real waiting_low = second_release_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
-    real waiting_high = second_release_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
+    real waiting_low = waiting_from_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    real waiting_high = waiting_to_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         PreemptableLookAheadPs + sched_latency.slack_ps;
-    real rest_end_ps = items[cut_index].seen_end_ps + real'(GapBytes) * ByteTimePs + sched_latency.slack_ps;
     real express_seen = items[express_index].seen_start_ps;
     real waiting_seen = items[waiting_index].seen_start_ps;
-
-    // The rest of the class 0 frame, which hold may have cut again at the
-    // next express opening, goes on the wire before the class 1 frame
-    if (rest_end_ps > waiting_high) waiting_high = rest_end_ps;
-    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns; express started %.1f ns, class 1 %.1f ns",
+    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns, class 0 in %0d mPackets, stop from %.1f to %.1f ns; express started %.1f ns, class 1 %.1f ns in the window at %.1f ns",
                       cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
-                      second_release_ps / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0));
+                      second_release_ps / 1000.0, cut_frame.end_ps.size(), stop_from_ps / 1000.0,
+                      stop_to_ps[0] / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0,
+                      waiting_open_ps / 1000.0));
     if (express_seen < express_low || express_seen > express_high) begin
       tb_error($sformatf("pre_guard_hold: express frame started at %.1f ns, the model selects it at the opening at %.1f ns (start %.1f to %.1f ns)",
                          express_seen / 1000.0, express_open_ps / 1000.0, express_low / 1000.0,
                          express_high / 1000.0));
     end
     if (waiting_seen < waiting_low || waiting_seen > waiting_high) begin
-      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back at the release at %.1f ns and selects it at %.1f ns (start %.1f to %.1f ns)",
-                         waiting_seen / 1000.0, first_release_ps / 1000.0, second_release_ps / 1000.0,
+      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back until %.1f ns and selects it by %.1f ns (start %.1f to %.1f ns)",
+                         waiting_seen / 1000.0, waiting_from_ps / 1000.0, waiting_to_ps / 1000.0,
                          waiting_low / 1000.0, waiting_high / 1000.0));
     end
   end
@@ -1654,16 +1697,19 @@ task automatic test_pre_express_guard3();
   express_guard_run(3);
 endtask
 
-// Guard band of a frame behind the held rest of a frame cut twice by hold.
-// Port 1 runs a 2 us cycle of an express window of 1,400 ns (set and
-// hold), then 600 ns for class 0 (set and release), of which class 1 has
-// the first 160 ns. In each round a class 0 frame of 1,464 to 1,518 bytes
-// waits for a release, is cut by hold at the next two express windows and
-// sends its last fragment at the third release. A 300-byte class 1 frame
-// waits from the first cut on. Wherever the class 1 frame is selected, the
-// preemptable mPackets that go on the wire after its window opened and
-// before it were all ahead of it, and with its first fragment they must
-// fit the window.
+// Guard band and the stop behind the held rest of a frame cut twice by
+// hold. Port 1 runs a 2 us cycle of an express window of 1,400 ns (set and
+// hold, class 7), then 600 ns for class 0 (set and release), of which
+// class 1 has the first 160 ns. In each round a class 0 frame of 1,464 to
+// 1,518 bytes waits for a release, is cut by hold at the next two express
+// windows and sends its last fragment at the third release. A 300-byte
+// class 1 frame is complete only after the first cut, so it waits behind
+// the held rest, and port 2 sends an express frame into every express
+// window. From the wire alone, no preemptable frame that was complete only
+// after a cut by hold starts before it could have been selected behind the
+// last fragment, every express frame lies in its window, and each class 1
+// frame's first fragment fits the window it started in behind the
+// preemptable mPackets that went ahead of it there.
 localparam longint GuardWireCycleNs = 2000;
 localparam longint GuardWireExpressNs = 1400;
 localparam longint GuardWireClassOneNs = 160;
@@ -1678,12 +1724,21 @@ task automatic test_pre_guard_hold_wire();
   int lengths[$] = '{1464, 1472, 1480, 1488, 1496, 1504, 1512, 1518};
   real opens[$];
   real closes[$];
+  real rises[$];
+  real falls[$];
   real express_from[$];
   real express_to[$];
+  real stop_from[$];
+  real stop_to[$];
   bf_sched_item items[$];
   bf_wire_frame frames[$];
+  bf_sched_latency express_latency;
+  int express_seen = 0;
+  int express_outside = 0;
   int class_one_seen = 0;
   int behind_rest = 0;
+  int waited = 0;
+  int early = 0;
   int overrun = 0;
   int cut_twice = 0;
   int hold_cuts;
@@ -1704,23 +1759,81 @@ task automatic test_pre_guard_hold_wire();
   sched_change(1, list, change_at);
   u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
 
-  // Class 0 complete before its release, class 1 after its selection
+  // Class 0 complete before its release, class 1 after the first cut, and
+  // an express frame at a random point of each express window
   foreach (lengths[r]) begin
     longint release_at = change_at + (GuardWireFirstCycle + GuardWireRoundCycles * r) * GuardWireCycleNs +
         GuardWireExpressNs;
     send_at(0, preempt_frame(template_of_length(templates, lengths[r]), 1, 0, r, 3'd0),
             phc_to_ps(release_at - 1800, 3.2));
     send_at(3, preempt_frame(template_of_length(templates, 300), 1, 3, r, 3'd1),
-            phc_to_ps(release_at + 400, 3.2));
+            phc_to_ps(release_at + 700, 3.2));
+  end
+  for (int c = 0; c < GuardWireRoundCycles * lengths.size(); c++) begin
+    longint cycle_start = change_at + (GuardWireFirstCycle + c) * GuardWireCycleNs;
+    send_at(2, preempt_frame(template_of_length(templates, 64 + $urandom_range(236)), 1, 2, c, 3'd7),
+            phc_to_ps(cycle_start + $urandom_range(700) - ExpressGuardReadyNs, 3.2));
   end
   sched_wait_change(1, change_at);
   wait_sent_and_received();
   wait_egress_quiet(2_000_000.0);
-
-  // Each class 1 frame against the window it started in
   sched_collect(1);
   items = sched_ports[1].items;
-  check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size());
+  check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size() +
+              GuardWireRoundCycles * lengths.size());
+  rises = u_gate_monitor.hold_rise_ps[1];
+  falls = u_gate_monitor.hold_fall_ps[1];
+
+  // Express frames inside their windows. Once hold has fallen an express
+  // frame may also wait for the preemptable fragment on the wire.
+  express_latency = new;
+  express_latency.select_to_wire_ps[1] += express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs;
+  foreach (items[k]) begin
+    if (items[k].traffic_class != 7) continue;
+    express_seen++;
+    if (!sched_ports[1].wire_in_window(items[k], express_latency, name)) express_outside++;
+  end
+  check_count($sformatf("%s: express copies", name), express_seen, GuardWireRoundCycles * lengths.size());
+
+  // Stops behind the held rest of each class 0 frame
+  wire_frames(1, frames);
+  foreach (frames[f]) begin
+    real from_ps;
+    real to_ps[2];
+    int kind;
+    if (frames[f].frame_bytes <= 1400) continue;
+    cut_twice += frames[f].start_ps.size() >= 3;
+    kind = held_rest_stop(frames[f].end_ps, frames[f].complete, rises, falls, from_ps, to_ps);
+    if (kind == 2) tb_error($sformatf("%s: hold at the MAC is open at a cut of the frame started at %.1f ns", name,
+                                      frames[f].start_ps[0] / 1000.0));
+    if (kind != 1) continue;
+    stop_from.push_back(from_ps);
+    stop_to.push_back(to_ps[0]);
+  end
+  if (stop_from.size() == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut by hold at the MAC", name));
+
+  // A preemptable frame complete only after a stop began is selected no
+  // sooner than the stop's end, and reaches the wire at least the shortest
+  // selection to wire delay later
+  foreach (items[k]) begin
+    if (items[k].traffic_class == 7) continue;
+    foreach (stop_from[s]) begin
+      real earliest_ps = stop_to[s] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+      if (items[k].copy.original.end_ps < stop_from[s] || items[k].copy.original.end_ps >= stop_to[s]) continue;
+      waited++;
+      if (items[k].seen_start_ps < earliest_ps) begin
+        early++;
+        tb_error($sformatf("%s: class %0d copy %0d, complete at %.1f ns while the MAC held a rest from %.1f ns, started at %.1f ns, before %.1f ns (last fragment ended %.1f ns)",
+                           name, items[k].traffic_class, items[k].copy.serial,
+                           items[k].copy.original.end_ps / 1000.0, stop_from[s] / 1000.0,
+                           items[k].seen_start_ps / 1000.0, earliest_ps / 1000.0,
+                           (stop_to[s] - RestStopEndPs[0]) / 1000.0));
+      end
+    end
+  end
+  if (waited == 0) tb_error($sformatf("%s: cover: no preemptable frame waited behind a held rest", name));
+
+  // Each class 1 frame against the window it started in
   class_windows(1, 1, u_gate_monitor.record[1].change_ps[0], opens, closes);
   foreach (items[k]) begin
     int window = -1;
@@ -1757,15 +1870,21 @@ task automatic test_pre_guard_hold_wire();
     end
   end
   check_count($sformatf("%s: class 1 copies", name), class_one_seen, lengths.size());
-  if (behind_rest == 0) tb_error($sformatf("%s: cover: no class 1 frame went behind a held rest", name));
 
-  // Fragments against hold, and the class 0 frames cut twice
+  // Fragments against hold. Express frames may cut from their window's
+  // opening until they have all left.
+  class_windows(1, 7, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  foreach (opens[w]) begin
+    express_from.push_back(opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
+    express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
+  end
   check_hold_cuts(name, 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
-  wire_frames(1, frames);
-  foreach (frames[f]) cut_twice += frames[f].start_ps.size() >= 3;
-  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d over their window, %0d cuts by hold, %0d frames cut twice",
-                    name, class_one_seen, behind_rest, overrun, hold_cuts, cut_twice));
+  tb_note($sformatf("%s: %0d express frames (%0d outside their window), %0d stops behind a held rest, %0d preemptable frames waited behind one (%0d started early), %0d class 1 frames, %0d behind an mPacket in their window, %0d over it, %0d cuts by hold, %0d frames cut twice",
+                    name, express_seen, express_outside, stop_from.size(), waited, early, class_one_seen,
+                    behind_rest, overrun, hold_cuts, cut_twice));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
+  expect_counter($sformatf("%s: CNT_TX_FRAGMENTS of port 1", name), CounterTxFragments, 1,
+                 count_mpackets(1, MP_CONTINUE));
   sched_check_monitor(name);
   finish_partners(8'b0000_0010);
   check_end_counters();
