@@ -344,12 +344,60 @@ task automatic time_traffic_round(int round, int tag_base);
   repeat (460) @(posedge clk_core);
 endtask
 
+// Transmit start lanes seen so far on a port, from the timestamp records
+function automatic bit tx_lane_seen(int port, int lane);
+  foreach (tx_timestamps[i]) begin
+    bf_match found;
+    if (tx_timestamps[i].port != port) continue;
+    found = match_of_tag(tx_timestamps[i].tag, port);
+    if (found != null && found.seen.start_lane == lane) return 1;
+  end
+  return 0;
+endfunction
+
+// A transmit start on lane 4 needs a frame that is ready when the gap after
+// the frame ahead of it ends, and the lane then follows the length of that
+// frame. For every port still without one, a frame from the port before it
+// keeps the port busy, a timestamped host frame is queued behind it once
+// it has been received, and the length of the first frame is swept byte by
+// byte until the host frame starts on lane 4. Returns the host frames sent.
+localparam int LaneSweepLengths = 16;
+
+task automatic time_lane_sweep(int tag_base, output int sent);
+  sent = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    int attempt = 0;
+    while (!tx_lane_seen(p, 4) && attempt < LaneSweepLengths) begin
+      int source = (p + NumPorts - 1) % NumPorts;
+      int length = 1000 + attempt;
+      int tag = tag_base + LaneSweepLengths * p + attempt;
+      int records = tx_timestamps.size();
+      wait_sent_and_received();
+      send(source, build_frame(station(p, 200), station(source, 40 + attempt), length, -1, 0, 16'h8100,
+                               40 + attempt));
+      while (!send_queues_empty()) @(posedge clk_core);
+      repeat (40) @(posedge clk_core);
+      time_host_send(build_frame(station(p, 300), HostStation, 64, -1, 0, 16'h8100, tag), 1, 8'(1) << p, 1,
+                     16'(tag));
+      sent++;
+      attempt++;
+      while (tx_timestamps.size() == records) @(posedge clk_core);
+      wait_sent_and_received();
+    end
+    if (attempt != 0) begin
+      tb_note($sformatf("lane sweep of port %0d: %0d frames, lane 4 %s", p, attempt,
+                        tx_lane_seen(p, 4) ? "reached" : "not reached"));
+    end
+  end
+endtask
+
 // Use case 6: timestamps on every port through trims, steps and a set
 task automatic test_time_uc6();
   bit [63:0] plan_value[6];
   bf_ref_time_pkg::time_command_e plan_kind[6];
   int rounds = 0;
-  watchdog_cycles = 600_000;
+  int swept;
+  watchdog_cycles = 900_000;
   time_setup();
   write_latencies();
 
@@ -379,8 +427,10 @@ task automatic test_time_uc6();
   end
   wait_sent_and_received();
   repeat (1500) @(posedge clk_core);
+  time_lane_sweep(2000, swept);
+  repeat (1500) @(posedge clk_core);
 
-  report_timestamps(NumPorts * rounds, NumPorts * rounds, 1);
+  report_timestamps(NumPorts * rounds, NumPorts * rounds + swept, 1);
   check_time_counters();
   check_end_counters();
 endtask
