@@ -215,43 +215,37 @@ package bf_ref_sched_pkg;
 
   // Stop of the preemptable context behind the held rest of a frame, from
   // the terminate times of its mPackets on XGMII. The stop begins 6.4 ns
-  // after the terminate of the first cut made while hold was asserted at
-  // the MAC and ends in a core cycle that begins from 3.2 ns before to
-  // 6.4 ns after the terminate of the last fragment (TimeNever while the
-  // frame has not ended). The words that decide a cut are the cut point
-  // and the mCRC behind it, launched up to three transmit cycles before the
-  // terminate is sampled. Returns 0 when no cut was made by hold, 1 when
-  // one was, and 2 when the hold edges leave a cut open.
+  // after the terminate of a cut made while hold was asserted at the MAC
+  // and ends in a core cycle that begins from 3.2 ns before to 6.4 ns after
+  // the terminate of the last fragment (TimeNever while the frame has not
+  // ended). We take a cut as made under hold when the MAC sees hold at the
+  // word that carries its terminate, launched one transmit cycle before it
+  // is sampled, because the MAC cuts at the first allowed point once it
+  // sees hold. Returns 1 with the stop from the first such cut, 0 when no
+  // cut was made under hold, and 2 when the hold edges leave a cut open and
+  // no other cut is certain.
   localparam real RestStopFromPs = 6_400.0;
   localparam real RestStopEndPs[2] = '{-3_200.0, 6_400.0};
 
   function automatic int held_rest_stop(const ref real ends[$], input bit complete,
                                         const ref real rises[$], const ref real falls[$],
                                         output real from_ps, output real to_ps[2]);
+    bit open = 0;
     from_ps = -1.0;
     to_ps[0] = real'(TimeNever);
     to_ps[1] = real'(TimeNever);
+    if (complete && ends.size() != 0) begin
+      to_ps[0] = ends[ends.size()-1] + RestStopEndPs[0];
+      to_ps[1] = ends[ends.size()-1] + RestStopEndPs[1];
+    end
     for (int i = 0; i + 1 < ends.size() || (!complete && i < ends.size()); i++) begin
-      int seen[3];
-      bit any_low = 0;
-      bit any_high = 0;
-      bit open = 0;
-      for (int w = 0; w < 3; w++) begin
-        seen[w] = hold_at_mac(ends[i] - real'(w + 1) * XgmiiPeriodPs, rises, falls);
-        any_low |= seen[w] == 0;
-        any_high |= seen[w] == 1;
-        open |= seen[w] == 2;
-      end
-      if (open || (any_low && any_high)) return 2;
-      if (!any_high) continue;
+      int seen = hold_at_mac(ends[i] - XgmiiPeriodPs, rises, falls);
+      if (seen == 2) open = 1;
+      if (seen != 1) continue;
       from_ps = ends[i] + RestStopFromPs;
-      if (complete) begin
-        to_ps[0] = ends[ends.size()-1] + RestStopEndPs[0];
-        to_ps[1] = ends[ends.size()-1] + RestStopEndPs[1];
-      end
       return 1;
     end
-    return 0;
+    return open ? 2 : 0;
   endfunction
 
   typedef struct {

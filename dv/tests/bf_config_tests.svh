@@ -165,7 +165,9 @@ task automatic test_pre_port_config();
   load_frames("len64.pcap", short_templates);
   wait_verify_status(0, ConfigPort, 2, "pre_port_config: port 1");
 
-  // Additional fragment sizes under traffic, then two writes 50 ns apart
+  // Additional fragment sizes under traffic, then two writes 50 ns apart.
+  // None of these writes changes bits 3 and 4, so no verify goes out.
+  verifies_before = count_mpackets(ConfigPort, MP_VERIFY);
   config_traffic(templates, short_templates, 36, serial);
   repeat (1500) @(posedge clk_core);
   foreach (afs_plan[k]) begin
@@ -187,6 +189,8 @@ task automatic test_pre_port_config();
   repeat (1500) @(posedge clk_core);
   windows_to.push_back($realtime);
   wait_sent_and_received();
+  check_count("pre_port_config: verifies while only the additional fragment size changed",
+              count_mpackets(ConfigPort, MP_VERIFY) - verifies_before, 0);
 
   // Preemption off, then on without verification
   config_traffic(templates, short_templates, 12, serial);
@@ -235,6 +239,9 @@ task automatic test_pre_port_config();
     inactive_to.push_back(inactive_from[inactive_from.size()-1]);
   end
   wait_sent_and_received();
+
+  expect_counter("pre_port_config: CNT_TX_FRAGMENTS of port 1", CounterTxFragments, ConfigPort,
+                 count_mpackets(ConfigPort, MP_CONTINUE));
 
   // A write during a transmit reset of port 1, loaded after it
   mm_ignore_verifies[ConfigPort] = 0;

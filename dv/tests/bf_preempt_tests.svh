@@ -1467,9 +1467,8 @@ task automatic test_pre_guard_hold();
     return;
   end
   stop_kind = held_rest_stop(cut_frame.end_ps, cut_frame.complete, rises, falls, stop_from_ps, stop_to_ps);
-  if (stop_kind != 1) begin
-    tb_error($sformatf("pre_guard_hold: cover: %s", stop_kind == 0 ? "the class 0 frame was not cut by hold at the MAC" :
-                       "hold at the MAC is open at a cut of the class 0 frame"));
+  if (stop_kind == 0) begin
+    tb_error("pre_guard_hold: cover: the class 0 frame was not cut under hold at the MAC");
     return;
   end
 
@@ -1488,17 +1487,22 @@ task automatic test_pre_guard_hold();
       int preemptable_part;
       int express_part;
       real late_ps = real'(s) * delay_ps;
+      real from_ps[2];
       backlog_parts(select_ps, cut_bytes, -1.0, 0, express_open_ps + late_ps, rises, falls,
                     preemptable_part, express_part);
       express_alone[s] = guard_fits(express_part + items[express_index].length + 8, 0.0,
                                     (express_close_ps - express_open_ps - late_ps) / 1000.0);
       express_with_rest[s] = guard_fits(preemptable_part + express_part + items[express_index].length + 8,
                                         0.0, (express_close_ps - express_open_ps - late_ps) / 1000.0);
-      foreach (stop_to_ps[b]) begin
+      // Hold edges that leave the first cut open also allow no stop, and the
+      // class 1 frame is then tested from the first release on
+      from_ps[0] = stop_kind == 2 ? first_release_ps : stop_to_ps[0];
+      from_ps[1] = stop_to_ps[1];
+      foreach (from_ps[b]) begin
         real test_ps = -1.0;
         int window = -1;
         foreach (opens[w]) begin
-          real at_ps = opens[w] > stop_to_ps[b] ? opens[w] : stop_to_ps[b];
+          real at_ps = opens[w] > from_ps[b] ? opens[w] : from_ps[b];
           if (window >= 0 || closes[w] <= at_ps) continue;
           backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes, at_ps, rises, falls,
                         preemptable_part, express_part);
@@ -1519,8 +1523,9 @@ task automatic test_pre_guard_hold();
       end
     end
     if (!(express_alone[0] && express_alone[1]) || express_with_rest[0] || express_with_rest[1] ||
-        waiting_window[0][0] != waiting_window[0][1] || waiting_window[0][0] != waiting_window[1][0] ||
-        waiting_window[0][0] != waiting_window[1][1]) begin
+        (stop_kind == 1 && (waiting_window[0][0] != waiting_window[0][1] ||
+                            waiting_window[0][0] != waiting_window[1][0] ||
+                            waiting_window[0][0] != waiting_window[1][1]))) begin
       tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, class 1 windows %0d %0d %0d %0d)",
                          express_alone[0], express_alone[1], express_with_rest[0], express_with_rest[1],
                          waiting_window[0][0], waiting_window[0][1], waiting_window[1][0], waiting_window[1][1]));
@@ -1546,9 +1551,10 @@ task automatic test_pre_guard_hold();
         PreemptableLookAheadPs + sched_latency.slack_ps;
     real express_seen = items[express_index].seen_start_ps;
     real waiting_seen = items[waiting_index].seen_start_ps;
-    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns, class 0 in %0d mPackets, stop from %.1f to %.1f ns; express started %.1f ns, class 1 %.1f ns in the window at %.1f ns",
+    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns, class 0 in %0d mPackets, stop %s from %.1f to %.1f ns; express started %.1f ns, class 1 %.1f ns in the window at %.1f ns",
                       cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
-                      second_release_ps / 1000.0, cut_frame.end_ps.size(), stop_from_ps / 1000.0,
+                      second_release_ps / 1000.0, cut_frame.end_ps.size(),
+                      stop_kind == 1 ? "certain" : "open", stop_from_ps / 1000.0,
                       stop_to_ps[0] / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0,
                       waiting_open_ps / 1000.0));
     if (express_seen < express_low || express_seen > express_high) begin
@@ -1739,6 +1745,7 @@ task automatic test_pre_guard_hold_wire();
   int behind_rest = 0;
   int waited = 0;
   int early = 0;
+  int open_stops = 0;
   int overrun = 0;
   int cut_twice = 0;
   int hold_cuts;
@@ -1804,8 +1811,7 @@ task automatic test_pre_guard_hold_wire();
     if (frames[f].frame_bytes <= 1400) continue;
     cut_twice += frames[f].start_ps.size() >= 3;
     kind = held_rest_stop(frames[f].end_ps, frames[f].complete, rises, falls, from_ps, to_ps);
-    if (kind == 2) tb_error($sformatf("%s: hold at the MAC is open at a cut of the frame started at %.1f ns", name,
-                                      frames[f].start_ps[0] / 1000.0));
+    open_stops += kind == 2;
     if (kind != 1) continue;
     stop_from.push_back(from_ps);
     stop_to.push_back(to_ps[0]);
@@ -1879,8 +1885,8 @@ task automatic test_pre_guard_hold_wire();
     express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
   end
   check_hold_cuts(name, 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
-  tb_note($sformatf("%s: %0d express frames (%0d outside their window), %0d stops behind a held rest, %0d preemptable frames waited behind one (%0d started early), %0d class 1 frames, %0d behind an mPacket in their window, %0d over it, %0d cuts by hold, %0d frames cut twice",
-                    name, express_seen, express_outside, stop_from.size(), waited, early, class_one_seen,
+  tb_note($sformatf("%s: %0d express frames (%0d outside their window), %0d stops behind a held rest (%0d more left open by the hold edges), %0d preemptable frames waited behind one (%0d started early), %0d class 1 frames, %0d behind an mPacket in their window, %0d over it, %0d cuts by hold, %0d frames cut twice",
+                    name, express_seen, express_outside, stop_from.size(), open_stops, waited, early, class_one_seen,
                     behind_rest, overrun, hold_cuts, cut_twice));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
   expect_counter($sformatf("%s: CNT_TX_FRAGMENTS of port 1", name), CounterTxFragments, 1,
