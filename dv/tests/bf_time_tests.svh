@@ -361,7 +361,11 @@ endfunction
 // keeps the port busy, a timestamped host frame is queued behind it once
 // it has been received, and the length of the first frame is swept byte by
 // byte until the host frame starts on lane 4. Returns the host frames sent.
+// The host frame is sent 480 ns after the end of the first frame, so it is
+// queued behind that frame's copy and ready well before the copy of at
+// least 1,100 bytes has left the port.
 localparam int LaneSweepLengths = 16;
+localparam int LaneSweepDelayCycles = 150;
 
 task automatic time_lane_sweep(int tag_base, output int sent);
   sent = 0;
@@ -369,14 +373,14 @@ task automatic time_lane_sweep(int tag_base, output int sent);
     int attempt = 0;
     while (!tx_lane_seen(p, 4) && attempt < LaneSweepLengths) begin
       int source = (p + NumPorts - 1) % NumPorts;
-      int length = 1000 + attempt;
+      int length = 1100 + attempt;
       int tag = tag_base + LaneSweepLengths * p + attempt;
       int records = tx_timestamps.size();
       wait_sent_and_received();
       send(source, build_frame(station(p, 200), station(source, 40 + attempt), length, -1, 0, 16'h8100,
                                40 + attempt));
       while (!send_queues_empty()) @(posedge clk_core);
-      repeat (40) @(posedge clk_core);
+      repeat (LaneSweepDelayCycles) @(posedge clk_core);
       time_host_send(build_frame(station(p, 300), HostStation, 64, -1, 0, 16'h8100, tag), 1, 8'(1) << p, 1,
                      16'(tag));
       sent++;
