@@ -179,11 +179,11 @@ planner and executor with 64-bit adds, compares and a three-deep change
 queue.
 
 The full-size ``make synth`` of the design just before the split lookup
-gives the same picture with the flow's cells. ``bf_psfp`` has 1,349,416
-standard cells. Each of the 32 gate engines has 21,798 cells and its
-executor 15,398 more, so the engines with their executors take 1,190,272
+gives the same picture with the flow's cells. ``bf_psfp`` has 1,349,319
+standard cells. Each of the 32 gate engines has 21,797 cells and its
+executor 15,398 more, so the engines with their executors take 1,190,240
 cells (88 % of the unit),
-``bf_psfp_gates`` itself 134,672 and the rest of ``bf_psfp`` 24,472.
+``bf_psfp_gates`` itself 134,640 and the rest of ``bf_psfp`` 24,439.
 
 The area stays for now. A shared engine would hold all lists in one RAM of
 1,024 entries, which maps to macros, and sequence the lists of all gates
