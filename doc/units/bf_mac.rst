@@ -610,11 +610,21 @@ output register holds a beat while ``m_axis_tready`` is low, and the
 adapter's frame and timestamp ready follow it within the cycle. Its frame
 ready also depends on the sop of the word offered, because a word without
 sop outside a record is dropped at once. So that neither ``m_axis_tready``
-nor ``tx[16].valid`` reaches a ready output of the unit in the same cycle,
-``bf_mac`` puts a skid buffer (``bf_skid``) on each of the two inputs of
-``bf_mac_host_tx``. ``tx[16].ready`` and ``txts.ready`` are then flops that
-are set while the spare register is empty. An empty skid buffer passes the
-word straight through, so the host records gain no cycle.
+nor ``tx[16].valid`` reaches ``tx[16].ready`` in the same cycle, ``bf_mac``
+puts a skid buffer (``bf_skid``) in front of the frame input of
+``bf_mac_host_tx``. ``tx[16].ready`` is then a flop that is set while the
+spare register is empty. An empty skid buffer passes the word straight
+through, so frame records gain no cycle.
+
+``txts.ready`` stays a combinational function of ``m_axis_tready``. The
+Interface document has a timestamp record leave its two-step queue in the
+cycle in which its first beat is taken, and the queue's level and drops
+depend on that cycle. A skid buffer would take a record from the queue while
+its first beat still waits on ``m_axis``, so with ``m_axis_tready`` low a
+port would keep five timestamps instead of four. The path is three gates
+long, but ``make synth`` times each unit alone with half a core period on
+each side of a unit port, and any logic between a unit input and a unit
+output fails that budget.
 
 Counters
 --------

@@ -206,8 +206,10 @@ module bf_mac
 
   assign tx[HostCtx].active = host_rst_hold;
 
-  // Skid buffers on both inputs, because the adapter's ready follows
-  // m_axis_tready and the word offered within the cycle
+  // Skid buffer on the frame input, because the adapter's frame ready follows
+  // m_axis_tready and the sop offered within the cycle. The timestamp ready
+  // must follow m_axis_tready, since a record leaves its queue in bf_time in
+  // the cycle its first beat is taken.
   typedef struct packed {
     logic sop;
     logic eop;
@@ -220,9 +222,6 @@ module bf_mac
   logic host_frame_valid;
   logic host_frame_ready;
   host_word_t host_frame;
-  logic host_ts_valid;
-  logic host_ts_ready;
-  txts_t host_ts;
 
   assign host_word = '{
           sop: tx[HostCtx].sop,
@@ -245,19 +244,6 @@ module bf_mac
       .out_data (host_frame)
   );
 
-  bf_skid #(
-      .WIDTH($bits(txts_t))
-  ) u_ts_skid (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (txts.valid),
-      .in_ready (txts.ready),
-      .in_data  (txts.txts),
-      .out_valid(host_ts_valid),
-      .out_ready(host_ts_ready),
-      .out_data (host_ts)
-  );
-
   bf_mac_host_tx u_host_tx (
       .clk          (clk),
       .rst          (rst),
@@ -268,9 +254,9 @@ module bf_mac
       .frame_data   (host_frame.data),
       .frame_nbytes (host_frame.nbytes),
       .frame_rec    (host_frame.rec),
-      .ts_valid     (host_ts_valid),
-      .ts_ready     (host_ts_ready),
-      .ts           (host_ts),
+      .ts_valid     (txts.valid),
+      .ts_ready     (txts.ready),
+      .ts           (txts.txts),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
