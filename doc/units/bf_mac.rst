@@ -621,7 +621,7 @@ Interface document has a timestamp record leave its two-step queue in the
 cycle in which its first beat is taken, and the queue's level and drops
 depend on that cycle. A skid buffer would take a record from the queue while
 its first beat still waits on ``m_axis``, so with ``m_axis_tready`` low a
-port would keep five timestamps instead of four. The path is three gates
+port would keep five timestamps instead of four. The path is four gates
 long, but ``make synth`` times each unit alone with half a core period on
 each side of a unit port, and any logic between a unit input and a unit
 output fails that budget.
