@@ -284,13 +284,12 @@ the top level. They are kept in the same form.
        ``make top-pre_guard_hold`` now finds ``CNT_TX_HOLD`` and its other
        399 end counters equal to the model's.
    * - 26
-     - The buffer runs out of cells inside a 1,476-byte cut-through frame of
-       port 0. Its started copy is stomped and its cells come back, but
-       ``CNT_RX_TRUNCATED`` of port 0 stays 0, because only the MAC counted
-       truncations (receive resets).
+     - The buffer runs out of cells inside a cut-through frame. The started
+       copy is stomped and the cells come back, but ``CNT_RX_TRUNCATED``
+       stays 0, because only the MAC counted truncations.
      - low
-     - The receive context counts a frame it cut for want of a cell in
-       ``CNT_RX_TRUNCATED`` when the frame ends good on the wire. One that
-       ends bad counts only under its MAC error.
-     - ``make unit-buf_path`` (failed before the fix: 14 good frames cut,
-       none counted), ``make top-err_no_cell``.
+     - The receive context counts a frame it cut for want of a cell once
+       the frame ends good on the wire. One that ends bad counts only under
+       its MAC error.
+     - ``unit-buf_path`` (14 cuts uncounted before the fix),
+       ``top-err_no_cell``
