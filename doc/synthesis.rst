@@ -598,7 +598,9 @@ Flow
    macros (fill and tap cells left out), their area, the utilization of the
    core, the signal nets with two or more pins and no wire, and the worst
    slack and failing endpoints of every clock for setup and hold at both
-   corners. The three worst paths of each corner and check go beside it.
+   corners, and once more the worst hold slack at the inputs of the
+   register file macros. The three worst paths of each corner and check go
+   beside it.
 5. ``syn/pnr/report.py`` prints one line per block. It fails when a report,
    a figure or a clock is missing, when a line cannot be parsed, and when a
    block has more than 40,000 cells, a violation in the router's last DRC
@@ -617,9 +619,13 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
    * - ``SYNTH_HIERARCHICAL``
      - 0
      - a block is small enough to flatten
-   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 %, 0.55
-     - room for the hold buffers and for the pins of slices with wide ports
+   * - ``PLACE_DENSITY``
+     - 0.55
+     - with the 40 % core utilization of ``syn/config.mk``, room for the
+       hold buffers
+   * - ``CORE_MARGIN``
+     - 2 um
+     - space between the core and the pins
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - covers the step from estimated to extracted parasitics
@@ -628,30 +634,43 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
      - setup repair works on every failing endpoint
    * - resizer buffer limit (``PNR_MAX_BUFFER_PERCENT``)
      - 60 % of the instances
-     - see below
+     - see the port timing below
 
 ``CORNERS`` is ``WC BC`` as for ``make synth``, so placement, CTS, timing
 repair and the final report see the slow and the fast corner. The register
 file macros come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` with
-a halo of 2 um, and their input hold times (50 ps in the platform's
-libraries) are checked like any other hold check.
+a halo of 2 um. Their input hold times (50 ps in the platform's libraries)
+are checked like any other hold check. The platform has one library per
+macro, which both corners use.
 
 At a block the SDC takes its branch for a unit timed alone: ``clk`` is
 ``clk_core`` at 3,200 ps, and every other port has a maximum delay of half
-a core period (1,600 ps) and a minimum delay of 0. Two consequences matter
-for layout:
+a core period (1,600 ps) and a minimum delay of 0. These delays are counted
+from the ideal clock edge, while after CTS the block's flops see the whole
+clock tree (66 to 77 ps at the fast corner and 132 to 151 ps at the slow one
+in a first run of ``bf_edit_ctx``). Timed that way, every input path has to
+make up the tree's insertion delay for hold, and the first runs did that
+with hold buffers. ``bf_frer`` stopped at the resizer's buffer limit after
+11,220 buffers on 1,209 endpoints, with 92 ps still missing.
 
-- Every unit input reaches its flops with a minimum delay of 0 against the
-  ideal clock edge, while the flops see the whole clock tree. Hold repair
-  therefore puts buffers behind most input bits. In a first run of
-  ``bf_edit_ctx`` the repair after CTS reached the resizer's default limit
-  of 20 % of the instances after 966 buffers, with 80 ps still missing, and
-  the flow stopped with an error. ``syn/pnr/repair.tcl`` raises the limit
-  for the timing repair of CTS and global routing through the flow's
-  ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks.
-- A combinational path from a unit input to a unit output has no time left
-  once both halves are spent, so it always fails setup. Such a path is
-  listed as a failure of its block and is left to the RTL.
+Inside the bridge, though, a unit port is driven or sampled by a flop of
+another unit on the same balanced tree. ``syn/pnr/repair.tcl`` therefore
+runs before every timing repair of CTS and global routing (through the
+flow's ``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hooks) and gives every
+port delay of the SDC a reference pin (``-reference_pin``): the clock pin of
+the block's earliest flop for the inputs and of its latest flop for the
+outputs. The delay values stay those of the SDC. The later stages inherit
+the reference pins through the SDC the flow writes after each stage, and
+the final timing of ``signoff.tcl`` uses them too. This is exact for hold,
+and it leaves port setup optimistic by at most the block's clock skew
+(19 ps at the slow corner in that run of ``bf_edit_ctx``). It rests on a balanced tree
+at the top, which no layout of the whole bridge has shown. The same script
+raises the resizer's buffer limit from 20 % to 60 % of the instances,
+because hold repair still buffers many input bits of a small block.
+
+A combinational path from a unit input to a unit output has no time left
+once both halves of the period are spent, so it always fails setup. Such a
+path is listed as a failure of its block and is left to the RTL.
 
 OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
 fast library (a later release than the slow one) have timing groups that
@@ -698,8 +717,8 @@ Blocks
 
 The rest of the bridge is not laid out. The shared logic of ``bf_buf``,
 ``bf_qm``, ``bf_sched`` and ``bf_edit`` (slot wheel, allocator, cell and
-status RAMs, reference count pipeline, selection, ATS, edit registers) would
-fit in blocks of its own but was left out for run time. For the other units
+status RAMs, reference count pipeline, selection, ATS, edit registers) was
+left out for run time. For the other units
 we have no slice known to be under 40,000 cells. In the full-size
 ``make synth`` the MAC port slice alone has 51,511 cells without its
 receive, merge and transmit partitions, the stream gate block of
@@ -707,5 +726,5 @@ receive, merge and transmit partitions, the stream gate block of
 17 header extractors, ``bf_fdb`` 50,590 and ``bf_csr`` 174,685. The MAC has
 no table size to reduce. The others were not counted at the reduced sizes,
 where a table RAM under 4,096 bits becomes flops, so their counts need not
-drop much. Their layout needs smaller blocks cut from
-inside them or a machine that can route a larger block.
+drop much. Their layout needs smaller blocks cut from inside them or a
+machine that can route a larger block.

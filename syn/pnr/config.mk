@@ -9,10 +9,9 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 # Whole block flattened, one block under 40,000 cells
 export SYNTH_HIERARCHICAL = 0
 
-# Floorplan
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.55
-export CORE_MARGIN      = 2
+# Floorplan, at the core utilization of syn/config.mk
+export PLACE_DENSITY = 0.55
+export CORE_MARGIN   = 2
 
 # Timing repair at both corners. The hold margin covers the difference
 # between the estimated and the extracted parasitics after routing.
@@ -20,6 +19,8 @@ export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT    = 100
 
+# Port delays against the block's own clock tree, and the resizer's buffer
+# limit, before the timing repair of CTS and global route
 export PNR_MAX_BUFFER_PERCENT = 60
 export PRE_CTS_TCL            = $(BRIDGE_HOME)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(BRIDGE_HOME)/syn/pnr/repair.tcl
