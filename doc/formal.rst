@@ -1,56 +1,44 @@
 Formal proofs
 =============
 
-The first of the three invariants in the requirements, that every accepted
-cell is freed exactly once, rests on two blocks: the reference-count pipeline
-of ``bf_qm`` (``bf_qm_refcount``) decides when a frame is free, and the
-allocator of ``bf_buf`` (``bf_buf_alloc``) takes the freed chain back and
-hands its cells out again. We prove each block on its own with SymbiYosys, at
-small sizes, inside a harness that plays its environment. The third
-invariant, that no sequence number passes recovery twice within its history,
-is proven on ``bf_frer`` in the same way (section Sequence recovery), and
-that gate lists swap only at the change time on the gate list engine of
-``bf_sched`` (section Gate list swap). The second invariant, that order is
-kept per stream within a class, rests on the class queues of ``bf_qm``,
-because every copy of a stream goes to the same class of a port and the
-pipeline enqueues in arrival order (section Queue order).
+That every accepted cell is freed exactly once rests on two blocks. The
+reference-count pipeline of ``bf_qm`` (``bf_qm_refcount``) decides when a
+frame is free, and the allocator of ``bf_buf`` (``bf_buf_alloc``) takes the
+chain back and hands its cells out again. We prove each with SymbiYosys at
+small sizes, inside a harness that plays its environment. The same is done
+for sequence recovery in ``bf_frer``, for the list swap of the gate list
+engine, and for the class queues of ``bf_qm``, on which order per stream
+rests, because every copy of a stream goes to one class of a port and the
+pipeline enqueues in arrival order.
 
-Every harness lives in ``formal/`` as a top module ``bf_<block>_formal``
-with immediate assertions, and ``formal/run.sh`` runs every task. ``make
-formal`` calls it, and CI runs it. It fails unless every task ends in PASS,
-every planted bug is caught and every unit test with the SVA checkers
-passes. The runs go to ``build/formal/``, ``FORMAL_JOBS`` of them at a time
-(4 unless set), the longest first, and the result lines come out in a fixed
-order at the end.
+Each harness is a top module ``bf_<block>_formal`` in ``formal/`` with
+immediate assertions. ``make formal`` runs ``formal/run.sh`` in CI and fails
+unless every task passes, every planted bug is caught and every unit test
+with the SVA checkers passes. Runs go to ``build/formal/``, ``FORMAL_JOBS`` at
+a time (4 unless set).
 
 How the harnesses work
 ----------------------
 
-A harness drives the block's inputs from free variables and restricts them
-with assumptions to what the real neighbours can do. Next to the block it
-keeps a shadow of the state that the property talks about (a count per head,
-an owner per cell), computed from the inputs it issued and never from the
-block's own arithmetic. Some internal signals of the block are read by
-hierarchical reference, to know when an update is written, or when a chain
-is spliced and onto which list.
+A harness drives the inputs from free variables, restricted by assumptions
+to what the real neighbours can do. It keeps a shadow of the state the
+property talks about (a count per head, an owner per cell), computed from the
+inputs it issued and never from the block's arithmetic. A few internal
+signals are read by hierarchical reference, for example to know when a chain
+is spliced and onto which list. Three kinds of run are used:
 
-Three kinds of run are used:
-
-* ``prove`` is k-induction (``smtbmc`` with bitwuzla, k = 2). It holds for
-  every reachable state, so the result is unbounded. The harness then also
-  asserts lemmas that tie the block's registers and RAMs to the shadow (for
-  example, the count RAM word of a head, folded with every queued update of
-  that head, equals its shadow count). Each lemma is checked like any other
-  assertion, so a wrong lemma fails the run instead of weakening it.
-* ``time`` is ``abc pdr``, also unbounded, for a property that counts
-  cycles. Such counters are not inductive unless lemmas also bound the
-  place of every head in the queues, which we have not written, so
-  k-induction cannot take them.
-* ``bmc`` checks every state up to the stated number of cycles after reset
+* ``prove`` is k-induction (``smtbmc`` with bitwuzla, k from 2 to 8), an
+  unbounded result. The harness adds lemmas that tie the block's registers
+  and RAMs to the shadow (for example, the count word of a head, folded with
+  its queued updates, equals its shadow count). A lemma is checked like any
+  assertion, so a wrong one fails the run instead of weakening it.
+* ``time`` is ``abc pdr``, also unbounded, for properties that count cycles,
+  which k-induction cannot take without lemmas on the place of every head in
+  the queues.
+* ``bmc`` checks every state up to the stated depth after reset
   (``abc bmc3``).
 
-``cover`` runs show that the hazards in question are reached at all, so that
-no property passes only because its trigger never happens.
+``cover`` runs show that the hazards are reached at all.
 
 Reference-count pipeline
 ------------------------
@@ -68,9 +56,8 @@ and ``bf_buf`` do:
 * Any of them may name the same head in the same cycle, and ``free_ready``
   is free.
 
-Overflow of the update queue is excluded by assumption. The queue is sized
-from the update rates in the ``bf_qm`` unit document (section Reference
-counts), and the bound checker asserts it in simulation.
+Overflow of the update queue is excluded by assumption and asserted in
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -120,12 +107,10 @@ The harness stands in for the receive contexts, the frame status RAM and
   the other reader of the port leaves unrelated data in the read register.
 
 The contexts hold cells 0 to 33 from reset, and fresh cells start at 34.
-Only the first few held cells are used (``IN_PLAY_HELD``), the rest stay with
-their contexts. The main size has ``CELLS`` = 38 and ``IN_PLAY_HELD`` = 4,
-which puts 8 cells in play (4 held, 4 fresh). The small size has ``CELLS`` =
-36 and ``IN_PLAY_HELD`` = 2, so 4 cells are in play and the free lists are
-reached a few cycles earlier, which lets the bounded run go deeper. Both use
-a splice queue of 2.
+Only the first ``IN_PLAY_HELD`` held cells are used. The main size has
+``CELLS`` = 38 and ``IN_PLAY_HELD`` = 4, so 8 cells are in play. The small
+size has ``CELLS`` = 36 and ``IN_PLAY_HELD`` = 2, so 4 cells are in play and
+the bounded run reaches the free lists sooner. Both use a splice queue of 2.
 
 .. list-table::
    :header-rows: 1
@@ -267,276 +252,68 @@ A lost, doubled or reordered copy changes the payload sequence, so the first
 property catches all three. The run is bounded at 16 cycles (``bmc``), which
 reaches a fifth copy through an entry that was released and taken again, a
 list of three behind the head, and a pop in the cycle in which the list is
-appended. The ``cover`` run shows those cases. An unbounded run with ``abc
-pdr``, on the harness before complete frames were assumed, was stopped by its
-25-minute limit without a result, so the property is only shown to the depth
-above. Copies of incomplete frames and their trims are left out,
-because they change charges only.
+appended, and the ``cover`` run shows those cases. An unbounded ``abc pdr``
+run, on the harness before complete frames were assumed, reached no result
+within its 25-minute limit. Copies of incomplete frames and their trims are
+left out, because they change charges only.
 
 Results
 -------
 
-The latest ``make formal`` ran with ``FORMAL_JOBS=2``, as in CI, on an
-eight-thread machine shared with other builds and simulations (load average
-about 12). It passed in 8 minutes 37 seconds of wall time: every task, all
-eleven planted bugs and all five SVA runs, including ``buf_path``,
-``frer_recovery`` and ``sched_gate``, which an earlier run had left
-unfinished. A second run on the final tree, at a load average of about 9,
-passed in 7 minutes 17 seconds.
-
-.. list-table:: Task times of the run with ``FORMAL_JOBS=2``
-   :header-rows: 1
-
-   * - block
-     - task
-     - depth
-     - result
-     - time
-   * - ``bf_buf_alloc``
-     - prove
-     - unbounded
-     - PASS
-     - 251 s
-   * - ``bf_buf_alloc``
-     - bmc, small, cover
-     - 10, 12, 30 cycles
-     - PASS
-     - 10 s, 10 s, 29 s
-   * - ``bf_frer``
-     - prove, bmc, cover
-     - unbounded, 15, 16 cycles
-     - PASS
-     - 10 s, 103 s, 3 s
-   * - ``bf_qm_refcount``
-     - prove, time, bmc, cover
-     - unbounded, unbounded, 10, 24 cycles
-     - PASS
-     - 18 s, 117 s, 37 s, 2 s
-   * - ``bf_gate_engine``
-     - prove, bmc, cover
-     - unbounded, 40, 96 cycles
-     - PASS
-     - 3 s, 20 s, 15 s
-   * - ``bf_qm_order``
-     - bmc, cover
-     - 16, 24 cycles
-     - PASS
-     - 58 s, 20 s
-
-The earlier runs below were made one task at a time.
-
-The last run of the whole ``make formal`` was on the merged design, on an eight-thread
-machine that was also running several top-level builds and a synthesis run (load average 20
-to 45, at times with almost no free memory). Every task passed, all nine planted bugs were
-caught, and the SVA runs of ``qm_refcount`` and ``qm_queues`` passed. The run was stopped
-while the SVA runs of ``buf_path``, ``frer_recovery`` and ``sched_gate`` were still
-building, so it did not complete. The slow tasks were slowed by the load, not by the
-design, so the times below say little about the proofs themselves.
-
-.. list-table:: Task times of the run on the merged design
-   :header-rows: 1
-
-   * - block
-     - task
-     - result
-     - time
-   * - ``bf_qm_refcount``
-     - prove
-     - PASS
-     - 67 s
-   * - ``bf_qm_refcount``
-     - time
-     - PASS
-     - 1,658 s
-   * - ``bf_qm_refcount``
-     - cover
-     - PASS
-     - 8 s
-   * - ``bf_qm_refcount``
-     - bmc
-     - PASS
-     - 1,016 s
-   * - ``bf_buf_alloc``
-     - prove
-     - PASS
-     - 2,995 s
-   * - ``bf_buf_alloc``
-     - bmc
-     - PASS
-     - 73 s
-   * - ``bf_buf_alloc``
-     - small
-     - PASS
-     - 39 s
-   * - ``bf_buf_alloc``
-     - cover
-     - PASS
-     - 26 s
-   * - ``bf_frer``
-     - prove
-     - PASS
-     - 8 s
-   * - ``bf_frer``
-     - bmc
-     - PASS
-     - 97 s
-   * - ``bf_frer``
-     - cover
-     - PASS
-     - 3 s
-   * - ``bf_gate_engine``
-     - prove
-     - PASS
-     - 3 s
-   * - ``bf_gate_engine``
-     - bmc
-     - PASS
-     - 13 s
-   * - ``bf_gate_engine``
-     - cover
-     - PASS
-     - 14 s
-
-After the frame status read of the allocator gained an output register, the
-four ``bf_buf_alloc`` tasks were run again by themselves with ``sby``, on the
-same kind of loaded machine. All passed: ``prove`` in 1,290 s, ``bmc`` in
-39 s, ``small`` in 30 s and ``cover`` in 77 s with all six cover statements
-reached. The two planted bugs of the allocator were caught in their
-``small`` runs, and the SVA run of ``buf_path`` passed. The rest of
-``make formal`` was not run again.
-
-The results and times below are from an earlier run of ``make formal`` (the whole
-script took 14 minutes) on an eight-thread machine that was running
-other builds at the same time. Under that load the times vary by a factor
-of two or more from run to run. The ``bf_frer`` rows are from a later run of
-its own tasks, planted bugs and SVA test, on the same loaded machine.
+The latest ``make formal`` ran with ``FORMAL_JOBS=2``, as in CI, on a shared
+eight-thread machine (load average about 12). It passed in 8 minutes 37
+seconds: every task, all eleven planted bugs and all five SVA runs. A second
+run on the final tree passed in 7 minutes 17 seconds. Times vary by a factor
+of two or more with the load.
 
 .. list-table::
    :header-rows: 1
 
    * - block
      - task
-     - size
      - engine
      - depth
-     - result
      - time
-   * - ``bf_qm_refcount``
-     - prove
-     - main
-     - smtbmc bitwuzla
-     - unbounded
-     - PASS
-     - 17 s
-   * - ``bf_qm_refcount``
-     - time (freed in time)
-     - smallest
-     - abc pdr
-     - unbounded
-     - PASS
-     - 116 s
-   * - ``bf_qm_refcount``
-     - bmc (all properties)
-     - main
-     - abc bmc3
-     - 10 cycles
-     - PASS
-     - 36 s
-   * - ``bf_qm_refcount``
-     - cover
-     - main
-     - smtbmc yices
-     - 24 cycles
-     - all 6 reached
-     - 1 s
    * - ``bf_buf_alloc``
      - prove
-     - main (8 cells)
      - smtbmc bitwuzla
      - unbounded
-     - PASS
-     - 352 s
+     - 251 s
    * - ``bf_buf_alloc``
-     - bmc (all properties)
-     - main (8 cells)
-     - abc bmc3
-     - 10 cycles
-     - PASS
-     - 29 s
-   * - ``bf_buf_alloc``
-     - small (all properties)
-     - small (4 cells)
-     - abc bmc3
-     - 12 cycles
-     - PASS
-     - 16 s
-   * - ``bf_buf_alloc``
-     - cover
-     - main (8 cells)
-     - smtbmc yices
-     - 30 cycles
-     - all 6 reached
-     - 19 s
+     - bmc, small, cover
+     - abc bmc3, smtbmc yices
+     - 10, 12, 30 cycles
+     - 10 s, 10 s, 29 s
    * - ``bf_frer``
-     - prove (both properties and lemmas)
-     - 2 instances
-     - smtbmc bitwuzla
-     - unbounded
-     - PASS
-     - 15 s
-   * - ``bf_frer``
-     - bmc (both properties)
-     - 2 instances
-     - abc bmc3
-     - 15 cycles
-     - PASS
-     - 204 s
-   * - ``bf_frer``
-     - cover
-     - 2 instances
-     - smtbmc yices
-     - 16 cycles
-     - all 4 reached
-     - 3 s
+     - prove, bmc, cover
+     - smtbmc bitwuzla, abc bmc3, smtbmc yices
+     - unbounded, 15, 16 cycles
+     - 10 s, 103 s, 3 s
+   * - ``bf_qm_refcount``
+     - prove, time, bmc, cover
+     - smtbmc bitwuzla, abc pdr, abc bmc3, smtbmc yices
+     - unbounded, unbounded, 10, 24 cycles
+     - 18 s, 117 s, 37 s, 2 s
    * - ``bf_gate_engine``
-     - prove
-     - 2 entries, 2 gates
-     - smtbmc bitwuzla
-     - unbounded
-     - PASS
-     - 8 s
-   * - ``bf_gate_engine``
-     - bmc
-     - 2 entries, 2 gates
-     - abc bmc3
-     - 40 cycles
-     - PASS
-     - 44 s
-   * - ``bf_gate_engine``
-     - cover (a first list, a change from a running list)
-     - 2 entries, 2 gates
-     - smtbmc yices
-     - 96 cycles
-     - both reached, at 20 and 38 cycles
-     - 217 s
+     - prove, bmc, cover
+     - smtbmc bitwuzla, abc bmc3, smtbmc yices
+     - unbounded, 40, 96 cycles
+     - 3 s, 20 s, 15 s
+   * - ``bf_qm_order``
+     - bmc, cover
+     - abc bmc3, smtbmc yices
+     - 16, 24 cycles
+     - 58 s, 20 s
 
-The ``bf_gate_engine`` rows come from runs of those three tasks alone
-(``sby`` with the task name), not from the ``make formal`` run above, on
-the same machine while a top-level build was running. Its planted bugs and
-the ``sched_gate`` SVA run were run from a copy of ``formal/run.sh`` cut
-down to the ``bf_gate_engine`` lines. They passed again in the run of the
-whole ``make formal`` on the merged design.
-
-Every property of the first two blocks above is in the ``prove`` runs except the
-two timing properties. Freed in time is proven unbounded only at the
-smallest size. Spliced in time is checked only in the bounded runs.
+Every cover run reached all of its statements. Every property of the first
+two blocks is in the ``prove`` runs except the two timing properties.
 
 Planted bugs
 ------------
 
 These are deliberate test bugs, each applied by ``formal/run.sh`` to a copy
-of the RTL in ``build/formal/``. Each must end its run in FAIL, so that we
-know the properties can fail.
+of the RTL in ``build/formal/``, never to ``rtl/``. Each must make its run
+fail.
 
 .. list-table::
    :header-rows: 1
@@ -582,34 +359,30 @@ know the properties can fail.
 SVA in simulation
 -----------------
 
-The same properties are written as concurrent assertions in bound checkers,
-``bf_qm_refcount_formal_sva``, ``bf_buf_alloc_formal_sva``,
-``bf_gate_engine_formal_sva`` and ``bf_qm_order_formal_sva`` (listed in
-``rtl/chk/formal_sva.f``). The order checker keeps the payloads of every
-class of every slice in queue order and compares each popped copy with the
-oldest. There the shadow is built from what the block
-sees at its ports, since no harness issues the traffic. Like the other
-shadow checkers they are active only up to 4,096 cells. ``formal/run.sh``
-builds the unit tests ``qm_refcount``, ``qm_queues``, ``buf_path`` and
-``sched_gate`` with them bound in and requires each test to pass without an
-assertion error. The list swap checker and the order checker are also
-bound in every top-level build, on all eight engines and all nine slices.
+The same properties are concurrent assertions in the bound checkers of
+``rtl/chk/formal_sva.f`` (``bf_qm_refcount_formal_sva``,
+``bf_buf_alloc_formal_sva``, ``bf_gate_engine_formal_sva`` and
+``bf_qm_order_formal_sva``). Their shadow is built from what the block sees
+at its ports, and like the other shadow checkers they are active only up to
+4,096 cells. ``formal/run.sh`` builds the unit tests ``qm_refcount``,
+``qm_queues``, ``buf_path`` and ``sched_gate`` with them and requires each to
+pass. The list swap and order checkers are also bound in every top-level
+build, on all eight engines and all nine slices.
 
-The recovery properties run in every simulation of ``bf_frer``: the bound
-checker ``bf_frer_rec_chk`` (in ``rtl/chk/frer_chk.f``) holds the same
-shadow, ``bf_frer_rec_shadow``, and states both properties as concurrent
-assertions. ``formal/run.sh`` also runs ``frer_recovery`` as an SVA test.
-With write-stage forwarding taken out, that test stops on
-``a_new_only_after_reset`` at the first copy two cycles behind its twin.
+The recovery properties run in every simulation of ``bf_frer`` through
+``bf_frer_rec_chk`` (``rtl/chk/frer_chk.f``), which holds the same
+``bf_frer_rec_shadow``. ``formal/run.sh`` also runs ``frer_recovery`` as an
+SVA test, which stops on ``a_new_only_after_reset`` when write-stage
+forwarding is taken out.
 
 Limits
 ------
 
 * Spliced in time is checked only in the bounded runs. A frame is taken
-  for a free five cycles after reset at the earliest, and the bound is 6
-  cycles, so the 10-cycle run cannot exceed it at all and the 12-cycle run
-  only with the earliest free. The property is therefore not shown, and it
-  is checked in simulation by the SVA form.
+  for a free five cycles after reset at the earliest and the bound is 6
+  cycles, so the 10-cycle run cannot exceed it and the 12-cycle run only with
+  the earliest free. The property is therefore not shown formally, only by
+  its SVA form in simulation.
 * Freed in time is proven unbounded only at the smallest size. At the main
   size its bound of 16 cycles is out of reach of the 10-cycle run.
 * The proofs restrict the neighbours: one open frame at a time, frames of
@@ -621,6 +394,5 @@ Limits
   about four times as long, and it limits numbers to three bands.
 * The queue order proof is bounded at 16 cycles, with two classes in play
   and complete frames only.
-* Resets during traffic are allowed by the harnesses, but the proofs do not
-  show what a reset does to frames in flight, only that the block restarts
-  clean.
+* The harnesses allow resets during traffic, but the proofs show only that
+  the block restarts clean, not what a reset does to frames in flight.
