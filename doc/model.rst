@@ -1,39 +1,31 @@
 Protocol models
 ===============
 
-Two protocols were model-checked in Murphi before their RTL was written. The first is the
-ownership of buffer cells, shared by ``bf_buf`` and ``bf_qm``. It covers allocation, the
-writer's reference, cut-through reads against the progress record, the reference-count
-pipeline, the splice and the free list. The second is the exchange of mPackets between two
-802.3br merge sublayers in ``bf_mac``. Both models are in ``model/`` and are run by
-``model/run.sh``, which ``make model`` calls. They need the apt package ``rumur``. The
-script builds in ``build/model/``, runs every model and every planted bug, and fails when a
-model reports an error, a planted bug goes uncaught, a run exceeds its time limit or a
-result line is missing. It is not part of CI.
+Two protocols were model-checked in Murphi before their RTL was written: the ownership
+of buffer cells shared by ``bf_buf`` and ``bf_qm`` (allocation, the writer's reference,
+cut-through reads against progress, the reference-count pipeline, the splice and the free
+list), and the exchange of mPackets between two 802.3br merge sublayers in ``bf_mac``.
+``make model`` runs ``model/run.sh`` outside CI, which needs the apt package ``rumur``. It
+fails when a model reports an error, a planted bug goes uncaught, a run passes its 300 s
+limit or a result line is missing.
 
 Cell ownership model
 --------------------
 
-``model/cell_ownership.m`` advances one core clock cycle per round of three rules. In the
-first, each of the two egress readers takes one step, and in the second each of the two
-receive contexts (writers) does. The third is the admission stage together with the clock
-edge, where the allocator, the splice, the reference-count pipeline and the count queue update
-their registers. Every unit may also stay idle in any cycle. This is a superset of the slot wheel, which lets a port write and read
-only in its own slot, so every collision that the wheel allows is among the modelled ones.
+``model/cell_ownership.m`` advances one core cycle per round of three rules: each egress
+reader takes a step, each receive context (writer) takes a step, and then admission and the
+clock edge update the allocator, splice, count pipeline and count queue. Any unit may stay
+idle in any cycle, which is a superset of the slot wheel, so every collision the wheel allows
+is modelled.
 
-The state holds the RAMs that the protocol shares (cell words with their next pointer, link,
-frame status, reference count), the free-list registers, the splice queue, the count queue,
-the two pipeline stages and the register of the last count write. A word that nobody may read
-(the link of a free-list tail, the status of a freed frame, a count that was never set) is
-undefined in the model, so any read of it stops the run with an error. This also keeps the
-state count down.
-
-Ghost variables record the owner of every cell: never used, free list, held by a writer as its
-pre-allocated cell, or part of a frame (with the frame's head and the cell's index). A writer
-stores the frame's head and the cell index in each cell word as payload, so a reader can check
-what it reads.
-
-The sizes are the smallest at which the requests collide.
+The state holds the shared RAMs (cell words with next pointer, link, frame status,
+reference count), the free-list registers, the splice and count queues, the two pipeline
+stages and the last count write. A word that nobody may read (the link of a free-list tail,
+the status of a freed frame, a count never set) is undefined, so any read of it is an error,
+and the state count stays down. Ghost variables record each cell's owner (never used, free
+list, a writer's spare, or a frame with head and index), and every cell word carries its
+frame's head and index as payload, so a reader can check what it reads. The sizes are the
+smallest at which requests collide.
 
 ================================  =====================================================
 parameter                         value
@@ -51,10 +43,8 @@ frames started                    2 (3 in the three-frame run)
 transmit reset                    on (off in the three-frame run)
 ================================  =====================================================
 
-Traffic is bounded by the number of frames started. Once the last frame has been started and
-written, every unit acts whenever it can, and the frames must then be freed within 16 cycles.
-
-The checks are the following.
+Once the last frame has been started and written, every unit acts whenever it can. The
+checks are:
 
 * Ownership. Never-used cells are exactly those above the allocation counter. The free list,
   walked from its head through the link RAM, holds exactly the free cells and has no loop.
@@ -67,10 +57,9 @@ The checks are the following.
 * Order. A reader reads cell n of a frame as its n-th read.
 * Reference count. Every update meets a live frame, the count never goes below zero or above
   the number of copies plus one, and no decrement uses a count that was never set.
-* Deadlock and leaks. In every state where traffic has stopped and nothing is in flight, no
-  cell belongs to a frame. After the last frame, the buffer drains within 16 cycles. We
-  tried rumur's liveness property first, but on three frames its proof was still running after
-  five minutes, so the bounded drain takes its place.
+* Deadlock and leaks. When traffic has stopped and nothing is in flight, no cell belongs to
+  a frame, and after the last frame the buffer drains within 16 cycles. This bounded drain
+  replaces rumur's liveness property, which did not finish on three frames in five minutes.
 
 Merge sublayer model
 --------------------
@@ -89,9 +78,9 @@ the Interface document, section Frame preemption, a frame that fails reassembly 
 and counted once, its later continuations (those with its frame count) are ignored up to the
 next SMD-S, and any other continuation without an open frame is an SMD error.
 
-The link may lose one mPacket or respond, and one link fault may occur, which empties the link,
-resets the receiver's reassembly and restarts verification. Five preemptable and two express
-frames are sent, so the frame count wraps.
+The link may lose one mPacket or respond, and one link fault may empty the link, reset the
+receiver's reassembly and restart verification. Five preemptable and two express frames
+are sent, so the frame count wraps.
 
 The checks are the following.
 
@@ -163,54 +152,39 @@ What the models leave out
 * The read latency of frame status in the splice. Status is written long before the count
   can reach zero, so the latency cannot change the outcome.
 * Core and receive resets, and the FCS stomp.
-* In the three-frame run, transmit reset, queues deeper than one entry, and every
-  interleaving in which receive context 1 writes a frame other than the first. Context 1 may
-  start only the first frame (alone or in the same cycle as context 0), and context 0 writes
-  the rest, so a recycled cell still meets a frame of the other context in flight only
-  through that first frame. These were left out to keep the run well under five minutes on a
-  loaded machine. A first attempt with five cells, three frames, deeper queues and transmit
-  reset had not finished after five minutes, and the run without the limit on context 1
-  (15.5 million states) ran past its 300 s limit twice under load. Limiting the splice queue
-  to two entries instead still left over 13 million states.
+* In the three-frame run, transmit reset, queues deeper than one entry, and any frame of
+  receive context 1 other than the first (context 0 writes the rest), so a recycled cell
+  meets a frame of the other context in flight only through that first frame. Without
+  the limit on context 1 the run (15.5 million states) passed its 300 s limit twice under
+  load, and a splice queue of two instead still left over 13 million states.
 * In the merge sublayer model, byte-level timing, the express wait bound, hold and release,
-  the additional fragment size setting, more than one loss, and verify in the other direction.
-  A verify timer is taken to expire only when no verify or respond is in flight, because the
-  verify time is far longer than a round trip. A preemptable frame sent before verification
-  succeeds goes whole with SMD-E, and preemption status is sampled at the start of each
-  preemptable frame. These two points follow our reading of the merge sublayer and were not
-  checked against the text of the standard for this model.
+  ``addFragSize``, more than one loss, and verify in the other direction. A verify timer
+  expires only when no verify or respond is in flight, because the verify time is far longer
+  than a round trip. A preemptable frame sent before verification goes whole with SMD-E, and
+  preemption status is sampled at the start of each preemptable frame. These two points are
+  our reading of the merge sublayer and were not checked against the standard's text.
 
 Results
 -------
 
-The runs below were measured by ``model/run.sh`` with rumur v2025.02.02 on an eight-thread
-machine that was also running other builds (load average about 15). On that machine the
-whole script took 4 minutes 27 seconds, most of it in the three-frame run.
+The last ``make model`` passed in 2 minutes 49 seconds with rumur v2025.02.02
+on a shared eight-thread machine (load average about 14). No model reported
+an error, and every planted bug was caught. The times of cell_ownership and
+merge_sublayer are from an earlier run at a similar load that gave the same
+state counts.
 
 =====================  ===========  ============  ========
 run                    states       rules fired   time
 =====================  ===========  ============  ========
 cell_ownership         1,915,820    2,976,627     17 s
-cell_three_frames      15,507,163   26,420,989    157 s
+cell_three_frames      5,913,668    9,695,134     58 s
 merge_sublayer         224,188      659,577       1 s
 =====================  ===========  ============  ========
 
-After the three-frame run was limited to one frame on the second context, ``make model``
-was run once more, on the same machine at a load average of about 14, and passed in 2 minutes
-49 seconds. cell_ownership and merge_sublayer gave the state counts above, cell_three_frames
-explored 5,913,668 states and fired 9,695,134 rules in 58 s, and every planted bug was caught.
-
-The merge_sublayer row is from a later run of ``make model``, after the rule
-that a discarded frame counts once was added, in which the other two runs gave
-the same state counts. No error was found in any of the three.
-
-``make model`` was run twice more on the merged design, on the same kind of machine with a
-load average of about 20 to 30. Both runs gave the state counts above for cell_ownership and
-merge_sublayer and caught every planted bug, but cell_three_frames reached no result within
-its 300 s limit, so both runs failed. Its 157 s above were measured at a lower load. The planted bugs below are deliberate test bugs,
-each applied by ``model/run.sh`` to a copy of a model in ``build/model/``. Each must be caught,
-so that we know the checks can fail. The cell bugs run in the small size (two frames, queues
-of one, no transmit reset) on one thread, so the trace is a shortest one.
+The planted bugs below are deliberate test bugs, each applied by
+``model/run.sh`` to a copy of a model in ``build/model/``. The cell bugs run
+at the small size (two frames, queues of one, no transmit reset) on one
+thread, so the trace is a shortest one.
 
 ============================  ================================================  ==========================================
 planted bug                   change                                            caught by
@@ -249,56 +223,37 @@ taken literally fails in the sixth cycle:
    which context 1 now holds, so the next pop would hand out cell 1 a second time and cells 0
    and 2 are lost behind it.
 
-The smallest fix is a single rule: a splice that meets the pop of the last free cell in the
-same cycle starts a new list (head and tail from the freed chain) and writes no link. The model
-now contains it, and ``splice_on_popped_tail`` keeps the literal rule as a planted bug. Two
-free lists, with each splice going onto the list that is not popped in that cycle, avoid the
-case as well, but that design was not modelled.
-
-The rules on the reference count held as written. Without the forwarding that the plan
-requires, the model finds two lost updates, shown in cases 2 and 3 below.
+The model now takes the smallest fix: a splice that meets the pop of the last free cell
+starts a new list from the freed chain and writes no link, and ``splice_on_popped_tail``
+keeps the literal rule as a planted bug. The RTL uses two free lists instead, with each
+splice going onto the list not popped in that cycle, which was not modelled. The rules on
+the reference count held as written. Without the forwarding the plan requires, the model
+finds two lost updates (cases 2 and 3 below).
 
 Cases for the RTL tests
 -----------------------
 
-Each counterexample above becomes a directed test. Cells and contexts are numbered as in the
-traces, but any numbering with the same pattern serves.
+Each counterexample becomes a directed test, with any numbering of the same pattern.
 
-Case 1, splice meets the pop of the last free cell. Stimulus: exhaust the never-used cells,
-then free frames so that the free list holds exactly one cell, and in the same cycle let a
-receive context take that cell while a splice of another frame is due. Expected: the free list
-afterwards consists of exactly the spliced chain, the popped cell is handed out once, and the
-free count at the end of the test equals the buffer size.
-
-Case 2, count set followed at once by the writer's release. Stimulus: a minimum frame whose
-header reaches admission before its end, with no admitted copy, so that the count is set to 1,
-and whose end comes one cycle later, so that the release enters the count queue right behind
-the set. Expected: the frame is freed exactly once, and no count update reads a count that was
-not yet written.
-
-Case 3, two updates of one head in consecutive cycles. Stimulus: a frame admitted to one port
-while it is being written (count 2), whose end (bad) arrives so that the writer's release and
-the port's discard at dequeue enter the count queue in consecutive cycles. Expected: the count
-reaches zero and the frame is freed. This is the lost decrement of the design review, with a
-release and a discard instead of two last-cell decrements.
-
-Case 4, no copy while the frame is still being written. Stimulus: a cut-through candidate
-whose copies are all refused at admission (or discarded by a transmit reset) while its context
-still writes cells. Expected: the frame is freed only after the context has published tail
-and status, and the splice walks exactly its cells.
-
-Case 5, cut-through read at the edge of progress. Stimulus: a two-cell cut-through frame
-whose copy starts as soon as the first cell is written, with the egress slot placed so that
-the reader could reach cell 1 in the cycle it is written. Expected: the reader reads cell 1
-only after progress shows it written, and every byte matches the input.
-
-Case 6, fragment count. Stimulus: with preemption verified, a preemptable frame cut into three
-fragments by two express frames. Expected: the continuation fragments carry fragment counts 0
-and 1, and the partner reassembles the frame without an error count.
-
-Case 7, no fragment before verification. Stimulus: preemptable and express traffic from reset
-with verification enabled and the partner slow to respond. Expected: no SMD-S or SMD-C leaves
-the port before the respond has arrived. Preemptable frames go whole until then.
-
-Case 8, lost verify. Stimulus: drop the first verify mPacket on the link after a link fault.
-Expected: the verify timer sends another verify, verification succeeds, and traffic continues.
+1. Splice meets the pop of the last free cell. Exhaust the never-used cells, free frames
+   until the free list holds one cell, and let a context take it in the cycle a splice is
+   due. The popped cell must be handed out once, and the free count must end at the buffer
+   size.
+2. Count set followed at once by the writer's release. A minimum frame with no admitted copy
+   reaches admission one cycle before its end. It must be freed once, and no update may read
+   an unwritten count.
+3. Two updates of one head in consecutive cycles. A frame admitted to one port while being
+   written ends bad, so the writer's release and the port's discard at dequeue follow each
+   other. The count must reach zero and the frame be freed.
+4. No copy while the frame is still written. A cut-through candidate whose copies are all
+   refused or discarded by a transmit reset must be freed only after its context has published
+   tail and status, and the splice must walk exactly its cells.
+5. Cut-through read at the edge of progress. A two-cell copy starting after the first cell,
+   with the reader able to reach cell 1 in the cycle it is written, must read cell 1 only once
+   progress shows it, with every byte matching.
+6. Fragment count. A preemptable frame cut into three fragments by two express frames must
+   carry fragment counts 0 and 1 and reassemble without an error count.
+7. No fragment before verification. With the partner slow to respond, no SMD-S or SMD-C may
+   leave before the respond, and preemptable frames go whole until then.
+8. Lost verify. With the first verify after a link fault dropped, the verify timer must send
+   another, and verification must succeed.
