@@ -8,22 +8,21 @@ them, and are queued by reference in per-port class queues. A scheduler per
 port picks frames under gates, shapers and preemption, and the egress path
 reads their cells, edits the headers and hands the words to the MAC.
 
-The shared widths, field layouts and codes are in the package ``bf_pkg``.
-Widths are fixed at full size and depths are parameters of ``bf_bridge``, so
-a reduced build keeps every field and leaves the upper index bits at zero.
-Every unit boundary is a SystemVerilog interface with modports, listed below.
-What is seen at the ports and the registers is in the Interface document.
+Shared widths, fields and codes are in the package ``bf_pkg``. Widths are
+fixed at full size and depths are parameters of ``bf_bridge``, so a reduced
+build keeps every field with the upper index bits at zero. Every unit
+boundary is an interface with modports. The ports and registers are in the
+Interface document.
 
 Clocks and resets
 -----------------
 
-The core runs at 312.5 MHz on ``clk_core``. Each port has a receive and a
-transmit clock of 156.25 MHz. The seventeen clocks are asynchronous to each
-other. Every reset is active high and synchronous to its own clock. Only
+The core runs at 312.5 MHz on ``clk_core``, and each port has receive and
+transmit clocks of 156.25 MHz. The seventeen clocks are asynchronous, and
+every reset is active high and synchronous to its own clock. Only
 ``bf_cdc_fifo``, ``bf_sync``, ``bf_sync_pulse`` and ``bf_gray_sync`` cross
-domains, and all of them live in ``bf_mac`` except the Gray tick sampler,
-which ``bf_mac`` also instantiates. What a reset of one domain alone does is
-given in the Interface document, section Resets.
+domains, all inside ``bf_mac``. The Interface document (Resets) says what a
+reset of one domain alone does.
 
 Units and their boundaries
 --------------------------
@@ -90,55 +89,45 @@ initialization sweep ends.
 Contexts
 --------
 
-A receive context is one stream of frames into the core. Port ``p`` has an
-express context ``2p`` and a preemptable context ``2p+1``, and the host is
-context 16. With preemption disabled every frame of a port uses its express
-context. Egress contexts are numbered the same way, and egress context 16 is
-the host-bound stream. The destination set of a frame has nine bits, ports 0
-to 7 and the host as bit 8.
+Port ``p`` has an express receive context ``2p`` and a preemptable one
+``2p+1``, and the host is context 16. Without preemption a port uses its
+express context only. Egress contexts are numbered the same way, with 16 the
+host-bound stream. A destination set has nine bits, the host as bit 8.
 
 Receive stream
 --------------
 
-``bf_rx_if`` carries one context's frames in the core domain after the
-clock-crossing FIFO. A word is presented for one cycle when ``valid`` is high
-and must be taken, because the consumers (``bf_parse`` and ``bf_buf``) keep up
-with any context at its line rate. ``sop`` marks the first word, which also
-carries ``cap`` (the receive capture) and, on the host context, ``host``.
-``eop`` marks the last word, ``nbytes`` gives its valid bytes (1 to 8, from
-lane 0 up) and ``status`` gives the frame's result. Every other word has eight
-bytes. The FCS is checked and removed in the MAC, so the stream ends with the
-last payload byte. The MAC ends every started frame with an ``eop``, with
-``truncated`` set when the frame was cut by a reset, a FIFO overflow or a
-disabled port. ``active`` is low while the context's logic or FIFO is in
-reset, and no ``sop`` comes while it is low.
+``bf_rx_if`` carries one context's frames in the core domain. A word with
+``valid`` high is shown for one cycle and must be taken, because ``bf_parse``
+and ``bf_buf`` keep up with any context at line rate. The ``sop`` word also
+carries ``cap`` (the receive capture) and, on the host context, ``host``. The
+``eop`` word has ``nbytes`` (1 to 8, from lane 0) and ``status``, and every
+other word has eight bytes. The FCS is removed in the MAC. Every started
+frame ends with an ``eop``, with ``truncated`` set when a reset, a FIFO
+overflow or a disabled port cut it. No ``sop`` comes while ``active`` is low
+(context logic or FIFO in reset).
 
 Head cells
 ----------
 
-Each receive context in ``bf_buf`` holds one pre-allocated cell. At the
-``sop`` of a frame that cell becomes the frame's head, and
-``bf_ctxhead_if`` shows it in that same cycle (``head[c]``,
-``head_valid[c]``). When no cell could be allocated, or the context's record
-queue in ``bf_parse`` is full, ``head_valid`` is low, the frame is dropped
-whole and counted (``CNT_DROP_NO_CELL``), and
-``bf_parse`` sends no record for it. Every frame that got a head cell gets
-exactly one record and one beat, also a frame that ends bad, so that the
-buffer stage can free it.
+Each receive context in ``bf_buf`` holds one pre-allocated cell, which
+becomes the frame's head at ``sop`` and is shown on ``bf_ctxhead_if`` in the
+same cycle. Without a cell, or with the context's record queue in
+``bf_parse`` full, ``head_valid`` is low, the frame is dropped and counted
+(``CNT_DROP_NO_CELL``) and no record is sent. Every frame with a head cell
+gets exactly one record and one beat, also a bad one, so that the buffer
+stage can free it.
 
 Header records
 --------------
 
-The header extractor of a context sends its record to the arbiter at the
-header-complete point when the frame is a cut-through candidate, and at the
-end of the frame otherwise. A frame is a cut-through candidate when its
-ingress port has ``ct_enable`` set, it arrives on an express context of a
-port (not the host), it carries no R-TAG, and it has not ended by the
-header-complete point. The header-complete point is the end of the last
-header that stream identification needs (the L4 ports for IP frames, the
-EtherType after the tags otherwise). ``at_eof`` and ``len_valid`` are set
-when the record is sent at end of frame, and then ``good`` holds the frame's
-result. Records of one context enter the pipeline in arrival order.
+A context sends its header record at the header-complete point when the
+frame is a cut-through candidate, and at its end otherwise. A candidate has
+``ct_enable`` on its port, arrives on a port's express context, carries no
+R-TAG and has not ended by the header-complete point, which is the end of the
+last header stream identification needs (the L4 ports for IP frames, else
+the EtherType after the tags). A record sent at end of frame has ``at_eof``,
+``len_valid`` and ``good``. Records of one context keep arrival order.
 
 Ingress pipeline
 ----------------
@@ -176,24 +165,19 @@ latencies are:
      - ``bf_qm``
      - 3
 
-The total is 32 cycles from the arbiter grant to the enqueue. Because beats
-come at most every other cycle, every stage can do two reads and two writes
-of each of its table RAMs per beat. A stage that reads state and writes it
-later (meters, recovery, sequence generation, ATS, learning) forwards its own
-results to a following beat of the same key, so back-to-back beats of one key
-see each other's updates exactly as if they were processed one at a time.
+The total is 32 cycles from grant to enqueue. With a beat at most every
+other cycle, each stage gets two reads and two writes of each table RAM per
+beat. Stages that read state and write it later (meters, recovery, sequence
+generation, ATS, learning) forward their results to a following beat of the
+same key, so back-to-back beats behave as if processed one at a time.
 
-A beat (``beat_t``) is either a frame beat or a management beat
-(``mgmt_valid``). A frame beat carries the ``frame_t`` fields, which stages
-fill in as it passes. A stage that drops a frame sets ``drop`` to its reason
-and clears ``dest``. Later stages leave a dropped frame alone, but it still
-travels to the buffer stage, which frees it. A management beat carries a
-table command (``mgmt_t``). The stage that owns ``table_id`` performs it in
-its slot, writes read data into ``data`` and sets ``done`` (or ``error`` for
-an index out of range). The buffer stage hands every management beat to
-``bf_csr`` on its completion port. A management beat of a table that no stage
-owns comes back with neither ``done`` nor ``error`` set, and ``bf_csr``
-reports it as an error.
+A beat (``beat_t``) is a frame beat or a management beat (``mgmt_valid``). A
+stage that drops a frame sets ``drop`` to its reason and clears ``dest``, and
+the frame still travels to the buffer stage, which frees it. A management
+beat carries a table command (``mgmt_t``), which the stage owning
+``table_id`` performs, setting ``done`` or, for an index out of range,
+``error``. The buffer stage hands every management beat back to ``bf_csr``,
+which reports one with neither flag as an error.
 
 Buffer stage and descriptor
 ---------------------------
@@ -212,85 +196,67 @@ the frame has ended (the writer has published its tail and status).
   writer enforces ``max_sdu`` itself: a frame that grows past it is ended as
   bad, its started copies are stomped and its other copies are discarded.
 
-The descriptor goes to ``bf_qm`` one cycle later. ``bf_qm`` admits a copy per
-destination in the set and sets the frame's reference count to the number of
-admitted copies plus ``writer_ref``. When that sum is zero the frame is freed
-at once. The writer's release therefore always arrives after the set, and a
-frame that ended before its descriptor needs only two count updates (the set
-and one decrement per copy). A copy is cut-through (``ct`` bit) when the frame
-is a cut-through candidate, has not ended, and the egress port has
-``ct_enable`` set.
+``bf_qm`` admits a copy per destination one cycle later and sets the
+reference count to the admitted copies plus ``writer_ref``, freeing the frame
+at once when that is zero. The release therefore always follows the set. A
+copy is cut-through (``ct``) when the frame is a candidate that has not ended
+and the egress port has ``ct_enable``.
 
 End of frame
 ------------
 
-``bf_eof_if`` carries the writer's release (context, head, result, length and
-cell count) for frames whose descriptor had ``writer_ref`` set. It is a
-broadcast. ``bf_qm`` trims the charges of the copies it holds of that frame
-to the actual cell count and decrements the reference count by one.
-``bf_sched`` updates the length of a queue head with that head cell, and
-``bf_fdb`` releases or drops the learn request waiting for that frame.
-
-A frame whose record came before its end but which had ended by the time
-its beat reached the buffer stage gets no release. For it the buffer stage
-sends an end notice (the same fields) on a second ``bf_eof_if`` to
-``bf_fdb``, so that the learn request of every good frame is released.
-``bf_qm`` does not see notices.
+``bf_eof_if`` broadcasts the writer's release (context, head, result,
+length, cell count) of frames with ``writer_ref`` set. ``bf_qm`` trims the
+copies' charges to the actual cell count and decrements the count,
+``bf_sched`` updates a queue head's length, and ``bf_fdb`` releases or drops
+the waiting learn request. A frame that ended between its record and the
+buffer stage gets no release, so the stage sends an end notice with the same
+fields to ``bf_fdb`` alone on a second ``bf_eof_if``.
 
 Reference counts and free
 -------------------------
 
-``bf_qm`` owns the reference count RAM and one read-modify-write pipeline
-that takes every count update: the set at enqueue, the writer's release, and
-the decrements from ``bf_buf`` on ``bf_ref_if`` (a copy's last cell read, or a
-copy discarded at dequeue). It merges updates of one head that arrive in the
-same cycle and forwards its writes in flight to a following update of the same
-head. When a count reaches zero, ``bf_qm`` sends the head on ``bf_free_if``.
-``bf_buf`` reads the tail from frame status and splices the chain onto the
-free list.
+``bf_qm`` owns the count RAM and one read-modify-write pipeline for every
+update: the set, the writer's release, and the decrements from ``bf_buf`` on
+``bf_ref_if`` (last cell read or copy discarded). It merges same-cycle
+updates of one head and forwards writes in flight. At zero it sends the head
+on ``bf_free_if``, and ``bf_buf`` reads the tail from frame status and splices
+the chain onto a free list.
 
 Egress
 ------
 
-``bf_egress_if`` connects one destination's queue slice, its scheduler and
-its egress readers. ``bf_qm`` shows the head entry of each class. The
-scheduler requests a dequeue of one class for the express or the preemptable
-context, only when that context's reader is idle. ``bf_qm`` pops the entry and
-presents it with ``out_valid`` for one cycle, and the reader takes it. The
-reader starts a cut-through copy when enough cells are written to cover the
-slot jitter, and any other copy when its frame is complete. A complete bad
-frame's copy that has not started is discarded (a decrement, no bytes). A
-copy dequeued while the port's transmit domain is in reset is discarded and
-counted. When a copy of unknown length ends, the reader reports its length
-(``copy_end``, ``copy_len``) so that the shaper can charge it.
-
-``bf_eg_if`` carries the words of a copy from the reader to ``bf_edit``, with
-the edit instructions (``eg_meta_t``) at ``sop`` and the stomp flag at
-``eop``. ``bf_edit`` writes ``bf_tx_if`` of the same context, which the MAC
-drains into its transmit FIFO.
+``bf_egress_if`` joins a destination's queue slice, scheduler and readers.
+``bf_qm`` shows each class head, and the scheduler requests a dequeue for the
+express or preemptable context only while its reader is idle. The popped entry
+is shown with ``out_valid`` for one cycle. A cut-through copy starts when
+enough cells cover the slot jitter, any other copy when its frame is
+complete. A complete bad frame's unstarted copy, and a copy dequeued while
+the port's transmit domain is in reset, are discarded (and the latter
+counted). A copy of unknown length reports ``copy_len`` at its end so that
+the shaper can charge it. ``bf_eg_if`` carries the words to ``bf_edit`` with
+``eg_meta_t`` at ``sop`` and the stomp flag at ``eop``, and ``bf_edit`` writes
+``bf_tx_if`` of the same context.
 
 Time
 ----
 
-``bf_time`` drives ``bf_time_if``: the PHC as 64-bit nanoseconds and a 32-bit
-fraction, a look-ahead copy of the PHC, the free-running local tick (one count
-per core cycle, never stepped) and its Gray code, and a ``step`` pulse after a
-phase step or a set. The MAC samples ``tick_gray`` at each start character and
-adds the lane offset, which gives ``cap_t`` in quarter ticks of 0.8 ns. The
-arbiter sends each record's capture to ``bf_tsmap_if``, which returns the PHC
-time ``TsMapLatency`` cycles later for the ``rx_ts`` field.
+``bf_time_if`` carries the PHC (64-bit nanoseconds and a 32-bit fraction),
+its look-ahead copy, the local tick (one per core cycle, never stepped) with
+its Gray code, and a ``step`` pulse after a phase step or set. The MAC samples
+``tick_gray`` at each start character and adds the lane offset, giving
+``cap_t`` in quarter ticks of 0.8 ns. ``bf_tsmap_if`` maps a capture to PHC
+time ``TsMapLatency`` cycles later for ``rx_ts``.
 
 Registers and counters
 ----------------------
 
-``bf_csr`` decodes the AXI4-Lite address. Bits 19:16 select a window, and it
-forwards windows 1 to 10 on ``bf_reg_if`` to the units in ``reg_window_e``
-order. ``bf_csr`` raises ``req`` with the address, data and strobes and holds
-them until ``ack``. A unit asserts ``ack`` for exactly one cycle, at least one
-cycle after ``req`` rises and only while ``req`` is high, with ``rdata`` and
-``err``, and ``bf_csr`` drops ``req`` in the next cycle. A window that does
-not answer within 64 cycles gets ``req`` dropped and the access answers
-SLVERR. A unit never answers a request whose ``req`` has fallen. ``err`` on a write means the write was refused and
-changed nothing. Units send counter events on ``bf_cnt_if`` with a ``cnt_e``
-code, an index and an amount, at most one per cycle each, and ``bf_csr``
-keeps the 64-bit counters.
+Address bits 19:16 select a window, and ``bf_csr`` forwards windows 1 to 10
+on ``bf_reg_if`` in ``reg_window_e`` order. It holds ``req`` with address,
+data and strobes until ``ack``, which a unit asserts for one cycle, at least a
+cycle after ``req`` rises and only while it is high, with ``rdata`` and
+``err``. A window silent for 64 cycles loses ``req`` and the access answers
+SLVERR, and a unit never answers a fallen ``req``. ``err`` on a write means
+it was refused and changed nothing. Units send counter events on
+``bf_cnt_if`` (a ``cnt_e`` code, an index and an amount, at most one per
+cycle), and ``bf_csr`` keeps the 64-bit counters.
