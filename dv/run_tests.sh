@@ -1,15 +1,9 @@
 #!/usr/bin/env bash
-# Runs the make targets named on the command line, several at a time, and
-# prints each one's result line in order and then the tally. Targets listed
-# in dv/known_failures.txt still run and count as failed, but do not fail the
-# run; each is in the README's known issues.
-#
-# With TEST_BUILD set, that command builds the top-level binary in the
-# background while the other targets run, and the top-* targets start once it
-# is done. If it fails, every top-* target fails without a second build.
+# Runs make targets in parallel and prints their result lines and a tally
 jobs=${TEST_JOBS:-$(nproc)}
 logs=${TEST_LOGS:-build/test-logs}
 mkdir -p "$logs"
+# Known failures count as failed but do not fail the run
 known=$(grep -v '^#' dv/known_failures.txt 2>/dev/null | awk '{print $1}')
 
 run() {
@@ -17,6 +11,7 @@ run() {
     'make --no-print-directory {} > "$1/{}.log" 2>&1; echo $? > "$1/{}.rc"' _ "$logs"
 }
 
+# TEST_BUILD builds tb_top while the other targets run
 if [ -n "${TEST_BUILD:-}" ]; then
   others=()
   tops=()

@@ -13,11 +13,8 @@ package bf_ref_frer_pkg;
     FRER_TAGLESS_DISCARD
   } frer_result_e;
 
-  // One recovery instance, with the rules of the Interface document,
-  // section Frame replication and elimination. Times are simulation times
-  // of the decisions. A reset timeout whose outcome depends on where inside
-  // the documented bounds the bridge decides is counted as ambiguous, and
-  // the tests treat that as a fault of their stimulus.
+  // One recovery instance. A reset timeout decided inside the documented
+  // bounds is ambiguous, which the tests treat as a fault of their stimulus.
   class bf_ref_recovery;
     bit enable = 0;
     bit match = 0;

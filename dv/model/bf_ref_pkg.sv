@@ -50,12 +50,8 @@ package bf_ref_pkg;
     bit [7:0] express_classes = 8'hFF;
   endclass
 
-  // Express wait at an egress port with preemption active. Once an express
-  // frame is ready, the 802.3br rules keep it off the wire at most for a
-  // preemptable frame too short to be cut, that is, one byte short of a
-  // minimum fragment plus a 64-byte final fragment, from its preamble to
-  // the end of its gap. A fragment that has just started and the tail of a
-  // frame that can no longer be cut are both shorter.
+  // Express wait bound: a preemptable frame one byte too short to cut, from
+  // its preamble to the end of its gap
   localparam int PreambleBytes = 8;
   localparam int GapBytes = 12;
   localparam int FinalFragmentBytes = 64;
@@ -470,9 +466,7 @@ package bf_ref_pkg;
       counts[handle] = counts.exists(handle) ? counts[handle] + 1 : 1;
     endfunction
 
-    // Filter, stream gate, maximum SDU and meter of a frame with a valid
-    // filter, in the order of the Interface document, section Stream
-    // policing. Returns 1 when the frame is dropped.
+    // Filter, stream gate, maximum SDU and meter. Returns 1 on a drop.
     function automatic bit police(bf_frame frame, int ingress, int handle, bf_ref_filter filter,
                                   ref bit [2:0] priority_code, ref int ipv, ref bit yellow,
                                   ref bit late_sdu);
@@ -685,9 +679,7 @@ package bf_ref_pkg;
       return reason;
     endfunction
 
-    // Host frame with the direct bit: no classification and no lookup. It
-    // keeps its tag state, and a tag gets the PCP that the egress port's
-    // remap table gives the header's class.
+    // Host frame with the direct bit
     function automatic void forward_direct(bf_frame frame, bit [7:0] port_set, int traffic_class,
                                            ref bf_ref_copy copies[$]);
       rx_frames[HostPort]++;

@@ -614,12 +614,8 @@ package bf_ref_sched_pkg;
   // Latency bounds of the egress path. The values are the allowances of
   // the Architecture document, section Budgets, and of the unit documents.
   class bf_sched_latency;
-    // Selection to the XGMII start. The late bound is the budget of select
-    // and dequeue 6 cycles, slot wait and cell read 12 cycles, edit,
-    // transmit FIFO and MAC 60 ns. The early bound adds the shortest stages:
-    // select and dequeue 6 cycles, the next slot and the first word 3,
-    // edit 3, and two transmit cycles of the FIFO crossing, less a cycle
-    // of phase.
+    // Selection to the XGMII start. The late bound is the budget (6 and 12
+    // cycles and 60 ns), the early bound the shortest stages.
     real select_to_wire_ps[2] = '{48_000.0, 117_600.0};
     // Ingress end to the complete frame at the head of its queue
     real end_to_ready_ps[2] = '{0.0, 200_000.0};
@@ -885,11 +881,8 @@ package bf_ref_sched_pkg;
       return 1;
     endfunction
 
-    // A selection is firm when no other head could have been taken instead
-    // by a bridge whose latencies lie anywhere between the two runs: the
-    // chosen head passes the whole window, and no head of a higher class,
-    // or of a lower class while the chosen one may not have been ready
-    // yet, may have been ready and passed inside it.
+    // A selection is firm when no bridge with latencies between the two runs
+    // could have taken another head.
     function automatic bit firm(bf_sched_item chosen, int position, real slack_ps);
       real from_ps = chosen.select_ps[0] < chosen.select_ps[1] ? chosen.select_ps[0] : chosen.select_ps[1];
       real to_ps = chosen.select_ps[0] < chosen.select_ps[1] ? chosen.select_ps[1] : chosen.select_ps[0];
@@ -964,11 +957,8 @@ package bf_ref_sched_pkg;
           firm_since_idle = 0;
           continue;
         end
-        // After a selection that was not firm, comparison resumes where
-        // both runs are back in one state (the port empty, or the wire free
-        // and a common selection time such as a gate opening) and the port
-        // had sent exactly the frames of the runs before it. The bridge may
-        // have taken the other branch, and then its frames differ.
+        // After a selection that was not firm, comparison resumes where both runs
+        // are in one state again and the port sent exactly their frames.
         if (!firm_since_idle && observed[runs[0][k].copy.serial] == k &&
             (runs[0][k].idle_start[0] && runs[0][k].idle_start[1] ||
              runs[0][k].wire_idle[0] && runs[0][k].wire_idle[1] &&

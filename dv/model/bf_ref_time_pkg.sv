@@ -178,13 +178,9 @@ package bf_ref_time_pkg;
     endfunction
   endclass
 
-  // Two-step queues of the host stream (Interface document, Host stream):
-  // TwoStepDepth records per port, and a result that finds its port's queue
-  // full is dropped. The testbench knows when a result entered its queue
-  // and when a record left it only as windows of time, from the frame's end
-  // on XGMII and the record's beats on m_axis. A decision that the windows
-  // leave open is counted as either outcome, and a record seen on m_axis
-  // proves its capture was kept.
+  // Two-step queues. Entry and exit are known only as windows, so a decision
+  // the windows leave open counts as either outcome, and a record seen on
+  // m_axis proves its capture was kept.
   localparam int TwoStepDepth = 4;
   localparam int TwoStepPorts = 8;
 

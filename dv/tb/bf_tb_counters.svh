@@ -207,11 +207,8 @@ function automatic counter_range_t expected_rx_counter(int code, int port);
   return range;
 endfunction
 
-// Continuations sent on port p, from the link partner's record. Where the
-// bridge cuts depends on wire timing that the transaction model does not
-// follow, so the tests check each cut point against the cut rule instead.
-// A continuation cut by a transmit reset is not in the record, and the
-// bridge may have counted it.
+// Continuations sent on port p, from the partner's record. One cut by a
+// transmit reset is not in the record and may have been counted.
 function automatic counter_range_t expected_tx_fragments(int port);
   counter_range_t range = '{0, 0};
   foreach (mm_seen[port][i]) begin
@@ -397,9 +394,7 @@ function automatic counter_range_t expected_twostep_drops(int port);
   return '{twostep.drops_low[port], twostep.drops_high[port]};
 endfunction
 
-// Every kept capture has its record, no dropped one has, and the records
-// leave in the order of their frame ends: exactly within a port, and
-// within TwoStepOrderPs across ports
+// Two-step records in the order of their frame ends, exact within a port
 function automatic void check_twostep_records();
   real end_of_record[$];
   foreach (twostep.captures[i]) begin
@@ -451,12 +446,7 @@ task automatic compare_counter(string name, longint unsigned value, counter_rang
   end
 endtask
 
-// Reads every per-port counter, the per-stream counters of the handles in
-// Reads every per-port counter, the per-stream counters of the handles in
-// use, the scheduler counters and credits, and the learning and time
-// counters (with the two-step drops of every port) once traffic has
-// drained, and compares them with the model. Waived counters are listed
-// in the log with their reason.
+// End-of-test counter check
 task automatic check_end_counters();
   int handles[$];
   int compared = 0;

@@ -20,17 +20,10 @@ package bf_tb_link_pkg;
     int released = 0;
   endclass
 
-  // Every link of a fabric puts its frames on one shared grid of slots, one
-  // frame per slot over all links. Frames into different bridge ports
-  // therefore never end closer than a slot apart, and the bridge takes them
-  // in the same order as the reference model does. A frame waits a random
-  // number of slots up to the reorder depth, and a duplicate waits its own
-  // random number, so frames overtake each other by a bounded amount.
-  //
-  // A link can also hold back the frames of a few R-TAG numbers until it has
-  // carried a frame numbered far enough past them, and then send them right
-  // behind that frame. This makes a given late arrival certain, such as an
-  // old copy after the sequence number has wrapped, whatever the draws give.
+  // All links share one grid of slots with one frame per slot, so frames into
+  // different ports end at least a slot apart and the bridge takes them in
+  // the model's order. Holding back given R-TAG numbers makes a late arrival
+  // certain, such as an old copy after the wrap.
   class bf_tb_link_fabric;
     real slot_ps = 400_000.0;
     int reorder_depth = 0;
@@ -90,9 +83,8 @@ package bf_tb_link_pkg;
       return ((number - link.hold_first) & 'hFFFF) < link.hold_count;
     endfunction
 
-    // Called with every frame seen leaving a bridge port. A held frame takes
-    // the same draws as any other, so holding one frame changes no other
-    // frame's delay.
+    // A held frame takes the same draws as any other, so holding one changes
+    // no other frame's delay.
     function automatic void carry(bf_frame seen);
       bf_tb_link link;
       longint first;

@@ -288,10 +288,8 @@ package bf_tb_pkg;
     endfunction
   endclass
 
-  // Mailboxes between tests and the port models. A frame put on
-  // xgmii_send[p] is sent on port p and then appears on xgmii_sent[p] with
-  // its start and end times. Frames seen leaving port p go to
-  // xgmii_received[p]. Index p + 8 is port p of the second bridge.
+  // Mailboxes between tests and port models (index p + 8 is port p of the
+  // second bridge)
   bf_frame xgmii_send[NumLinks][$];
   bf_frame xgmii_sent[NumLinks][$];
   bf_frame xgmii_received[NumLinks][$];

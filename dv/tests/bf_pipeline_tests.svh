@@ -745,9 +745,7 @@ task automatic test_pipe_seqgen();
   check_end_counters();
 endtask
 
-// A table write racing the lookups of its own entry: every frame of the
-// stream goes to the old or the new port, exactly once, and the ports
-// switch once in frame order
+// Table write racing the lookups of its own entry
 task automatic check_switch(string what, bit [47:0] destination, int old_port, int new_port,
                             int first_marker, int count);
   int seen_count[int];
@@ -957,14 +955,9 @@ task automatic raise_thresholds(int destination);
   reg_write(qm_address(RegQmPortMax, destination), ThresholdLimit);
 endtask
 
-// The buffer runs out of cells. Four ports fill it with long frames for
-// ports 3 and 4, whose class 0 gates are closed, until a known number of
-// cells is left. Port 0 then sends long cut-through frames to port 4 and to the
-// idle port 5: the first ones fit, one is truncated and the rest find no
-// cell. Port 0 frames take 23 cells, so the cells left to port 0 run out
-// inside a frame unless the other contexts hold exactly 4 or 27 of them.
-// Transmit resets of ports 3 and 4 with their gates open then empty the
-// buffer, and every cell must come back.
+// Buffer out of cells
+// Port 0 frames take 23 cells, so its cells run out inside a frame unless
+// the other contexts hold exactly 4 or 27 of them.
 localparam int NoCellFillPorts = 4;
 localparam int NoCellFillFrames = 325;
 localparam int NoCellLastFrames = 72;
@@ -1141,10 +1134,7 @@ task automatic test_err_no_cell();
 endtask
 
 
-// A full MAC bucket. Six addresses share one bucket of FID 1, and a static
-// entry takes one of its ways. Three addresses are learnt, the next ones
-// are refused and counted at their ingress port, and a move of a learnt
-// address still lands. Frames to the refused addresses flood.
+// Full MAC bucket
 localparam int BucketAddresses = 6;
 localparam int BucketSpacingCycles = 600;
 
@@ -1202,13 +1192,7 @@ task automatic test_err_learn_bucket_full();
 endtask
 
 
-// PORT_MAX_FRAME of port 0 crosses into its receive clock while 100-byte
-// frames arrive back to back. The limit toggles between 64 (every frame
-// oversize) and 1522 (every frame passes). A frame that starts 16 receive
-// cycles or more after a write response sees the new limit, and one that
-// starts 4 cycles or more before the write sees the old one. A write made
-// during a receive reset is in place 32 cycles after the reset ends, and a
-// core reset brings back the reset value within 24 cycles after it ends.
+// PORT_MAX_FRAME changed under traffic
 localparam int CrossingWrites = 16;
 localparam int CrossingFrameLength = 100;
 localparam int CrossingLongLimit = 1522;
@@ -1438,12 +1422,7 @@ task automatic test_err_max_frame_crossing();
 endtask
 
 
-// The counter bank of port 0 under its worst burst. Port 0 receives
-// minimum frames at line rate, a third of them dropped by the VLAN check
-// and a third sent back to their own port, while ports 2 and 3 overload
-// port 0 so that its transmit MAC counts every frame and admission refuses
-// copies. The host reads the bank throughout. No event may be lost, and
-// IRQ_STATUS bit 8 must stay clear.
+// Counter bank of port 0 under its worst burst
 localparam bit [19:0] RegInterruptStatus = 20'h0_0020;
 localparam int BurstFrames = 900;
 localparam int BurstClassMax = 40;
@@ -1507,11 +1486,7 @@ task automatic test_err_counter_burst();
 endtask
 
 
-// Cut-through copies from the slowest receive clock (port 1, -100 ppm) to
-// a fast transmit clock (port 4, +70 ppm), each to an idle egress. With
-// CT_START_CELLS at 3 no copy may run dry. At 1 a copy may underrun, and
-// then it must end with an error character and a stomped FCS, count in
-// CNT_TX_UNDERRUN and not in CNT_TX_FRAMES.
+// Cut-through underrun
 localparam bit [19:0] RegCtStartCells = 20'h7_0010;
 localparam int CounterTxUnderrun = 9;
 localparam int UnderrunStep = 13;

@@ -145,9 +145,7 @@ task automatic port_status(int bridge, int port, output bit [31:0] status);
   register_bridge = 0;
 endtask
 
-// Waits for a verify status (PORT_STATUS bits 5:4) and checks preemption
-// active (bit 3), which is set with status 2, and with status 0 while
-// preemption is enabled without verification
+// Waits for a verify status and checks preemption active with it
 task automatic wait_verify_status(int bridge, int port, int wanted, string what,
                                   bit active_unverified = 0);
   bit [31:0] status;
@@ -225,12 +223,7 @@ task automatic wait_result(bf_scoreboard board, int egress, bit [47:0] source, i
   if (index < 0) tb_error($sformatf("frame from %012h never left port %0d", source, egress));
 endtask
 
-// Use case 2: two bridges back to back on port 7, preemption verified on
-// both sides of the link. Ports 1 to 6 of the first bridge saturate every
-// preemptable class of port 7 and port 0 sends express frames at random
-// phases to the second bridge's port 4. Each express frame's wait is its
-// latency through the loaded pair less that of the same frame through the
-// idle pair.
+// Use case 2 on the bridge pair
 localparam int Uc2ExpressFrames = 20;
 localparam int Uc2LongPorts = 3;
 localparam int Uc2QueueCells = 48;
@@ -332,9 +325,7 @@ task automatic test_uc2_preempt();
   end
   express_inside_before = mm_express_inside[PairPort];
 
-  // Saturation: random lengths on ports 1 to 3, minimum frames on 4 to 6,
-  // and preemptable and express traffic from the second bridge back. Port
-  // 4 of the second bridge carries the express frames alone.
+  // Saturation from ports 1 to 6 and from the second bridge
   for (int p = 1; p < 7; p++) begin
     int count = p <= Uc2LongPorts ? 90 : 800;
     for (int i = 0; i < count; i++) begin
@@ -374,10 +365,8 @@ task automatic test_uc2_preempt();
   end
   wait_egress_quiet(5_000_000.0);
 
-  // Reverse cut on an idle link. The express frame from port 0 of the
-  // second bridge reaches its port 7 while the 1,500-byte preemptable frame
-  // from port 1 is still on the link, so that bridge must cut it. The
-  // loaded phase leaves this to chance, because its reverse traffic has gaps.
+  // Reverse cut on an idle link. The loaded phase leaves it to chance,
+  // because its reverse traffic has gaps.
   begin
     real reverse_ps = $realtime + 1_000_000.0;
     send_at(NumPorts + 1, frame_with_pcp(template_of_length(templates, 1500), station(5),
@@ -468,9 +457,8 @@ task automatic test_uc2_preempt();
               mm_receive_errors[NumPorts + PairPort], 0);
   finish_pair();
 
-  // The end check reads the first bridge. Of the second bridge only the
-  // port 7 counters above are compared, because its ingress frames go to
-  // its own model and no receive log or reason is kept for them.
+  // Of the second bridge only the port 7 counters above are compared,
+  // because its model keeps no receive log.
   counter_not_predicted(13, PairPort, "the test compares it with the copies the scoreboard found missing");
   check_end_counters();
 endtask
@@ -496,9 +484,7 @@ task automatic finish_partners(bit [7:0] partner_ports);
   end
 endtask
 
-// Verification: a partner that ignores two verifies, one that never answers
-// and is then answered, the bridge answering a partner's verify on a port
-// without preemption, and traffic queued from reset (model case 7)
+// Verify handshake
 task automatic test_pre_verify();
   bf_frame templates[$];
   bit [31:0] event_bits;
@@ -581,10 +567,7 @@ task automatic test_pre_verify();
   check_end_counters();
 endtask
 
-// Fragment and frame counts: the partner cuts frames into up to nine
-// fragments at any byte, the bridge cuts long frames many times under
-// bursts of express frames (fragment count past 3), a frame cut by exactly
-// two express frames (model case 6), and an additional fragment size of 2
+// Fragment and frame counts
 task automatic test_pre_fragments();
   bf_frame templates[$];
   bf_frame short_templates[$];
@@ -724,12 +707,7 @@ task automatic test_pre_fragments();
   check_end_counters();
 endtask
 
-// Corner case: an express frame arriving while the preemptable frame has
-// just under a minimum fragment left. Frames of 120 to 136 bytes (a
-// remainder of 56 to 72 bytes behind the first 64) go out of port 1, and a
-// 64-byte express frame is placed so that it becomes ready at each transmit
-// word of them in turn. Ports 3 to 5 run the same sweep shifted by half the
-// lengths, so two cases run at once.
+// Express frame at a remainder just under a minimum fragment
 localparam int SweepShortest = 120;
 localparam int SweepLongest = 136;
 localparam real SweepSpacingPs = 1_000_000.0;
@@ -854,10 +832,7 @@ task automatic test_pre_sweep();
   check_end_counters();
 endtask
 
-// Resets in mid-fragment. A transmit reset of port 1 while a continuation
-// of an open frame is on the wire, after which the partner drops the first
-// verify (model case 8). Receive resets of port 0 between two fragments of
-// a frame from the partner and inside the first fragment of another.
+// Resets in mid-fragment
 task automatic test_pre_resets();
   bf_frame templates[$];
   bf_frame short_templates[$];
@@ -973,10 +948,7 @@ function automatic int bytes_out(real at_ps, real fragment_ps, int offset);
   return offset + (sent > 0 ? sent : 0);
 endfunction
 
-// Every preemptable fragment against hold: none starts while hold is seen,
-// one on the wire when hold takes effect is cut at the first point the cut
-// rule allows after that, and any other cut lies where an express frame may
-// wait
+// Preemptable fragments against hold
 task automatic check_hold_cuts(string name, int port, int add_frag_size, real express_from[$],
                                real express_to[$], output int hold_cuts, output int pinned,
                                output int first_fragment_bytes);
@@ -1103,19 +1075,11 @@ function automatic bf_frame preempt_frame(bf_frame template, int egress, int ing
   return frame_with_pcp(template, station(egress), station(ingress, index), pcp);
 endfunction
 
-// Design review case 15: guard band with preemption at the lengths around
-// the shortest frame the MAC can cut. Port 1 opens class 0 in a narrow
-// window of 96 ns and a wide one of 160 ns per 8 us cycle, with hold
-// 128 ns after each close and release 1.5 us before each opening. Known
-// lengths of 123 to 129 bytes come from port 0 (store-and-forward), and
-// frames of unknown length from port 2, which is still sending them when
-// their window opens.
+// Guard band at the shortest lengths the MAC can cut
 //
-// Hold rises after the close, not at it. A frame selected at an opening
-// reaches XGMII up to 194 ns later (selection delay, selection to wire and
-// the merge sublayer's look-ahead). With hold at the close, hold can reach
-// the MAC before the frame's first word, and the MAC then starts the frame
-// only after the release, whole.
+// Hold rises 128 ns after each close, not at it. A frame selected at an
+// opening can reach XGMII up to 194 ns later, and with hold at the close
+// the MAC would keep it whole until the release.
 localparam longint GuardCycleNs = 8000;
 localparam longint GuardNarrowNs = 96;
 localparam longint GuardWideNs = 160;
@@ -1228,11 +1192,7 @@ task automatic test_pre_guard_band();
   check_end_counters();
 endtask
 
-// Hold and release from a gate list: port 1 runs a 10 us cycle with an
-// express window of 2 us (set and hold) and a preemptable window of 8 us
-// (set and release), with hold advanced by 300 ns and release by 200 ns.
-// Port 0 keeps the preemptable classes busy with long frames and port 2
-// sends express frames at random times.
+// Hold and release from a gate list
 localparam longint HoldCycleNs = 10000;
 localparam longint HoldExpressNs = 2000;
 localparam longint HoldAdvanceNs = 300;
@@ -1283,9 +1243,8 @@ task automatic test_pre_hold_release();
   wait_sent_and_received();
   wait_egress_quiet(2_000_000.0);
 
-  // Express frames whole inside their window, mapped back by the latency
-  // bounds. Once hold has fallen an express frame may also wait for the
-  // preemptable fragment on the wire, up to the bound of use case 2.
+  // Express frames inside their window, allowing the use case 2 bound once
+  // hold has fallen
   express_latency = new;
   express_latency.select_to_wire_ps[1] += express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs;
   sched_collect(1);
@@ -1322,18 +1281,7 @@ task automatic test_pre_hold_release();
   check_end_counters();
 endtask
 
-// Guard band backlog of a frame cut by hold. Port 1 runs a 2 us cycle of
-// an express window of 1,400 ns (set and hold, class 7) and a preemptable
-// window of 600 ns (set and release, classes 0 and 1), advances 0. A
-// 1,504-byte class 0 frame is selected at a preemptable opening and cut by
-// hold at the next express opening, where a 1,504-byte express frame is
-// waiting. The express frame is tested with the express part of B alone,
-// so it starts in that window, although the held rest of the class 0 frame
-// would not leave it room. A 1,004-byte class 1 frame that waits at the
-// release is tested with both parts, which still hold that rest, so it
-// is selected one cycle later. It goes on the wire behind the last
-// fragment of the class 0 frame, which does not fit into one preemptable
-// window and is cut by hold once more.
+// Guard band backlog of a frame cut by hold
 localparam longint GuardHoldCycleNs = 2000;
 localparam longint GuardHoldExpressNs = 1400;
 localparam int GuardHoldFirstCycle = 2;
@@ -1532,16 +1480,7 @@ task automatic test_pre_guard_hold();
   check_end_counters();
 endtask
 
-// Express guard band against the preemptable mPacket on the wire, hold
-// never used. Port 1 opens express class 7 for 800 ns at the start of each
-// 2 us cycle and keeps class 0 open throughout. Port 0 keeps class 0 busy
-// with frames of 124 to 400 bytes, so an express frame often reaches the
-// MAC while one of them is in a part that cannot be cut. Port 2 sends one
-// 300-byte express frame a cycle. It becomes the head of its queue at a
-// random point of the window, from where it fits with room for the longest
-// preemptable mPacket that cannot be cut to where it fits alone with no
-// room, so many are selected late in the window. No express frame may end
-// after its gate has closed.
+// Express guard band against the preemptable mPacket, without hold
 localparam longint ExpressGuardCycleNs = 2000;
 localparam longint ExpressGuardWindowNs = 800;
 localparam int ExpressGuardLength = 300;
@@ -1579,9 +1518,7 @@ task automatic express_guard_run(int add_frag_size);
   sched_change(1, list, change_at);
   u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
 
-  // Preemptable frames from the change on. Each express frame is ready
-  // between where it fits with the longest uncut mPacket ahead and 60 ns
-  // after where it fits alone.
+  // Preemptable frames from the change on
   for (int i = 0; i < ExpressGuardFillers; i++) begin
     send_at(0, preempt_frame(template_of_length(templates, 124 + $urandom_range(276)), 1, 0, i, 3'd0),
             phc_to_ps(change_at, 3.2));
@@ -1654,16 +1591,7 @@ task automatic test_pre_express_guard3();
   express_guard_run(3);
 endtask
 
-// Guard band of a frame behind the held rest of a frame cut twice by hold.
-// Port 1 runs a 2 us cycle of an express window of 1,400 ns (set and
-// hold), then 600 ns for class 0 (set and release), of which class 1 has
-// the first 160 ns. In each round a class 0 frame of 1,464 to 1,518 bytes
-// waits for a release, is cut by hold at the next two express windows and
-// sends its last fragment at the third release. A 300-byte class 1 frame
-// waits from the first cut on. Wherever the class 1 frame is selected, the
-// preemptable mPackets that go on the wire after its window opened and
-// before it were all ahead of it, and with its first fragment they must
-// fit the window.
+// Frame behind the held rest of a frame cut twice
 localparam longint GuardWireCycleNs = 2000;
 localparam longint GuardWireExpressNs = 1400;
 localparam longint GuardWireClassOneNs = 160;
@@ -1771,15 +1699,7 @@ task automatic test_pre_guard_hold_wire();
   check_end_counters();
 endtask
 
-// Design review case 23: the rest of a frame cut by hold goes on the wire
-// first after each release, and no preemptable frame is selected on the
-// port until the last fragment of that frame has ended. The list and the
-// class 0 and class 1 frames are those of pre_guard_hold, without the
-// express frame. The class 1 frame is complete only after the first cut,
-// and the rest of the class 0 frame is cut a second time, so the class 1
-// frame waits through two holds. It may be selected from 3.2 ns before the
-// terminate of the last fragment on, and goes on the wire at least the
-// shortest selection to wire delay later.
+// Held rest keeps preemptable selection back
 task automatic test_pre_hold_rest();
   bf_frame templates[$];
   bf_gate_list list = new;

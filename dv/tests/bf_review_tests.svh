@@ -138,9 +138,7 @@ task automatic write_null_stream(bit [47:0] mac, bit [11:0] vid, int handle, int
   table_write(TableFilter, handle, entry);
 endtask
 
-// Cut-through frames that get no copy: every copy refused by admission,
-// and a destination set that holds only the ingress port. Then transmit
-// resets of the only egress while cut-through copies run.
+// Cut-through frames without a copy
 task automatic test_dr_ct_no_copy();
   bf_frame templates[$];
   bf_frame long_frames[$];
@@ -272,9 +270,7 @@ task automatic test_dr_multicast_ct();
   check_end_counters();
 endtask
 
-// Class 0 of port 1 is held back by class 7 traffic from two ports while
-// 64-byte cut-through frames queue in it. Admission must count each of
-// them as the one cell it uses.
+// Charges of cut-through frames held back in class 0
 localparam int TrimClassMax = 100;
 
 bit trim_marking = 0;
@@ -516,10 +512,8 @@ task automatic test_dr_reset_first_cycle();
   learn_stations();
   load_frames("mixed.pcap", templates);
 
-  // Receive reset of 200 cycles, longer than a maximum frame so that the
-  // link partner is idle when it ends and can release it with a start
-  // character. Frames whose start comes after the handshake of 32 receive
-  // cycles must pass.
+  // The receive reset outlasts a maximum frame, so that the partner is idle
+  // when it ends and can release it with a start character.
   for (int p = 0; p < NumPorts; p++) begin
     for (int i = 0; i < 150; i++) begin
       send(p, frame_from(templates[i], station((p + 1) % NumPorts), station(p)));

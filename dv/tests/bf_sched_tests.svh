@@ -72,9 +72,8 @@ task automatic sched_setup(bit cut_through = 0, bit [7:0] ct_ports = 8'hFF);
 endtask
 
 // Administrative list and parameters of a port
-// Word 0 of a list entry is staged once for all ports until its word 1 is
-// written, so tests that change several ports at once write one list at a
-// time
+// Word 0 of an entry is staged once for all ports, so lists are written one
+// at a time.
 semaphore sched_list_lock = new(1);
 
 task automatic sched_write_list(int port, bf_gate_list list);
@@ -93,9 +92,7 @@ task automatic sched_write_list(int port, bf_gate_list list);
   sched_list_lock.put();
 endtask
 
-// Arms a change. The change time that the bridge reports must be the one
-// of the rule for a T0 between the PHC before and after the arm write,
-// and the model takes the list at that time.
+// Arms a change and checks the reported change time against the rule
 task automatic sched_arm(int port, bf_gate_list list, output longint change_at);
   longint phc_before;
   longint phc_after;
@@ -163,9 +160,7 @@ function automatic longint past_base(longint range_ns);
   return now - longint'($urandom_range(int'(now < range_ns ? now : range_ns)));
 endfunction
 
-// Random list: short entries of random states down to the minimum
-// interval, and one entry of all gates open and wide_ns long, so that every
-// class can send its longest frame once a cycle and the queues drain
+// Random list with one wide all-open entry, so that the queues drain
 function automatic bf_gate_list random_list(int entries, longint short_max, longint wide_ns);
   bf_gate_list list = new;
   int wide_at = $urandom_range(entries - 1);
@@ -441,9 +436,8 @@ task automatic sched_step(longint delta_ns);
   u_gate_monitor.own_step(delta_ns);
 endtask
 
-// The step runs draw their frame lengths from a generator of their own,
-// because the simulator's random stream also seeds the design's initial
-// values and moved the traffic against the step with every design change
+// Step runs draw lengths from their own generator, because the simulator's
+// random stream also seeds the design and moved the traffic against the step.
 longint unsigned step_draw_state;
 
 function automatic int unsigned step_draw(int unsigned limit);
@@ -537,10 +531,7 @@ task automatic test_sched_base_past();
   check_end_counters();
 endtask
 
-// Cycle time extension at its limit: the last cycle end before the change
-// is exactly the running list's extension of 1,000 ns before it on port 4
-// (extended) and 1 ns more on port 5 (a short cycle is run). The armed lists
-// carry their own extensions, which decide nothing at this change.
+// Cycle time extension at its limit
 task automatic sched_extension_run(string name, longint armed_port4, longint armed_port5);
   bf_frame templates[$];
   longint change_at[2];
@@ -657,9 +648,8 @@ task automatic test_sched_cbs();
     repeat (37) @(posedge clk_core);
   end
   sched_drain();
-  // Selections among shaped classes depend on credits that the two runs
-  // cannot bound, so starts are compared only where no shaped class
-  // competes, and the shaper is judged by bandwidth and credit below
+  // Starts are compared only where no shaped class competes, because the
+  // two runs cannot bound the credits.
   sched_check_ports("cbs", 0, 0);
   sched_check_counters("cbs");
 
@@ -899,10 +889,7 @@ task automatic test_sched_dr_gate_trim();
   check_end_counters();
 endtask
 
-// Strict priority with every gate open: two ports load port 4 to 80 %
-// with frames of all eight priorities, so that short queues form and clear,
-// and every start is compared with the model's time in place of the fixed
-// margin
+// Strict priority with every gate open
 task automatic test_sched_priority();
   bf_frame templates[$];
   watchdog_cycles = 600_000;
@@ -926,9 +913,7 @@ endtask
 localparam bit [19:0] RegIncFrac = 20'h2_0020;
 localparam bit [19:0] RegIncNs = 20'h2_0024;
 
-// Opening and closing of one class's gate, in simulation time of the
-// cycles that show them, after the list change. The monitor's record holds
-// the model's timeline at the bridge's PHC, not the gates the bridge shows.
+// Openings and closings of one class after the list change
 function automatic void class_windows(int port, int traffic_class, real after_ps, ref real opens[$],
                                       ref real closes[$]);
   bf_gate_record record = u_gate_monitor.record[port];
@@ -949,11 +934,7 @@ function automatic void class_windows(int port, int traffic_class, real after_ps
   if (closes.size() < opens.size()) void'(opens.pop_back());
 endfunction
 
-// Start decisions of the heads of one class at a series of windows. Each
-// window takes its head when the guard band passes from the opening cycle to
-// the last cycle the selection may take, none when it fails at the opening,
-// and leaves the test undecided otherwise. A length is unknown while a
-// cut-through copy is still arriving.
+// Start decisions of one class's heads at a series of windows
 task automatic predict_windows(string name, bf_sched_item items[$], real opens[$], real closes[$],
                                longint lengths_ns[$], real increment_ns, bit preemptable,
                                int add_frag_size, int max_frame, ref int window_of[$],
@@ -1013,10 +994,7 @@ task automatic predict_windows(string name, bf_sched_item items[$], real opens[$
     window_of[head] = w;
     overrun_of[head] = overrun_all;
     if (overrun_all) overruns++;
-    // A second head is tested two cycles after this one's selection at the
-    // earliest, with this frame's wire bytes as B less 4 a cycle from the
-    // cycle after the selection. Its earliest selection is at the opening,
-    // and every later cycle is tried until B is gone.
+    // Second head, two cycles after this selection at the earliest
     if (head + 1 < items.size()) begin
       int next_bytes = guard_band_bytes(items[head+1].length, 1, preemptable, add_frag_size, max_frame);
       int wire_bytes = item.length + 20;
@@ -1034,9 +1012,7 @@ task automatic predict_windows(string name, bf_sched_item items[$], real opens[$
   end
 endtask
 
-// Each predicted start against the capture: within the selection delay of
-// its window's opening, or after the next fall of hold when the MAC was
-// already held
+// Predicted starts against the capture
 function automatic int check_window_starts(string name, int port, bf_sched_item items[$],
                                            real opens[$], int window_of[$], bit use_hold,
                                            real extra_ps = 0.0);
@@ -1081,11 +1057,9 @@ function automatic real phc_to_ps(longint phc, real increment_ns);
   return $realtime + real'(phc - u_gate_monitor.phc_now) * CorePeriodPs / increment_ns;
 endfunction
 
-// Overrun with a fast PHC: the increment is trimmed to 3.5 ns, so the PHC
-// gains 9.4 % on the 4 bytes a cycle that the guard band and the overrun
-// counter take off. Port 4 opens class 5 in windows of 1,150, 1,266, 1,420
-// and 1,300 ns for 1,500-byte frames, which need 1,208 ns by the guard band
-// and 1,320 ns of PHC time at this rate before the counter lets them go.
+// Overrun with a fast PHC
+// At 3.5 ns the PHC gains 9.4 % on the 4 bytes a cycle that the guard band
+// takes off, so a 1,500-byte frame needs 1,320 ns of PHC time.
 localparam longint TrimGapNs = 4000;
 localparam int TrimFrames = 6;
 

@@ -332,9 +332,7 @@ task automatic check_gate_drops(int gate);
                        model.gates[gate].drops));
 endtask
 
-// End of a stream test: every counter against the model, then the next
-// number of each generating handle and the latent error counts, which no
-// test other than frer_latent can raise. A negative latent_errors leaves
+// End of a stream test. A negative latent_errors leaves
 // FRER_LATENT_ERRORS to the test.
 task automatic check_stream_end(int latent_errors = 0);
   bit [383:0] entry;
@@ -433,9 +431,7 @@ function automatic number_queue_t arrivals(int port_a, int port_b);
   return numbers;
 endfunction
 
-// Use case 4: a generated stream split to ports 1 and 2, carried back into
-// ports 3 and 4 by links that reorder and duplicate, with one path cut, and
-// recovered onto port 5
+// Use case 4
 task automatic test_uc4_frer();
   bf_sid_table mac_table = new(0);
   bit [47:0] listener = 48'h0270_0000_0080;
@@ -662,9 +658,7 @@ task automatic test_frer_timeout();
   check_stream_end();
 endtask
 
-// Polls CNT_FRER_RESETS of a silent instance until the scan resets it, and
-// checks that this happens inside the window that the Interface document
-// gives
+// Waits for the scan reset of a silent instance inside its window
 task automatic wait_scan_reset(int handle, int timeout);
   bf_ref_recovery instance_model = model.recovery[handle];
   real earliest_ps = instance_model.last_pass_ps + real'(timeout - 1) * TimerUnitPs;
@@ -1382,9 +1376,7 @@ task automatic wait_eligible();
   wait_sent_and_received();
 endtask
 
-// Two streams in one scheduler group: every frame leaves after its
-// eligibility time, soon after it when the port is free, and in the order
-// of the eligibility times
+// Eligibility order of two streams in one group
 task automatic check_eligibility(string name, int handles[$], output int held);
   bf_match sent[$];
   held = 0;
@@ -1556,10 +1548,7 @@ endtask
 
 `BF_TEST(psfp_gate_step)
 
-// Stream gate entries of 200 ns against 1,518-byte store-and-forward
-// frames, whose check comes more than a microsecond after their arrival.
-// Each frame arrives at its own phase of the 400 ns cycle, clear of the
-// two edges, and is judged by the state at its arrival.
+// Stream gate entries of 200 ns
 localparam longint ShortEntryNs = 200;
 localparam longint ShortPhaseStepNs = 8;
 localparam longint ShortEdgeMarginNs = 16;

@@ -26,9 +26,8 @@ localparam int TwoStepDepth = bf_ref_time_pkg::TwoStepDepth;
 localparam bit [47:0] HostStation = 48'h02B1_0900_0001;
 
 // The Interface document does not give the cycle in which a time command
-// takes effect relative to the AXI4-Lite write response. We take the window
-// acknowledge to come two cycles before the first cycle of BVALID, as a
-// global register is decided two cycles before its response.
+// takes effect. We take the window acknowledge two cycles before the first
+// cycle of BVALID, as for a global register.
 localparam int TimeAckToResponse = 2;
 
 bf_ref_time_pkg::bf_ref_phc phc = new;
@@ -223,9 +222,7 @@ function automatic void check_all_timestamps(ref timestamp_result_t result, inpu
   end
 endfunction
 
-// Checks every timestamp, the lane cover points and the record counts, and
-// prints the worst error, with the same errors under other command anchors
-// for diagnosis
+// Timestamps, lane cover points and record counts
 task automatic report_timestamps(int rx_expected, int tx_expected, bit need_lanes);
   timestamp_result_t result;
   check_all_timestamps(result, 1);
@@ -273,9 +270,8 @@ task automatic report_timestamps(int rx_expected, int tx_expected, bit need_lane
   phc.set_shift(0);
 endtask
 
-// Level and drops of one port's two-step queue against the model, which
-// must be exact here, and against the values the test planned (a planned
-// level of -1 leaves the plan out)
+// Two-step level and drops against the model and the plan (-1 leaves the
+// plan out)
 task automatic expect_twostep(int port, int level_planned, int drops_planned, string when);
   bit [31:0] value;
   int low;
@@ -318,11 +314,9 @@ task automatic check_time_counters();
   end
 endtask
 
-// Frames for the timestamp tests: one from each port to the host, and
-// behind it one to the next port so that that port's transmit side is busy
-// when the host frame for it arrives. A transmit start on lane 4 needs a
-// busy port, so the host frames go out in a rotating port order, otherwise
-// the last ports of the order would always find their port idle.
+// Timestamp traffic round
+// Host frames go out in a rotating port order, because a start on lane 4
+// needs a busy port and the last ports would otherwise always be idle.
 task automatic time_traffic_round(int round, int tag_base);
   for (int p = 0; p < NumPorts; p++) begin
     int marker = 16 * round + p;
@@ -482,10 +476,7 @@ task automatic wait_pps_gap(int pulses);
   repeat (400) @(posedge clk_core);
 endtask
 
-// Counters of the register map outside the counter windows that no traffic
-// of these tests moves: stream gate drops, latent errors and the class
-// charges, which are zero once traffic has drained. The stream gate and
-// FRER addresses are those of the stream tests.
+// Counters outside the counter windows, zero once traffic has drained
 localparam bit [19:0] RegQmClassUsedBase = 20'h8_0060;
 
 task automatic check_register_counters();
@@ -506,9 +497,7 @@ task automatic check_register_counters();
   end
 endtask
 
-// Every counter of the register map once after known traffic: all per-port
-// codes of every index, all per-stream codes of every handle, and the
-// scheduler, learning, time, stream gate and queue counters
+// Every counter of the register map after known traffic
 task automatic test_counters_readout();
   bf_frame templates[$];
   bf_sid_table mac_table = new(0);
@@ -583,9 +572,7 @@ task automatic test_counters_readout();
   check_end_counters();
 endtask
 
-// Host port: records held back by m_axis_tready, every two-step queue full
-// at once, one port overflowing while another still accepts, the two
-// record kinds taking turns, and host frames to every port and class
+// Host port backpressure
 localparam int FrameRecordWaitCycles = 20_000;
 localparam int TaggedWaitCycles = 40_000;
 
@@ -623,10 +610,9 @@ task automatic wait_tagged_sent();
   repeat (300) @(posedge clk_core);
 endtask
 
-// From record index first on, while timestamp records still wait, no two
-// frame records may follow each other. A frame record is ready only once
-// its frame has been read from the buffer, which the ports do not show, so
-// timestamp records in a row are counted and not judged.
+// No two frame records in a row while timestamp records wait. Timestamp
+// records in a row are not judged, because the ports do not show when a
+// frame record is ready.
 function automatic void check_turns(int first, int frames_waiting, int stamps_waiting);
   int turns = 0;
   int stamps_in_row = 0;
@@ -671,9 +657,7 @@ task automatic test_host_backpressure();
   reg_write(TimeIrqStatus, 32'h7);
   foreach (planned[p]) kept_total += planned[p] < TwoStepDepth ? planned[p] : TwoStepDepth;
 
-  // Stretch one. A frame record is held on m_axis before the first
-  // timestamp is captured, so the release starts with a frame record and
-  // both kinds waiting.
+  // Stretch one, starting with a frame record held before any timestamp
   axis_sink_stall_percent = 100;
   for (int p = 0; p < NumPorts; p++) begin
     for (int i = 0; i < 2; i++) begin
@@ -783,9 +767,7 @@ task automatic test_host_backpressure();
   if (value[0]) tb_error("IRQ_STATUS bit 0 not cleared by writing 1");
   frame_records_before = rx_timestamps.size();
 
-  // Stretch three: host frames to every port in every class, direct and
-  // looked up (priority tagged, to the static station of the port), while
-  // frame records from every port wait for m_axis_tready
+  // Stretch three, host frames to every port and class
   axis_sink_stall_percent = 100;
   for (int p = 0; p < NumPorts; p++) begin
     for (int i = 0; i < 4; i++) begin

@@ -2,9 +2,7 @@
 
 localparam int LearnSettleCycles = 2000;
 
-// Every port in VLAN 1 untagged (the PVID) and in VLAN 100 tagged, so that
-// frames keep their length through the bridge. Both VLANs share FID 1, so
-// one learned address serves both.
+// VLAN 1 untagged and VLAN 100 tagged on every port, sharing FID 1
 task automatic setup_basic(bit cut_through = 0, bit [7:0] ct_ports = 8'hFF);
   reset_all();
   wait_init_done();
@@ -151,12 +149,10 @@ task automatic test_line_rate();
   check_end_counters();
 endtask
 
-// The stimulus must have been back to back on every ingress (each start at
-// most the frame, 20 bytes of preamble and gap, and 3 bytes of deficit idle
-// after the one before). Each egress is compared with an ideal port that
-// forwards every frame a fixed time after its ingress end (the shortest seen)
-// and otherwise sends back to back. A bridge below line rate falls further
-// behind that ideal with every frame.
+// Line-rate check
+// Each egress is compared with an ideal port that forwards every frame a
+// fixed time after its ingress end, so a slow bridge falls further behind
+// with every frame.
 localparam real LatenessLimitPs = 500_000.0;
 
 function automatic void check_line_rate(string name, int first_result);
@@ -296,9 +292,8 @@ task automatic test_reset_rx();
   check_end_counters();
 endtask
 
-// The frame on the wire when a receive reset starts is ended as truncated.
-// One more may be counted, for a frame that had just ended on the wire but
-// was still in the receive FIFO.
+// Frame cut by a receive reset. One more may count, for a frame still in
+// the receive FIFO.
 task automatic check_truncated(int port);
   longint unsigned truncated;
   int in_progress = 0;
@@ -344,9 +339,7 @@ task automatic test_reset_tx();
   check_end_counters();
 endtask
 
-// Every copy a transmit reset cost is counted once: the copies the port
-// never sent and the one cut on the wire. Copies already missing before the
-// reset part of a test are passed in.
+// Copies lost to a transmit reset
 task automatic check_tx_reset_drops(int port, int lost_before = 0);
   longint unsigned discarded;
   int lost = scoreboard.missing_allowed[port] - lost_before;
@@ -361,10 +354,7 @@ task automatic check_tx_reset_drops(int port, int lost_before = 0);
   check_count($sformatf("CNT_DROP_TX_RESET of port %0d", port), int'(discarded), lost);
 endtask
 
-// Core reset in mid-traffic, with a register read in the first cycle after
-// it. Frames keep arriving through the initialization sweep, where the
-// bridge must drop them (the model has no VLAN then). With the link
-// partners quiet, the bridge is set up again and must forward.
+// Core reset in mid-traffic
 task automatic test_reset_core();
   bf_frame templates[$];
   bit [31:0] value;
@@ -417,9 +407,7 @@ task automatic test_reset_core();
   check_end_counters();
 endtask
 
-// After a receive reset the port must receive again: copies of the frames
-// it sent later than the reset window all arrive (checked by the
-// scoreboard), and at least one did
+// Delivery after a receive reset
 task automatic check_after_reset_delivery(int port);
   int after = 0;
   foreach (scoreboard.results[i]) begin
@@ -430,9 +418,7 @@ task automatic check_after_reset_delivery(int port);
   if (after == 0) tb_error($sformatf("port %0d forwarded nothing after its receive reset", port));
 endtask
 
-// Bad frames between good ones: wrong FCS, an error character, runts and
-// oversize frames are dropped and counted by reason. With cut-through on,
-// bad broadcasts may leave the cut-through port stomped, or not at all.
+// Bad frames between good ones
 task automatic test_bad_frames();
   bf_frame templates[$];
   longint unsigned counted[4];

@@ -153,9 +153,7 @@ module tb_buf_path;
   end
   assign cfg.global_cfg = '0;
 
-  // ------------------------------------------------------------------
   // Frame model
-  // ------------------------------------------------------------------
 
   class frame_c;
     int id;
@@ -209,9 +207,7 @@ module tb_buf_path;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // ------------------------------------------------------------------
   // Receive side and pipeline model
-  // ------------------------------------------------------------------
 
   typedef struct {
     frame_c frame;
@@ -400,9 +396,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Queue manager model
-  // ------------------------------------------------------------------
 
   typedef struct {
     frame_c frame;
@@ -713,9 +707,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Egress capture
-  // ------------------------------------------------------------------
 
   byte unsigned got[NumEgCtx][$];
   bit got_sop[NumEgCtx];
@@ -826,9 +818,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Counters and registers
-  // ------------------------------------------------------------------
 
   int cnt_no_cell  [NumDest];
   int cnt_tx_reset [NumDest];
@@ -860,9 +850,7 @@ module tb_buf_path;
     err   = regs.err;
   endtask
 
-  // ------------------------------------------------------------------
   // Traffic
-  // ------------------------------------------------------------------
 
   task automatic port_traffic(int port, int count, int min_len, int max_len);
     for (int n = 0; n < count; n++) begin

@@ -104,9 +104,7 @@ module tb_csr_axil;
          ));
   end
 
-  // ---------------------------------------------------------------------
   // AXI4-Lite master
-  // ---------------------------------------------------------------------
 
   task automatic axi_write(logic [19:0] addr, logic [31:0] data, logic [3:0] strb,
                            output logic [1:0] resp);
@@ -183,10 +181,8 @@ module tb_csr_axil;
     return result;
   endfunction
 
-  // ---------------------------------------------------------------------
   // Unit windows: a small register file each, word 15 read-only, and one
   // window that never answers
-  // ---------------------------------------------------------------------
 
   logic [31:0] unit_model[NumRegWin][UnitWords];
   int unit_accesses;
@@ -228,10 +224,8 @@ module tb_csr_axil;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Pipeline stand-in: takes the command beat, returns it after a delay, and
   // mixes in beats that are not the command's completion
-  // ---------------------------------------------------------------------
 
   logic [MgmtDataW-1:0] table_model[int];
   mgmt_t pending_mgmt[$];
@@ -332,9 +326,7 @@ module tb_csr_axil;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Counter sources and their model
-  // ---------------------------------------------------------------------
 
   typedef enum int {
     SRC_IDLE,
@@ -490,9 +482,7 @@ module tb_csr_axil;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // Global registers
-  // ---------------------------------------------------------------------
 
   typedef struct {
     logic [31:0] ctrl;
@@ -558,9 +548,7 @@ module tb_csr_axil;
     write_expect(port_addr(p, offset), data, strb, want);
   endtask
 
-  // ---------------------------------------------------------------------
   // Table commands
-  // ---------------------------------------------------------------------
 
   logic [31:0] shadow_model[12];
   table_e tables_used[5] = '{TBL_FILTER, TBL_VLAN, TBL_FRER_GEN, TBL_SID_IP, TBL_SGATE_LIST};
@@ -609,9 +597,7 @@ module tb_csr_axil;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // Sequence
-  // ---------------------------------------------------------------------
 
   initial begin
     logic [31:0] data;

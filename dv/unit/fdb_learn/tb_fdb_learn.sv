@@ -56,9 +56,7 @@ module tb_fdb_learn;
   assign time_base.tick_gray = '0;
   assign time_base.step = 1'b0;
 
-  // ---------------------------------------------------------------------
   // Model
-  // ---------------------------------------------------------------------
 
   // Table-driven CRC-32, checked against the standard check value
   logic [31:0] crc_table[256];
@@ -400,9 +398,7 @@ module tb_fdb_learn;
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Stimulus
-  // ---------------------------------------------------------------------
 
   beat_t inject_queue[$];
   beat_t learn_queue[$];

@@ -35,9 +35,7 @@ module tb_sched_gate;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Time base: look-ahead accumulator and a four-cycle delay to the PHC
-  // ---------------------------------------------------------------------
 
   longint unsigned ahead_ns;
   int unsigned ahead_frac;
@@ -74,9 +72,7 @@ module tb_sched_gate;
     tick <= rst ? '0 : tick + 1'b1;
   end
 
-  // ---------------------------------------------------------------------
   // Device under test
-  // ---------------------------------------------------------------------
 
   logic [63:0] admin_base;
   logic [31:0] admin_cycle;
@@ -163,9 +159,7 @@ module tb_sched_gate;
       .horizon             (horizon)
   );
 
-  // ---------------------------------------------------------------------
   // Timeline model
-  // ---------------------------------------------------------------------
 
   typedef struct {
     bit [Gates-1:0] states;
@@ -487,9 +481,7 @@ module tb_sched_gate;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Stimulus
-  // ---------------------------------------------------------------------
 
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);

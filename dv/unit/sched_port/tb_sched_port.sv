@@ -35,9 +35,7 @@ module tb_sched_port;
     end
   end
 
-  // ---------------------------------------------------------------------
   // Device under test and time base
-  // ---------------------------------------------------------------------
 
   bf_beat_if beat_in ();
   bf_beat_if beat_out ();
@@ -135,9 +133,7 @@ module tb_sched_port;
     assign egress[d].out_host = '0;
   end
 
-  // ---------------------------------------------------------------------
   // Registers
-  // ---------------------------------------------------------------------
 
   task automatic reg_access(input logic write, input logic [15:0] offset, input logic [31:0] data,
                             output logic [31:0] rdata, output logic err);
@@ -259,9 +255,7 @@ module tb_sched_port;
     return (limit - t > HorizonMax) ? HorizonMax : limit - t;
   endfunction
 
-  // ---------------------------------------------------------------------
   // Queue, reader and selection model of port 0
-  // ---------------------------------------------------------------------
 
   typedef struct {
     int len;
@@ -634,9 +628,7 @@ module tb_sched_port;
 
   endtask
 
-  // ---------------------------------------------------------------------
   // CQF steering on port 1, classes 2 and 3
-  // ---------------------------------------------------------------------
 
   bit cqf_state;
   tick_t cqf_tick;
@@ -693,9 +685,7 @@ module tb_sched_port;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // Hold on port 0
-  // ---------------------------------------------------------------------
 
   // Cycles without the model, while the port settles
   task automatic settle(input int cycles);
@@ -810,9 +800,7 @@ module tb_sched_port;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // Test
-  // ---------------------------------------------------------------------
 
   initial begin
     logic [31:0] rdata;

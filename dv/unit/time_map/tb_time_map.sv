@@ -1,6 +1,4 @@
-// Receive and transmit capture mapping and the two-step queues of bf_time,
-// against the PHC model, a model of the MAC's tick samplers and a model of
-// the per-port queues
+// Capture mapping and two-step queues of bf_time
 module tb_time_map;
   // Output arguments of the register tasks and the unit's unused outputs
   /* verilator lint_off UNUSEDSIGNAL */
