@@ -64,25 +64,22 @@ checks are:
 Merge sublayer model
 --------------------
 
-``model/merge_sublayer.m`` models one link at the level of mPackets: our transmitter, the link
-in both directions and the partner's receiver. Steps interleave freely. The transmitter runs
-the verify handshake (up to two verify mPackets) and sends express frames and preemptable
-frames. A preemptable frame is one to three units long, where a unit stands for the minimum
-fragment. When verification has succeeded, a frame is cut only at unit boundaries and only
-while an express frame waits, so every fragment and the remainder are at least one unit long.
-After a non-final fragment the transmitter sends at least one express frame before the
-continuation. SMD-S carries the frame count (frame number modulo 4) and SMD-C the frame count
-and the fragment count (modulo 4). Non-final fragments end with the mCRC and final ones with
-the FCS. The receiver reassembles, answers a verify with a respond, and counts errors. As in
-the Interface document, section Frame preemption, a frame that fails reassembly is discarded
-and counted once, its later continuations (those with its frame count) are ignored up to the
+``model/merge_sublayer.m`` models one link at the level of mPackets: our transmitter, the
+link in both directions and the partner's receiver, with freely interleaved steps. The
+transmitter runs the verify handshake (up to two verifies) and sends express and preemptable
+frames. A preemptable frame is one to three units long, a unit standing for the minimum
+fragment, and after verification it is cut only at unit boundaries while an express frame
+waits, with at least one express frame before each continuation. SMD-S and SMD-C carry the
+counts modulo 4, and non-final fragments end with the mCRC. The receiver reassembles, answers
+verifies and counts errors. As the Interface document (Frame preemption) states, a frame that
+fails reassembly is discarded and counted once, its later continuations are ignored up to the
 next SMD-S, and any other continuation without an open frame is an SMD error.
 
 The link may lose one mPacket or respond, and one link fault may empty the link, reset the
 receiver's reassembly and restart verification. Five preemptable and two express frames
 are sent, so the frame count wraps.
 
-The checks are the following.
+The checks are:
 
 * Handshake. The transmitter fragments only after verification has succeeded, and the
   receiver never sees SMD-S or SMD-C before it has answered a verify since the last link
@@ -93,48 +90,43 @@ The checks are the following.
   verification succeeds and no receive error is counted.
 * Error counts. Each loss or link fault costs at most one assembly error, because the rest of
   a discarded frame is not counted again.
-* Deadlock. Rumur's deadlock check is on. The finished state loops on itself, so only a real
-  hang is reported.
+* Deadlock. Rumur's deadlock check is on, and the finished state loops on itself, so only
+  a real hang is reported.
 
 Decisions made for the models
 -----------------------------
 
-The plan left the following points open. The models take them as stated here, and the RTL
-must do the same or the models must be changed first.
+The models settle these open points, and the RTL must follow them or the models change
+first.
 
-1. A receive context holds the cell it is assembling and one pre-allocated cell. An idle
-   context holds one cell, which becomes the head of its next frame. The context asks for a
-   new pre-allocated cell as soon as the one it holds becomes the cell being filled.
-2. A cell is written once the frame continues past it or ends, so the writer knows whether
-   it is the last cell. A context without a pre-allocated cell cannot go past the current
-   cell, so its frame ends there (truncated and bad if more bytes follow).
+1. A receive context holds the cell it is filling and one pre-allocated cell, and asks for a
+   new one as soon as the held cell becomes the one being filled. An idle context's cell
+   becomes the head of its next frame.
+2. A cell is written once the frame continues past it or ends, so the writer knows the last
+   cell. A context without a pre-allocated cell ends its frame at the current cell
+   (truncated and bad if more bytes follow).
 3. The header record enters the pipeline at the start of the frame and reaches admission in
-   any later cycle. A store-and-forward record is the case in which admission finds the frame
-   ended.
-4. When the context ends its frame in the same cycle as admission decides on it, the end is
-   taken first. Admission sees the frame ended and sets the count without the writer's
-   reference, and the context sends no release.
-5. The count queue accepts several updates in a cycle, into its free entries, in the order:
-   admission, egress ports in port order, receive contexts. Only updates of one head that
-   arrive in the same cycle merge. Because the pipeline takes one update every cycle and never
-   stalls, a queue of two always has an entry free for admission, so admission never waits.
-   The model asserts this.
-6. The count RAM returns the old word when it is read and written at one address in one cycle.
-   Stage 1 reads, and stage 2 adds the update and writes. Stage 2 takes the count from the
-   register of the last cycle's write instead of the RAM data when the heads match. That is the
-   only forwarding path that a two-stage pipeline needs.
-7. A count that reaches zero sends the head to the splice queue at once. The splice queue never
-   overflows at depth 3 in the model (asserted).
-8. The allocator grants one request per cycle. A pop from the free list reads the link of the
-   head, and in the next cycle the read data is used as the head. The link RAM also returns
-   the old word on a read and write at one address in one cycle.
-9. An egress reader uses the context's progress record while it shows the reader's head and
-   not yet done, and frame status otherwise. It reads cell n only once progress showed n + 1
-   cells written in an earlier cycle.
-10. A transmit reset is modelled as an abort of a started copy, which releases it, and as a
-    discard at dequeue of any queued copy, also of a frame still being written.
-11. A context has one release register and starts no new frame while its release waits for
-    the count queue.
+   any later cycle. Store-and-forward is the case in which admission finds the frame ended.
+4. An end in the same cycle as admission is taken first, so admission sets the count without
+   the writer's reference and the context sends no release.
+5. The count queue takes several updates a cycle into free entries, in the order admission,
+   egress ports by port, receive contexts. Only same-cycle updates of one head merge. The
+   pipeline takes one update every cycle, so a queue of two always has room for admission
+   (asserted).
+6. The count RAM returns the old word on a read and write of one address. Stage 1 reads, and
+   stage 2 adds and writes, taking the count from the last cycle's write register when the
+   heads match. No other forwarding is needed.
+7. A count reaching zero sends the head to the splice queue at once, which never overflows at
+   depth 3 (asserted).
+8. The allocator grants one request per cycle. A pop reads the head's link and uses it as the
+   head in the next cycle. The link RAM also returns the old word on a read and write of one
+   address.
+9. A reader uses the context's progress record while it shows the reader's head and not yet
+   done, and frame status otherwise. It reads cell n only after progress showed n + 1 cells
+   in an earlier cycle.
+10. A transmit reset aborts a started copy, which releases it, and discards every queued copy
+    at dequeue, also of a frame still being written.
+11. A context has one release register and starts no frame while its release waits.
 
 What the models leave out
 -------------------------
