@@ -144,24 +144,19 @@ two-list allocator sends that splice to the list that is not popped.
 Sequence recovery
 -----------------
 
-The harness drives ``bf_frer`` with two recovery instances (``STREAMS`` =
-2) and plays the pipeline arbiter: a beat at most every other cycle, none
-during the initialization sweep, each one a frame (with or without an
-R-TAG), a table write of a recovery entry with free contents, or a timer
-scan beat with free test and reset bits. The local tick, the grant of the
-scan request and every register write are free, except that the history
-length is set before the first beat and then kept. Sequence numbers, entry
-contents and the tick are free in the ``prove`` run. The ``bmc`` and
-``cover`` runs take sequence numbers, in frames and in written entries, from
-three bands of sixteen (0xFFF0 to 0x000F around the wrap and 0x8000 to
-0x800F) and the tick from its four lowest timer units, which keeps the wrap,
-the whole window and rogue numbers in play at a depth the solver can reach.
+The harness drives ``bf_frer`` with two recovery instances as the pipeline
+arbiter would: a beat at most every other cycle and none during the sweep,
+each a frame with or without an R-TAG, a recovery entry write with free
+contents, or a timer scan beat. The tick, the scan grant and every register
+write are free, except that the history length is set before the first beat
+and kept. Numbers, entries and the tick are free in the ``prove`` run. The
+``bmc`` and ``cover`` runs take numbers from three bands of sixteen (0xFFF0
+to 0x000F and 0x8000 to 0x800F) and the tick from its four lowest timer
+units, which keeps the wrap, the window and rogue numbers within reach.
 
-``bf_frer_rec_shadow`` follows the decisions in the decide cycle. For each
-instance it keeps the highest number passed since the instance was last
-taken as new and a mask of the numbers passed below it, and it follows
-writes and scans with the reset rule of the Interface document, using its
-own record of the last pass time.
+``bf_frer_rec_shadow`` keeps, per instance, the highest number passed since
+it was last taken as new and a mask of the numbers passed below it, and
+follows writes and scans with the reset rule of the Interface document.
 
 .. list-table::
    :header-rows: 1
@@ -178,30 +173,24 @@ own record of the last pass time.
        take any, or the instance has timed out by the shadow's record, or a
        scan found it timed out.
 
-The forwarding paths are inside the run: two beats two or three cycles
-apart on one instance read the RAM before the first one is written.
-
-The ``prove`` run adds lemmas that tie the newest entry of each instance
-(the RAM word, or the write stage when it is about to replace it) to the
-shadow: enable and algorithm always, take any while enabled, and, while the
-instance is not taking any, its recovery number, its last pass time and every
-history bit below the history length that the shadow has seen. Two more
-lemmas say that nothing is enabled before the first beat and that the sweep
-has cleared the entries below its address. With these, k-induction closes at
-k = 4, which covers the two stages between the RAM read and the decision.
+The forwarding paths are inside the run, because two beats two or three
+cycles apart on one instance read the RAM before the first is written. The
+``prove`` run ties the newest entry of each instance (RAM word or write
+stage) to the shadow with lemmas on enable, algorithm, take any, recovery
+number, last pass time and every history bit the shadow has seen, plus two
+on the state before the first beat and the sweep. With these, k-induction
+closes at k = 4.
 
 Gate list swap
 --------------
 
 The harness drives ``bf_gate_engine`` at 2 entries and 2 gates with a free
-time base: the look-ahead PHC, the PHC and ``step`` take any value in every
-cycle, so rate trims, steps and sets of any size are included. Arms and
-list writes are free within what the register window allows (no arm or
-administrative write while a change is pending, a cycle time of at least
-128 ns, a list length of 1 to 2, intervals of at least 64 ns). The harness
-keeps the last six cycles of the look-ahead, the change time, the pending
-state with a known change time, steps and swaps. A swap is a change of the
-engine's bank bit, which is what makes the administrative list operational.
+time base, so the look-ahead PHC, the PHC and ``step`` take any value in
+every cycle. Arms and list writes are free within the register window's
+rules (none while a change is pending, a cycle time of at least 128 ns, 1 to
+2 entries of at least 64 ns). The harness keeps six cycles of history of the
+look-ahead, change time, pending state, steps and swaps. A swap is a change
+of the engine's bank bit.
 
 .. list-table::
    :header-rows: 1
@@ -218,11 +207,11 @@ engine's bank bit, which is what makes the administrative list operational.
        at or past it in cycle k-2, the swap is made by the end of cycle k,
        unless a step or set came within the six cycles before.
 
-The look-ahead is four cycles ahead of ``phc_ns``, so together the two
-properties put the swap at the first cycle whose PHC is at or after the
-change time. The ``prove`` run needs four lemmas: the change time is only
-written while it is marked not valid, a restart is started from idle, and a
-compare, a hit or a change time computation belongs to a pending change.
+The look-ahead is four cycles ahead of ``phc_ns``, so the two properties
+put the swap at the first cycle whose PHC is at or after the change time.
+The ``prove`` run needs four lemmas: the change time is written only while
+marked not valid, a restart starts from idle, and compares, hits and change
+time computations belong to a pending change.
 
 Queue order
 -----------
