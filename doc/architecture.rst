@@ -1,12 +1,12 @@
 Architecture
 ============
 
-Bielefeld-TSN is an eight-port 10 Gb/s TSN bridge with a 2 MiB shared cell
-buffer. Frames enter through eight XGMII MACs and the host stream port, pass
-one shared ingress pipeline that identifies, looks up, polices and replicates
-them, and are queued by reference in per-port class queues. A scheduler per
-port picks frames under gates, shapers and preemption, and the egress path
-reads their cells, edits the headers and hands the words to the MAC.
+Frames enter Bielefeld-TSN through eight XGMII MACs and the host stream
+port, pass one shared ingress pipeline that identifies, looks up, polices and
+replicates them, and are queued by reference in per-port class queues of a
+2 MiB cell buffer. A scheduler per port picks frames under gates, shapers and
+preemption, and the egress path reads their cells, edits the headers and
+hands the words to the MAC.
 
 Shared widths, fields and codes are in the package ``bf_pkg``. Widths are
 fixed at full size and depths are parameters of ``bf_bridge``, so a reduced
@@ -182,19 +182,18 @@ which reports one with neither flag as an error.
 Buffer stage and descriptor
 ---------------------------
 
-The buffer stage decides, in one cycle and atomically with the writer, whether
-the frame has ended (the writer has published its tail and status).
+The buffer stage decides in one cycle, atomically with the writer, whether
+the frame has ended (tail and status published).
 
-* If it has ended, the descriptor gets the length and cell count, and
-  ``writer_ref`` is 0. A bad frame gets ``drop = DROP_BAD_FRAME`` and an empty
-  destination set. An ended frame longer than ``max_sdu`` (when
-  ``sdu_check`` is set) gets ``drop = DROP_SDU`` and an empty set, and the
-  stage raises the SDU event for the stream, so that ``bf_psfp`` counts it
-  and blocks the filter where configured.
-* If it has not ended, ``writer_ref`` is 1, and the writer sends its release
-  on ``bf_eof_if`` after it publishes the tail and status. From then on the
-  writer enforces ``max_sdu`` itself: a frame that grows past it is ended as
-  bad, its started copies are stomped and its other copies are discarded.
+* An ended frame's descriptor gets length and cell count with ``writer_ref``
+  0. A bad frame gets ``DROP_BAD_FRAME``, and one longer than ``max_sdu``
+  (with ``sdu_check``) gets ``DROP_SDU`` and raises the SDU event, so that
+  ``bf_psfp`` counts it and blocks the filter where configured. Both leave
+  with an empty set.
+* An open frame gets ``writer_ref`` 1, and the writer sends its release on
+  ``bf_eof_if`` after publishing tail and status. The writer then enforces
+  ``max_sdu`` itself, ending a longer frame as bad, which stomps its started
+  copies and discards the rest.
 
 ``bf_qm`` admits a copy per destination one cycle later and sets the
 reference count to the admitted copies plus ``writer_ref``, freeing the frame
