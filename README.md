@@ -104,7 +104,7 @@ latest area and guard band changes.
 | cells at full size | arrays over 4,096 bits in macros | 4,750,722 cells, 4,332 `fakeregfile_128x64` | `make synth` |
 | worst slack, slow corner | none negative | core setup -3,219,920 ps, hold -17.4 ps, XGMII tx hold -112.2 ps | `make synth` |
 | worst slack, fast corner | none negative | core setup -10,763,905 ps, hold -26.9 ps, XGMII tx hold -156.8 ps | `make synth` |
-| CI on a clean clone | half an hour | not measured as a whole (instrumented top build 13 min) | `.ci/run` |
+| CI on a clean clone | half an hour | not measured as a whole, its parts ran separately (instrumented top build 13 min) | `.ci/run` |
 
 ## Known issues
 
