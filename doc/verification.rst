@@ -7,8 +7,8 @@ AXI4-Stream source and sink. It was written from the Interface document and
 the Architecture document without reading the RTL. Every frame that leaves
 the bridge is compared byte for byte with the copy that a transaction-level
 reference model predicts, and every egress capture is dissected by tshark and
-has its FCS checked with Python's ``zlib``. Unit testbenches exist only for
-the hardest units and are described in the unit documents.
+has its FCS checked with Python's ``zlib``. The unit testbenches are
+described in the unit documents.
 
 Testbench
 ---------
@@ -404,8 +404,9 @@ also one that is then extended.
 The delay from selection to XGMII is not a documented figure, so the model
 runs once at the lower and once at the upper latency bounds, and a start is
 compared only where a selection is firm. A selection is firm when no bridge
-with latencies between the bounds could have taken another head, and not
-within 128, 16 and 128 cycles after an arm, a list change or a step.
+with latencies between the bounds could have taken another head. A
+selection within 128, 16 and 128 cycles after an arm, a list change or a
+step, or the first one after them, is not firm.
 Comparison resumes where both runs are in one state again and the bridge has
 sent exactly their frames. Frames of one class from two receive contexts that
 reach the queue within the latency spread of each other are not compared
