@@ -859,6 +859,8 @@ limit that affects the use of the block are in the README instead.
 
 Method:
 
+* Outside the scheduled traffic tests strict priority is checked with the
+  2 µs margin, so a wrong choice made faster than that is not seen there.
 * Start times are compared only where the egress model's two latency runs
   agree, so many starts stay open, none where shaped classes compete. CBS
   timing is judged by bandwidth and credit range only.
