@@ -181,8 +181,8 @@ A counter that a test compares itself is left out by name
 Many tests also check cover conditions of their own (for example a frame cut
 on the link in each direction) and fail when one is missed. The figures below
 are from a recorded run of each target with seed 7, several of them from
-before the latest design changes. The README gives the main figures from the
-latest full run, and the tests that fail.
+before the latest design changes. The README gives the main figures and the
+tests that fail.
 
 Forwarding and reset tests
 --------------------------
