@@ -68,10 +68,10 @@ make gl         # reduced-size netlist in Icarus from X
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs lint, elab,
-formal, coverage and mutants. `make synth` and `make gl` need the OpenROAD
-flow in `FLOW_HOME`, and `make model` needs rumur. Verilator 5, Yosys with `read_slang`, slang and
-SymbiYosys must be on the path. A test listed in `dv/known_failures.txt`
-still runs but does not fail `make test`. The
+formal, coverage and mutants. Verilator 5, Yosys with `read_slang`, slang
+and SymbiYosys must be on the path. `make synth` and `make gl` need the
+OpenROAD flow in `FLOW_HOME`, and `make model` needs rumur. A test listed in
+`dv/known_failures.txt` still runs but does not fail `make test`. The
 Interface document in `doc/` gives everything seen at the ports and
 registers.
 
