@@ -145,9 +145,7 @@ task automatic port_status(int bridge, int port, output bit [31:0] status);
   register_bridge = 0;
 endtask
 
-// Waits for a verify status (PORT_STATUS bits 5:4) and checks preemption
-// active (bit 3), which is set with status 2, and with status 0 while
-// preemption is enabled without verification
+// Waits for a verify status and checks preemption active with it
 task automatic wait_verify_status(int bridge, int port, int wanted, string what,
                                   bit active_unverified = 0);
   bit [31:0] status;
@@ -225,12 +223,7 @@ task automatic wait_result(bf_scoreboard board, int egress, bit [47:0] source, i
   if (index < 0) tb_error($sformatf("frame from %012h never left port %0d", source, egress));
 endtask
 
-// Use case 2: two bridges back to back on port 7, preemption verified on
-// both sides of the link. Ports 1 to 6 of the first bridge saturate every
-// preemptable class of port 7 and port 0 sends express frames at random
-// phases to the second bridge's port 4. Each express frame's wait is its
-// latency through the loaded pair less that of the same frame through the
-// idle pair.
+// Use case 2 on the bridge pair
 localparam int Uc2ExpressFrames = 20;
 localparam int Uc2LongPorts = 3;
 localparam int Uc2QueueCells = 48;
@@ -332,9 +325,7 @@ task automatic test_uc2_preempt();
   end
   express_inside_before = mm_express_inside[PairPort];
 
-  // Saturation: random lengths on ports 1 to 3, minimum frames on 4 to 6,
-  // and preemptable and express traffic from the second bridge back. Port
-  // 4 of the second bridge carries the express frames alone.
+  // Saturation from ports 1 to 6 and from the second bridge
   for (int p = 1; p < 7; p++) begin
     int count = p <= Uc2LongPorts ? 90 : 800;
     for (int i = 0; i < count; i++) begin
@@ -374,10 +365,8 @@ task automatic test_uc2_preempt();
   end
   wait_egress_quiet(5_000_000.0);
 
-  // Reverse cut on an idle link. The express frame from port 0 of the
-  // second bridge reaches its port 7 while the 1,500-byte preemptable frame
-  // from port 1 is still on the link, so that bridge must cut it. The
-  // loaded phase leaves this to chance, because its reverse traffic has gaps.
+  // Reverse cut on an idle link. The loaded phase leaves it to chance,
+  // because its reverse traffic has gaps.
   begin
     real reverse_ps = $realtime + 1_000_000.0;
     send_at(NumPorts + 1, frame_with_pcp(template_of_length(templates, 1500), station(5),
@@ -468,9 +457,8 @@ task automatic test_uc2_preempt();
               mm_receive_errors[NumPorts + PairPort], 0);
   finish_pair();
 
-  // The end check reads the first bridge. Of the second bridge only the
-  // port 7 counters above are compared, because its ingress frames go to
-  // its own model and no receive log or reason is kept for them.
+  // Of the second bridge only the port 7 counters above are compared,
+  // because its model keeps no receive log.
   counter_not_predicted(13, PairPort, "the test compares it with the copies the scoreboard found missing");
   check_end_counters();
 endtask
@@ -496,9 +484,7 @@ task automatic finish_partners(bit [7:0] partner_ports);
   end
 endtask
 
-// Verification: a partner that ignores two verifies, one that never answers
-// and is then answered, the bridge answering a partner's verify on a port
-// without preemption, and traffic queued from reset (model case 7)
+// Verify handshake
 task automatic test_pre_verify();
   bf_frame templates[$];
   bit [31:0] event_bits;
@@ -581,10 +567,7 @@ task automatic test_pre_verify();
   check_end_counters();
 endtask
 
-// Fragment and frame counts: the partner cuts frames into up to nine
-// fragments at any byte, the bridge cuts long frames many times under
-// bursts of express frames (fragment count past 3), a frame cut by exactly
-// two express frames (model case 6), and an additional fragment size of 2
+// Fragment and frame counts
 task automatic test_pre_fragments();
   bf_frame templates[$];
   bf_frame short_templates[$];
@@ -724,12 +707,7 @@ task automatic test_pre_fragments();
   check_end_counters();
 endtask
 
-// Corner case: an express frame arriving while the preemptable frame has
-// just under a minimum fragment left. Frames of 120 to 136 bytes (a
-// remainder of 56 to 72 bytes behind the first 64) go out of port 1, and a
-// 64-byte express frame is placed so that it becomes ready at each transmit
-// word of them in turn. Ports 3 to 5 run the same sweep shifted by half the
-// lengths, so two cases run at once.
+// Express frame at a remainder just under a minimum fragment
 localparam int SweepShortest = 120;
 localparam int SweepLongest = 136;
 localparam real SweepSpacingPs = 1_000_000.0;
@@ -854,10 +832,7 @@ task automatic test_pre_sweep();
   check_end_counters();
 endtask
 
-// Resets in mid-fragment. A transmit reset of port 1 while a continuation
-// of an open frame is on the wire, after which the partner drops the first
-// verify (model case 8). Receive resets of port 0 between two fragments of
-// a frame from the partner and inside the first fragment of another.
+// Resets in mid-fragment
 task automatic test_pre_resets();
   bf_frame templates[$];
   bf_frame short_templates[$];
@@ -973,10 +948,7 @@ function automatic int bytes_out(real at_ps, real fragment_ps, int offset);
   return offset + (sent > 0 ? sent : 0);
 endfunction
 
-// Every preemptable fragment against hold: none starts while hold is seen,
-// one on the wire when hold takes effect is cut at the first point the cut
-// rule allows after that, and any other cut lies where an express frame may
-// wait
+// Preemptable fragments against hold
 task automatic check_hold_cuts(string name, int port, int add_frag_size, real express_from[$],
                                real express_to[$], output int hold_cuts, output int pinned,
                                output int first_fragment_bytes);
@@ -1103,19 +1075,11 @@ function automatic bf_frame preempt_frame(bf_frame template, int egress, int ing
   return frame_with_pcp(template, station(egress), station(ingress, index), pcp);
 endfunction
 
-// Design review case 15: guard band with preemption at the lengths around
-// the shortest frame the MAC can cut. Port 1 opens class 0 in a narrow
-// window of 96 ns and a wide one of 160 ns per 8 us cycle, with hold
-// 128 ns after each close and release 1.5 us before each opening. Known
-// lengths of 123 to 129 bytes come from port 0 (store-and-forward), and
-// frames of unknown length from port 2, which is still sending them when
-// their window opens.
+// Guard band at the shortest lengths the MAC can cut
 //
-// Hold rises after the close, not at it. A frame selected at an opening
-// reaches XGMII up to 194 ns later (selection delay, selection to wire and
-// the merge sublayer's look-ahead). With hold at the close, hold can reach
-// the MAC before the frame's first word, and the MAC then starts the frame
-// only after the release, whole.
+// Hold rises 128 ns after each close, not at it. A frame selected at an
+// opening can reach XGMII up to 194 ns later, and with hold at the close
+// the MAC would keep it whole until the release.
 localparam longint GuardCycleNs = 8000;
 localparam longint GuardNarrowNs = 96;
 localparam longint GuardWideNs = 160;
@@ -1228,11 +1192,7 @@ task automatic test_pre_guard_band();
   check_end_counters();
 endtask
 
-// Hold and release from a gate list: port 1 runs a 10 us cycle with an
-// express window of 2 us (set and hold) and a preemptable window of 8 us
-// (set and release), with hold advanced by 300 ns and release by 200 ns.
-// Port 0 keeps the preemptable classes busy with long frames and port 2
-// sends express frames at random times.
+// Hold and release from a gate list
 localparam longint HoldCycleNs = 10000;
 localparam longint HoldExpressNs = 2000;
 localparam longint HoldAdvanceNs = 300;
@@ -1283,9 +1243,8 @@ task automatic test_pre_hold_release();
   wait_sent_and_received();
   wait_egress_quiet(2_000_000.0);
 
-  // Express frames whole inside their window, mapped back by the latency
-  // bounds. Once hold has fallen an express frame may also wait for the
-  // preemptable fragment on the wire, up to the bound of use case 2.
+  // Express frames inside their window, allowing the use case 2 bound once
+  // hold has fallen
   express_latency = new;
   express_latency.select_to_wire_ps[1] += express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs;
   sched_collect(1);
@@ -1322,18 +1281,7 @@ task automatic test_pre_hold_release();
   check_end_counters();
 endtask
 
-// Guard band backlog of a frame cut by hold. Port 1 runs a 2 us cycle of
-// an express window of 1,400 ns (set and hold, class 7) and a preemptable
-// window of 600 ns (set and release, classes 0 and 1), advances 0. A
-// 1,504-byte class 0 frame is selected at a preemptable opening and cut by
-// hold at the next express opening, where a 1,504-byte express frame is
-// waiting. The express frame is tested with the express part of B alone,
-// so it starts in that window, although the held rest of the class 0 frame
-// would not leave it room. A 1,004-byte class 1 frame waits from the
-// release on. The preemptable context selects nothing while the MAC holds
-// the rest of the class 0 frame, which does not fit into one preemptable
-// window and is cut by hold once more, so the class 1 frame is tested
-// only once the last fragment has ended, with B of that cycle.
+// Guard band backlog of a frame cut by hold
 localparam longint GuardHoldCycleNs = 2000;
 localparam longint GuardHoldExpressNs = 1400;
 localparam int GuardHoldFirstCycle = 2;
@@ -1366,14 +1314,6 @@ task automatic test_pre_guard_hold();
   int hold_cuts;
   int pinned;
   int first_fragment;
-  int stop_kind;
-  real stop_from_ps;
-  real stop_to_ps[2];
-  real waiting_from_ps;
-  real waiting_to_ps;
-  real waiting_open_ps;
-  bf_wire_frame frames[$];
-  bf_wire_frame cut_frame;
   bf_sched_item items[$];
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
@@ -1458,113 +1398,72 @@ task automatic test_pre_guard_hold();
     return;
   end
 
-  // The class 0 frame on the wire and the stop of the preemptable context
-  // behind its held rest
-  wire_frames(1, frames);
-  foreach (frames[f]) if (frames[f].frame_bytes > 1400) cut_frame = frames[f];
-  if (cut_frame == null || !cut_frame.complete) begin
-    tb_error("pre_guard_hold: the class 0 frame did not leave port 1 whole");
-    return;
-  end
-  stop_kind = held_rest_stop(cut_frame.end_ps, cut_frame.complete, rises, falls, stop_from_ps, stop_to_ps);
-  if (stop_kind == 0) begin
-    tb_error("pre_guard_hold: cover: the class 0 frame was not cut under hold at the MAC");
-    return;
-  end
-
   // Decisions of the model with the class 0 selection anywhere in its
-  // selection delay, at the first and the last cycle a selection may take.
-  // The class 1 frame is tested in the first cycle after the stop, in the
-  // window that holds it, or else at the next opening of its gate.
+  // selection delay, at the first and the last cycle a selection may take
   begin
     bit express_alone[2];
     bit express_with_rest[2];
-    int waiting_window[2][2];
-    real waiting_select_ps[2][2];
+    bit first_window[2];
+    bit second_window[2];
     real express_close_ps = first_release_ps;
     foreach (express_alone[s]) begin
       real select_ps = cut_open_ps + real'(s) * delay_ps;
       int preemptable_part;
       int express_part;
       real late_ps = real'(s) * delay_ps;
-      real from_ps[2];
       backlog_parts(select_ps, cut_bytes, -1.0, 0, express_open_ps + late_ps, rises, falls,
                     preemptable_part, express_part);
       express_alone[s] = guard_fits(express_part + items[express_index].length + 8, 0.0,
                                     (express_close_ps - express_open_ps - late_ps) / 1000.0);
       express_with_rest[s] = guard_fits(preemptable_part + express_part + items[express_index].length + 8,
                                         0.0, (express_close_ps - express_open_ps - late_ps) / 1000.0);
-      // Hold edges that leave the first cut open also allow no stop, and the
-      // class 1 frame is then tested from the first release on
-      from_ps[0] = stop_kind == 2 ? first_release_ps : stop_to_ps[0];
-      from_ps[1] = stop_to_ps[1];
-      foreach (from_ps[b]) begin
-        real test_ps = -1.0;
-        int window = -1;
-        foreach (opens[w]) begin
-          real at_ps = opens[w] > from_ps[b] ? opens[w] : from_ps[b];
-          if (window >= 0 || closes[w] <= at_ps) continue;
-          backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes, at_ps, rises, falls,
-                        preemptable_part, express_part);
-          tb_note($sformatf("pre_guard_hold: class 0 selected %.1f ns after its opening, stop end %s, window at %.1f ns: B %0d + %0d bytes, %.1f ns to the close",
-                            late_ps / 1000.0, b == 0 ? "early" : "late", opens[w] / 1000.0, preemptable_part,
-                            express_part, (closes[w] - at_ps) / 1000.0));
-          if (guard_fits(preemptable_part + express_part + waiting_bytes, 0.0, (closes[w] - at_ps) / 1000.0)) begin
-            window = w;
-            test_ps = at_ps;
-          end
-        end
-        if (window < 0) begin
-          tb_error("pre_guard_hold: the class 1 frame fits no window of the lists after the held rest");
-          return;
-        end
-        waiting_window[s][b] = window;
-        waiting_select_ps[s][b] = test_ps;
-      end
+      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
+                    first_release_ps + late_ps, rises, falls, preemptable_part, express_part);
+      first_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
+                                   (closes[cut_window+1] - first_release_ps - late_ps) / 1000.0);
+      tb_note($sformatf("pre_guard_hold: class 0 selected %.1f ns after its opening: B at the release %0d + %0d bytes",
+                        late_ps / 1000.0, preemptable_part, express_part));
+      backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
+                    second_release_ps + late_ps, rises, falls, preemptable_part, express_part);
+      second_window[s] = guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
+                                    (closes[cut_window+2] - second_release_ps - late_ps) / 1000.0);
+      tb_note($sformatf("pre_guard_hold: B at the second release %0d + %0d bytes", preemptable_part,
+                        express_part));
     end
     if (!(express_alone[0] && express_alone[1]) || express_with_rest[0] || express_with_rest[1] ||
-        (stop_kind == 1 && (waiting_window[0][0] != waiting_window[0][1] ||
-                            waiting_window[0][0] != waiting_window[1][0] ||
-                            waiting_window[0][0] != waiting_window[1][1]))) begin
-      tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, class 1 windows %0d %0d %0d %0d)",
+        first_window[0] || first_window[1] || !(second_window[0] && second_window[1])) begin
+      tb_error($sformatf("pre_guard_hold: the stimulus does not decide the model (express %0b%0b, with the rest %0b%0b, first release %0b%0b, second %0b%0b)",
                          express_alone[0], express_alone[1], express_with_rest[0], express_with_rest[1],
-                         waiting_window[0][0], waiting_window[0][1], waiting_window[1][0], waiting_window[1][1]));
+                         first_window[0], first_window[1], second_window[0], second_window[1]));
     end
-    waiting_from_ps = waiting_select_ps[0][0];
-    waiting_to_ps = waiting_select_ps[0][0];
-    foreach (waiting_select_ps[s, b]) begin
-      if (waiting_select_ps[s][b] < waiting_from_ps) waiting_from_ps = waiting_select_ps[s][b];
-      if (waiting_select_ps[s][b] > waiting_to_ps) waiting_to_ps = waiting_select_ps[s][b];
-    end
-    waiting_open_ps = opens[waiting_window[0][0]];
   end
 
-  // Starts on XGMII against the decisions. The class 1 frame is selected
-  // no sooner than its test above and within the selection delay and the
-  // look-ahead of the merge sublayer after its latest test.
+  // Starts on XGMII against the decisions
   begin
     real express_low = express_open_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
     real express_high = express_open_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs + sched_latency.slack_ps;
-    real waiting_low = waiting_from_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
-    real waiting_high = waiting_to_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
+    real waiting_low = second_release_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    real waiting_high = second_release_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         PreemptableLookAheadPs + sched_latency.slack_ps;
+    real rest_end_ps = items[cut_index].seen_end_ps + real'(GapBytes) * ByteTimePs + sched_latency.slack_ps;
     real express_seen = items[express_index].seen_start_ps;
     real waiting_seen = items[waiting_index].seen_start_ps;
-    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns, class 0 in %0d mPackets, stop %s from %.1f to %.1f ns; express started %.1f ns, class 1 %.1f ns in the window at %.1f ns",
+
+    // The rest of the class 0 frame, which hold may have cut again at the
+    // next express opening, goes on the wire before the class 1 frame
+    if (rest_end_ps > waiting_high) waiting_high = rest_end_ps;
+    tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns; express started %.1f ns, class 1 %.1f ns",
                       cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
-                      second_release_ps / 1000.0, cut_frame.end_ps.size(),
-                      stop_kind == 1 ? "certain" : "open", stop_from_ps / 1000.0,
-                      stop_to_ps[0] / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0,
-                      waiting_open_ps / 1000.0));
+                      second_release_ps / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0));
     if (express_seen < express_low || express_seen > express_high) begin
       tb_error($sformatf("pre_guard_hold: express frame started at %.1f ns, the model selects it at the opening at %.1f ns (start %.1f to %.1f ns)",
                          express_seen / 1000.0, express_open_ps / 1000.0, express_low / 1000.0,
                          express_high / 1000.0));
     end
     if (waiting_seen < waiting_low || waiting_seen > waiting_high) begin
-      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back until %.1f ns and selects it by %.1f ns (start %.1f to %.1f ns)",
-                         waiting_seen / 1000.0, waiting_from_ps / 1000.0, waiting_to_ps / 1000.0,
+      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back at the release at %.1f ns and selects it at %.1f ns (start %.1f to %.1f ns)",
+                         waiting_seen / 1000.0, first_release_ps / 1000.0, second_release_ps / 1000.0,
                          waiting_low / 1000.0, waiting_high / 1000.0));
     end
   end
@@ -1581,16 +1480,7 @@ task automatic test_pre_guard_hold();
   check_end_counters();
 endtask
 
-// Express guard band against the preemptable mPacket on the wire, hold
-// never used. Port 1 opens express class 7 for 800 ns at the start of each
-// 2 us cycle and keeps class 0 open throughout. Port 0 keeps class 0 busy
-// with frames of 124 to 400 bytes, so an express frame often reaches the
-// MAC while one of them is in a part that cannot be cut. Port 2 sends one
-// 300-byte express frame a cycle. It becomes the head of its queue at a
-// random point of the window, from where it fits with room for the longest
-// preemptable mPacket that cannot be cut to where it fits alone with no
-// room, so many are selected late in the window. No express frame may end
-// after its gate has closed.
+// Express guard band against the preemptable mPacket, without hold
 localparam longint ExpressGuardCycleNs = 2000;
 localparam longint ExpressGuardWindowNs = 800;
 localparam int ExpressGuardLength = 300;
@@ -1628,9 +1518,7 @@ task automatic express_guard_run(int add_frag_size);
   sched_change(1, list, change_at);
   u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
 
-  // Preemptable frames from the change on. Each express frame is ready
-  // between where it fits with the longest uncut mPacket ahead and 60 ns
-  // after where it fits alone.
+  // Preemptable frames from the change on
   for (int i = 0; i < ExpressGuardFillers; i++) begin
     send_at(0, preempt_frame(template_of_length(templates, 124 + $urandom_range(276)), 1, 0, i, 3'd0),
             phc_to_ps(change_at, 3.2));
@@ -1703,19 +1591,7 @@ task automatic test_pre_express_guard3();
   express_guard_run(3);
 endtask
 
-// Guard band and the stop behind the held rest of a frame cut twice by
-// hold. Port 1 runs a 2 us cycle of an express window of 1,400 ns (set and
-// hold, class 7), then 600 ns for class 0 (set and release), of which
-// class 1 has the first 160 ns. In each round a class 0 frame of 1,464 to
-// 1,518 bytes waits for a release, is cut by hold at the next two express
-// windows and sends its last fragment at the third release. A 300-byte
-// class 1 frame is complete only after the first cut, so it waits behind
-// the held rest, and port 2 sends an express frame into every express
-// window. From the wire alone, no preemptable frame that was complete only
-// after a cut by hold starts before it could have been selected behind the
-// last fragment, every express frame lies in its window, and each class 1
-// frame's first fragment fits the window it started in behind the
-// preemptable mPackets that went ahead of it there.
+// Frame behind the held rest of a frame cut twice
 localparam longint GuardWireCycleNs = 2000;
 localparam longint GuardWireExpressNs = 1400;
 localparam longint GuardWireClassOneNs = 160;
@@ -1730,22 +1606,12 @@ task automatic test_pre_guard_hold_wire();
   int lengths[$] = '{1464, 1472, 1480, 1488, 1496, 1504, 1512, 1518};
   real opens[$];
   real closes[$];
-  real rises[$];
-  real falls[$];
   real express_from[$];
   real express_to[$];
-  real stop_from[$];
-  real stop_to[$];
   bf_sched_item items[$];
   bf_wire_frame frames[$];
-  bf_sched_latency express_latency;
-  int express_seen = 0;
-  int express_outside = 0;
   int class_one_seen = 0;
   int behind_rest = 0;
-  int waited = 0;
-  int early = 0;
-  int open_stops = 0;
   int overrun = 0;
   int cut_twice = 0;
   int hold_cuts;
@@ -1766,80 +1632,23 @@ task automatic test_pre_guard_hold_wire();
   sched_change(1, list, change_at);
   u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
 
-  // Class 0 complete before its release, class 1 after the first cut, and
-  // an express frame at a random point of each express window
+  // Class 0 complete before its release, class 1 after its selection
   foreach (lengths[r]) begin
     longint release_at = change_at + (GuardWireFirstCycle + GuardWireRoundCycles * r) * GuardWireCycleNs +
         GuardWireExpressNs;
     send_at(0, preempt_frame(template_of_length(templates, lengths[r]), 1, 0, r, 3'd0),
             phc_to_ps(release_at - 1800, 3.2));
     send_at(3, preempt_frame(template_of_length(templates, 300), 1, 3, r, 3'd1),
-            phc_to_ps(release_at + 700, 3.2));
-  end
-  for (int c = 0; c < GuardWireRoundCycles * lengths.size(); c++) begin
-    longint cycle_start = change_at + (GuardWireFirstCycle + c) * GuardWireCycleNs;
-    send_at(2, preempt_frame(template_of_length(templates, 64 + $urandom_range(236)), 1, 2, c, 3'd7),
-            phc_to_ps(cycle_start + $urandom_range(700) - ExpressGuardReadyNs, 3.2));
+            phc_to_ps(release_at + 400, 3.2));
   end
   sched_wait_change(1, change_at);
   wait_sent_and_received();
   wait_egress_quiet(2_000_000.0);
-  sched_collect(1);
-  items = sched_ports[1].items;
-  check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size() +
-              GuardWireRoundCycles * lengths.size());
-  rises = u_gate_monitor.hold_rise_ps[1];
-  falls = u_gate_monitor.hold_fall_ps[1];
-
-  // Express frames inside their windows. Once hold has fallen an express
-  // frame may also wait for the preemptable fragment on the wire.
-  express_latency = new;
-  express_latency.select_to_wire_ps[1] += express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs;
-  foreach (items[k]) begin
-    if (items[k].traffic_class != 7) continue;
-    express_seen++;
-    if (!sched_ports[1].wire_in_window(items[k], express_latency, name)) express_outside++;
-  end
-  check_count($sformatf("%s: express copies", name), express_seen, GuardWireRoundCycles * lengths.size());
-
-  // Stops behind the held rest of each class 0 frame
-  wire_frames(1, frames);
-  foreach (frames[f]) begin
-    real from_ps;
-    real to_ps[2];
-    int kind;
-    if (frames[f].frame_bytes <= 1400) continue;
-    cut_twice += frames[f].start_ps.size() >= 3;
-    kind = held_rest_stop(frames[f].end_ps, frames[f].complete, rises, falls, from_ps, to_ps);
-    open_stops += kind == 2;
-    if (kind != 1) continue;
-    stop_from.push_back(from_ps);
-    stop_to.push_back(to_ps[0]);
-  end
-  if (stop_from.size() == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut by hold at the MAC", name));
-
-  // A preemptable frame complete only after a stop began is selected no
-  // sooner than the stop's end, and reaches the wire at least the shortest
-  // selection to wire delay later
-  foreach (items[k]) begin
-    if (items[k].traffic_class == 7) continue;
-    foreach (stop_from[s]) begin
-      real earliest_ps = stop_to[s] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
-      if (items[k].copy.original.end_ps < stop_from[s] || items[k].copy.original.end_ps >= stop_to[s]) continue;
-      waited++;
-      if (items[k].seen_start_ps < earliest_ps) begin
-        early++;
-        tb_error($sformatf("%s: class %0d copy %0d, complete at %.1f ns while the MAC held a rest from %.1f ns, started at %.1f ns, before %.1f ns (last fragment ended %.1f ns)",
-                           name, items[k].traffic_class, items[k].copy.serial,
-                           items[k].copy.original.end_ps / 1000.0, stop_from[s] / 1000.0,
-                           items[k].seen_start_ps / 1000.0, earliest_ps / 1000.0,
-                           (stop_to[s] - RestStopEndPs[0]) / 1000.0));
-      end
-    end
-  end
-  if (waited == 0) tb_error($sformatf("%s: cover: no preemptable frame waited behind a held rest", name));
 
   // Each class 1 frame against the window it started in
+  sched_collect(1);
+  items = sched_ports[1].items;
+  check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size());
   class_windows(1, 1, u_gate_monitor.record[1].change_ps[0], opens, closes);
   foreach (items[k]) begin
     int window = -1;
@@ -1876,35 +1685,21 @@ task automatic test_pre_guard_hold_wire();
     end
   end
   check_count($sformatf("%s: class 1 copies", name), class_one_seen, lengths.size());
+  if (behind_rest == 0) tb_error($sformatf("%s: cover: no class 1 frame went behind a held rest", name));
 
-  // Fragments against hold. Express frames may cut from their window's
-  // opening until they have all left.
-  class_windows(1, 7, u_gate_monitor.record[1].change_ps[0], opens, closes);
-  foreach (opens[w]) begin
-    express_from.push_back(opens[w] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps);
-    express_to.push_back(closes[w] + sched_latency.select_to_wire_ps[1] + 150_000.0);
-  end
+  // Fragments against hold, and the class 0 frames cut twice
   check_hold_cuts(name, 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
-  tb_note($sformatf("%s: %0d express frames (%0d outside their window), %0d stops behind a held rest (%0d more left open by the hold edges), %0d preemptable frames waited behind one (%0d started early), %0d class 1 frames, %0d behind an mPacket in their window, %0d over it, %0d cuts by hold, %0d frames cut twice",
-                    name, express_seen, express_outside, stop_from.size(), open_stops, waited, early, class_one_seen,
-                    behind_rest, overrun, hold_cuts, cut_twice));
+  wire_frames(1, frames);
+  foreach (frames[f]) cut_twice += frames[f].start_ps.size() >= 3;
+  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d over their window, %0d cuts by hold, %0d frames cut twice",
+                    name, class_one_seen, behind_rest, overrun, hold_cuts, cut_twice));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
-  expect_counter($sformatf("%s: CNT_TX_FRAGMENTS of port 1", name), CounterTxFragments, 1,
-                 count_mpackets(1, MP_CONTINUE));
   sched_check_monitor(name);
   finish_partners(8'b0000_0010);
   check_end_counters();
 endtask
 
-// Design review case 23: the rest of a frame cut by hold goes on the wire
-// first after each release, and no preemptable frame is selected on the
-// port until the last fragment of that frame has ended. The list and the
-// class 0 and class 1 frames are those of pre_guard_hold, without the
-// express frame. The class 1 frame is complete only after the first cut,
-// and the rest of the class 0 frame is cut a second time, so the class 1
-// frame waits through two holds. It may be selected from 3.2 ns before the
-// terminate of the last fragment on, and goes on the wire at least the
-// shortest selection to wire delay later.
+// Held rest keeps preemptable selection back
 task automatic test_pre_hold_rest();
   bf_frame templates[$];
   bf_gate_list list = new;

@@ -153,9 +153,7 @@ module tb_buf_path;
   end
   assign cfg.global_cfg = '0;
 
-  // ------------------------------------------------------------------
   // Frame model
-  // ------------------------------------------------------------------
 
   class frame_c;
     int id;
@@ -210,9 +208,7 @@ module tb_buf_path;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // ------------------------------------------------------------------
   // Receive side and pipeline model
-  // ------------------------------------------------------------------
 
   typedef struct {
     frame_c frame;
@@ -405,9 +401,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Queue manager model
-  // ------------------------------------------------------------------
 
   typedef struct {
     frame_c frame;
@@ -733,9 +727,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Egress capture
-  // ------------------------------------------------------------------
 
   byte unsigned got[NumEgCtx][$];
   bit got_sop[NumEgCtx];
@@ -846,9 +838,7 @@ module tb_buf_path;
     end
   end
 
-  // ------------------------------------------------------------------
   // Counters and registers
-  // ------------------------------------------------------------------
 
   int cnt_no_cell  [NumDest];
   int cnt_tx_reset [NumDest];
@@ -882,9 +872,7 @@ module tb_buf_path;
     err   = regs.err;
   endtask
 
-  // ------------------------------------------------------------------
   // Traffic
-  // ------------------------------------------------------------------
 
   task automatic port_traffic(int port, int count, int min_len, int max_len);
     for (int n = 0; n < count; n++) begin
