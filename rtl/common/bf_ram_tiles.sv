@@ -309,11 +309,13 @@ module bf_ram_tiles #(
       end
     end
 
+    // Row mux as an AND-OR of one-hot terms. Written as an if-chain it was
+    // synthesized as a priority chain as deep as the group has rows.
     always_comb begin
-      member_line[group] = row_rdata[FirstRow];
-      for (int member = 1; member < Members; member++) begin
+      member_line[group] = '0;
+      for (int member = 0; member < Members; member++) begin
         if (member_held == MemberWidth'(member)) begin
-          member_line[group] = row_rdata[FirstRow+member];
+          member_line[group] = member_line[group] | row_rdata[FirstRow+member];
         end
       end
     end
@@ -353,10 +355,10 @@ module bf_ram_tiles #(
   end
 
   always_comb begin
-    selected_word = selected_line[WIDTH-1:0];
-    for (int word = 1; word < Fold; word++) begin
+    selected_word = '0;
+    for (int word = 0; word < Fold; word++) begin
       if (selected_word_index == WordWidth'(word)) begin
-        selected_word = selected_line[word*WIDTH+:WIDTH];
+        selected_word = selected_word | selected_line[word*WIDTH+:WIDTH];
       end
     end
   end
