@@ -89,9 +89,9 @@ relies on:
    * - t + 1 or later
      - written word, until the next write
 
-The stage registers load every cycle (enables) or only with their own
-write (address and data). They have no reset, because the wrappers have
-none. A register of enables holds a defined value from the first clock edge
+The enables and the first stage of the bypass copy load every cycle, and the
+other copies load only with their own write. The stages have no reset,
+because the wrappers have none. A register of enables holds a defined value from the first clock edge
 at which the caller's ``we`` is defined, and a caller keeps ``we`` low
 during its reset, so two edges of reset are enough to empty the stages.
 The ``ram_tiles`` unit test compares the tiled array with the behavioural

@@ -137,12 +137,12 @@ module bf_ram_tiles #(
   end
 
   // Write stages for the bypass
+  // The first stage loads every cycle, so that we does not fan out to an
+  // enable on every data bit
   always_ff @(posedge clk) begin
-    pending_we[0] <= we;
-    if (we) begin
-      pending_addr[0] <= waddr;
-      pending_data[0] <= wdata;
-    end
+    pending_we[0]   <= we;
+    pending_addr[0] <= waddr;
+    pending_data[0] <= wdata;
     for (int stage = 1; stage < WriteStages; stage++) begin
       pending_we[stage] <= pending_we[stage-1];
       if (pending_we[stage-1]) begin
