@@ -240,6 +240,10 @@ restructured for the core clock:
 - Both frame status copies have an output register, so the maximum SDU
   compare, the drop decision, the cell count of a free and the readers'
   length and result registers start at a flop.
+- Every tiled array registers its write in two stages, so no logic of a
+  caller reaches a tile pin, and its row and word muxes are AND-OR trees of
+  one-hot terms. Written as if-chains, they were synthesized as priority
+  chains as deep as the array has rows.
 
 These paths were to be checked once a timing report existed. The results
 below do not show them yet, because in ``bf_buf`` the unbuffered write
