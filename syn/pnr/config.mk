@@ -9,9 +9,12 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 # Whole block flattened, one block under 40,000 cells
 export SYNTH_HIERARCHICAL = 0
 
-# Floorplan, at the core utilization of syn/config.mk
-export PLACE_DENSITY = 0.55
-export CORE_MARGIN   = 2
+# Floorplan, at the core utilization of syn/config.mk. The buffer readers
+# have close to 3,000 port bits, which fit on the die edge only one track
+# apart.
+export PLACE_DENSITY   = 0.55
+export CORE_MARGIN     = 2
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Timing repair at both corners. The hold margin covers the difference
 # between the estimated and the extracted parasitics after routing.
