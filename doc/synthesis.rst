@@ -728,3 +728,48 @@ no table size to reduce. The others were not counted at the reduced sizes,
 where a table RAM under 4,096 bits becomes flops, so their counts need not
 drop much. Their layout needs smaller blocks cut from inside them or a
 machine that can route a larger block.
+
+Results
+~~~~~~~
+
+Each block was run with ``make pnr PNR_BLOCKS=<block>`` and the default
+``PNR_CORES=3`` on the shared eight-core machine, one layout at a time.
+Slacks are in ps after routing, with parasitics from OpenRCX, and cover
+every path of the block, including the port paths.
+
+.. list-table:: ``make pnr``
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - area (um2)
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - result
+   * - ``bf_sched_port``
+     - 15,873
+     - 0
+     - 1,962.7
+     - 43.0 %
+     - -829.6
+     - 32.4
+     - -384.0
+     - 15.4
+     - 0
+     - 0
+     - FAIL, setup at ``may_start``
+
+``bf_sched_port`` took 38 minutes, 26 of them in detailed routing, which
+peaked at 5.4 GB. Its only failing endpoints are the eight bits of
+``may_start``, which is combinational from the block's inputs. The worst
+path starts at ``tick[0]`` and passes 21 cells (842 ps at the slow corner)
+to ``may_start[4]``, so it fails even before the 1,600 ps that the next
+unit gets for its half. In the bridge ``u_select`` continues it to the
+dequeue class. The fix belongs in the RTL, with ``may_start`` taken from a
+register.
