@@ -626,6 +626,10 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
    * - ``CORE_MARGIN``
      - 2 um
      - space between the core and the pins
+   * - ``PLACE_PINS_ARGS``
+     - pins one track apart
+     - the 2,862 port bits of ``bf_buf_reader`` do not fit on the die edge
+       two tracks apart
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - covers the step from estimated to extracted parasitics
@@ -769,7 +773,7 @@ every path of the block, including the port paths.
 peaked at 5.4 GB. Its only failing endpoints are the eight bits of
 ``may_start``, which is combinational from the block's inputs. The worst
 path starts at ``tick[0]`` and passes 21 cells (842 ps at the slow corner)
-to ``may_start[4]``, so it fails even before the 1,600 ps that the next
-unit gets for its half. In the bridge ``u_select`` continues it to the
-dequeue class. The fix belongs in the RTL, with ``may_start`` taken from a
-register.
+to ``may_start[4]``. A path from a unit input to a unit output has no time
+of its own under the SDC, and in the bridge ``u_select`` continues this one
+to the dequeue class. It has to be fixed in the RTL, for example by taking
+``may_start`` from a register.
