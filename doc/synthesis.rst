@@ -665,8 +665,8 @@ port delay of the SDC a reference pin (``-reference_pin``): the clock pin of
 the block's earliest flop for the inputs and of its latest flop for the
 outputs. The delay values stay those of the SDC. The later stages inherit
 the reference pins through the SDC the flow writes after each stage, and
-the final timing of ``signoff.tcl`` uses them too. This is exact for hold,
-and it leaves port setup optimistic by at most the block's clock skew
+the final timing of ``signoff.tcl`` uses them too. This is the worst case
+for hold, and it leaves port setup optimistic by at most the block's clock skew
 (19 ps at the slow corner in that run of ``bf_edit_ctx``). It rests on a balanced tree
 at the top, which no layout of the whole bridge has shown. The same script
 raises the resizer's buffer limit from 20 % to 60 % of the instances,

@@ -4,9 +4,9 @@
 # Inside the bridge a unit port is driven or sampled by a flop of another
 # unit on the same balanced clock tree. After CTS we therefore time every port
 # delay from the clock pin of one of the block's own flops: inputs from the
-# earliest flop and outputs to the latest, which is exact for hold and leaves
-# port setup optimistic by at most the block's clock skew. The delay values
-# stay those of the SDC.
+# earliest flop and outputs to the latest, which is the worst case for hold
+# and leaves port setup optimistic by at most the block's clock skew. The
+# delay values stay those of the SDC.
 proc pnr_reference_ports {} {
   set reference [dict create]
   foreach clock [all_clocks] {
