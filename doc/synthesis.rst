@@ -777,3 +777,14 @@ to ``may_start[4]``. A path from a unit input to a unit output has no time
 of its own under the SDC, and in the bridge ``u_select`` continues this one
 to the dequeue class. It has to be fixed in the RTL, for example by taking
 ``may_start`` from a register.
+
+A first run of ``bf_edit_ctx`` came before the cut was protected and before
+the reference pins. The flow had elaborated the module alone from the
+sources, whose defaults match context 0. It routed with no DRC violation
+and no unrouted net (6,037 cells, 49.4 % utilization) and met hold at both
+corners, but failed setup at ``in_ready`` by 232.7 ps at the slow corner
+and 109.3 ps at the fast one. ``in_ready`` is combinational from
+``in_meta`` and ``out_ready`` through both realigners, a path from a unit
+input to a unit output like the one of ``bf_sched_port``.
+
+The other blocks of ``syn/pnr/blocks.txt`` have no result yet.
