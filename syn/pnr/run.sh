@@ -4,7 +4,6 @@
 set -u -o pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
-root=$(cd "$here/../.." && pwd)
 : "${PNR_DIR:?}" "${FLOW_HOME:?}"
 PNR_CORES=${PNR_CORES:-3}
 PNR_PARAMS=${PNR_PARAMS:-}
