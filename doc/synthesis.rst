@@ -668,6 +668,10 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
    * - ``CORE_MARGIN``
      - 2 um
      - space between the core and the pins
+   * - ``PLACE_PINS_ARGS``
+     - pins one track apart
+     - the 2,862 port bits of ``bf_buf_reader`` do not fit on the die edge
+       two tracks apart
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - covers the step from estimated to extracted parasitics
@@ -703,8 +707,8 @@ port delay of the SDC a reference pin (``-reference_pin``): the clock pin of
 the block's earliest flop for the inputs and of its latest flop for the
 outputs. The delay values stay those of the SDC. The later stages inherit
 the reference pins through the SDC the flow writes after each stage, and
-the final timing of ``signoff.tcl`` uses them too. This is exact for hold,
-and it leaves port setup optimistic by at most the block's clock skew
+the final timing of ``signoff.tcl`` uses them too. This is the worst case
+for hold, and it leaves port setup optimistic by at most the block's clock skew
 (19 ps at the slow corner in that run of ``bf_edit_ctx``). It rests on a balanced tree
 at the top, which no layout of the whole bridge has shown. The same script
 raises the resizer's buffer limit from 20 % to 60 % of the instances,
@@ -770,3 +774,59 @@ no table size to reduce. The others were not counted at the reduced sizes,
 where a table RAM under 4,096 bits becomes flops, so their counts need not
 drop much. Their layout needs smaller blocks cut from inside them or a
 machine that can route a larger block.
+
+Results
+~~~~~~~
+
+Each block was run with ``make pnr PNR_BLOCKS=<block>`` and the default
+``PNR_CORES=3`` on the shared eight-core machine, one layout at a time.
+Slacks are in ps after routing, with parasitics from OpenRCX, and cover
+every path of the block, including the port paths.
+
+.. list-table:: ``make pnr``
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - area (um2)
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - result
+   * - ``bf_sched_port``
+     - 15,873
+     - 0
+     - 1,962.7
+     - 43.0 %
+     - -829.6
+     - 32.4
+     - -384.0
+     - 15.4
+     - 0
+     - 0
+     - FAIL, setup at ``may_start``
+
+``bf_sched_port`` took 38 minutes, 26 of them in detailed routing, which
+peaked at 5.4 GB. Its only failing endpoints are the eight bits of
+``may_start``, which is combinational from the block's inputs. The worst
+path starts at ``tick[0]`` and passes 21 cells (842 ps at the slow corner)
+to ``may_start[4]``. A path from a unit input to a unit output has no time
+of its own under the SDC, and in the bridge ``u_select`` continues this one
+to the dequeue class. It has to be fixed in the RTL, for example by taking
+``may_start`` from a register.
+
+A first run of ``bf_edit_ctx`` came before the cut was protected and before
+the reference pins. The flow had elaborated the module alone from the
+sources, whose defaults match context 0. It routed with no DRC violation
+and no unrouted net (6,037 cells, 49.4 % utilization) and met hold at both
+corners, but failed setup at ``in_ready`` by 232.7 ps at the slow corner
+and 109.3 ps at the fast one. ``in_ready`` is combinational from
+``in_meta`` and ``out_ready`` through both realigners, a path from a unit
+input to a unit output like the one of ``bf_sched_port``.
+
+The other blocks of ``syn/pnr/blocks.txt`` have no result yet.
