@@ -333,8 +333,8 @@ passed in 7 minutes 17 seconds.
 After the count pipeline went to three stages, the four ``bf_qm_refcount``
 tasks and its three planted bugs were run by themselves, with the ``sby``
 commands of ``formal/run.sh``, two at a time on a machine at a load average
-of about 19. All four tasks passed: ``prove`` in 48 s, ``time`` in 285 s,
-``bmc`` in 76 s and ``cover`` in 2 s with all seven cover statements
+of 12 to 19. All four tasks passed: ``prove`` in 33 s, ``time`` in 258 s,
+``bmc`` in 48 s and ``cover`` in 2 s with all seven cover statements
 reached, both forwarding paths among them. All three planted bugs were
 caught, and the SVA runs of ``qm_refcount`` and ``qm_queues`` passed. The
 other blocks were not run again, because the change does not touch them.

@@ -261,6 +261,7 @@ module bf_qm_refcount_formal
       if (u_dut.write_valid) begin
         assert (u_dut.write_head < cell_t'(CELLS));
         assert (u_dut.write_free == (u_dut.write_value == '0));
+        assert (u_dut.forward_value == u_dut.write_value);
       end
       if (written_valid) begin
         assert (written_head < cell_t'(CELLS));

@@ -156,6 +156,7 @@ module bf_qm_refcount
   logic [RefCountW-1:0] write_value;
   logic write_free;
 
+  logic [RefCountW-1:0] forward_value;
   logic [RefCountW-1:0] written_value;
 
   assign in_flight = 2'(modify_valid) + 2'(write_valid);
@@ -198,7 +199,7 @@ module bf_qm_refcount
   always_comb begin
     current = count_rdata;
     if (forward[ForwardWrite]) begin
-      current = write_value;
+      current = forward_value;
     end else if (forward[ForwardWritten]) begin
       current = written_value;
     end
@@ -221,9 +222,14 @@ module bf_qm_refcount
       write_head  <= modify_update.head;
       write_value <= result[RefCountW-1:0];
     end
-    if (write_valid) begin
-      written_value <= write_value;
-    end
+  end
+
+  // The forwarding path keeps its own copy of the result, because the RAM
+  // write data fans out to every tile of the count RAM. The copies load
+  // every cycle and are read only when the pop stage saw a valid match.
+  always_ff @(posedge clk) begin
+    forward_value <= result[RefCountW-1:0];
+    written_value <= forward_value;
   end
 
   // Write
