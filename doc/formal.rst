@@ -265,7 +265,7 @@ of two or more with the load.
 Those runs predate the three-stage count pipeline. After it, the four
 ``bf_qm_refcount`` tasks, their three planted bugs and the SVA runs of
 ``qm_refcount`` and ``qm_queues`` were run by themselves at a load average
-of about 19 and passed (``prove`` 48 s, ``time`` 285 s, ``bmc`` 76 s,
+of 12 to 19 and passed (``prove`` 33 s, ``time`` 258 s, ``bmc`` 48 s,
 ``cover`` 2 s with all seven cover statements reached). The whole ``make
 formal`` runs again in CI.
 
