@@ -91,9 +91,12 @@ foreach {check delay} [dict get {WC {setup max} BC {hold min}} $corner] {
       continue
     }
     dict set seen $key 1
+    # A path of a data-path limit may end at a pin without a load, and then
+    # has no capture clock
+    set clock [get_property $path endpoint_clock]
     puts $report [format "path %s %s %.1f %d %s %s %s" $corner $check \
       [lindex $entry 0] [logic_levels $path] $start $end \
-      [get_name [get_property $path endpoint_clock]]]
+      [expr {$clock eq "NULL" ? "none" : [get_name $clock]}]]
     # Named nets on the way, which are the ports of kept modules and a few
     # registers, as the mapped nets of ABC and the repair buffers' nets
     # (net<n>) carry no RTL name
