@@ -261,75 +261,110 @@ restructured for the core clock:
   compare, the drop decision, the cell count of a free and the readers'
   length and result registers start at a flop.
 
-These paths were to be checked once a timing report existed. The results
-below do not show them yet, because in ``bf_buf`` the unbuffered write
-controls of the status RAMs fail by far more and fill the list of worst
-paths:
-
-- The buffer stage lookup (context mux of the frame records, three head
-  compares and the claim into the writer) and the readers' 17-way progress
-  mux.
+Two more paths were to be checked once a timing report existed, and both
+pass at the slow corner in the results below: the buffer stage lookup
+(context mux of the frame records, three head compares and the claim into
+the writer, 325 ps of slack at 25 levels) and the readers' 17-way progress
+mux, which is not among the failing endpoints of ``bf_buf``.
 
 Results
 -------
 
-One full-size ``make synth`` has finished, with ``SYNTH_JOBS=4`` on a shared
-eight-core machine (load 12 to 18). It ran on the design before the new
-``bf_edit`` datapath, the smaller MAC FIFOs, the cell RAM read pipeline, the
-stream gate history and the guard band changes, and no path has been changed
-for timing yet. The 70 partitions took 28.5 minutes, the largest being ``bf_sched``
-(19 minutes, most of it in ABC) and the cell RAM array (14 minutes), and the
-timing of all units at both corners took 8 minutes. No partition needed more
-than 1.2 GB and no timing run more than 4.2 GB.
+The figures below are from ``make synth`` on the design of this release,
+with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
+partitions took 56 minutes, ``bf_sched`` alone 37 minutes (most of it in
+ABC) and the cell RAM array 16 minutes, and no partition needed more than
+1.4 GB. That run timed the netlist without the repair step. Steps 5 and 6 of
+``syn/synth.sh`` as described above were then run on the same netlist, and
+every slack below is from them. They took 33 minutes with
+``SYNTH_TIMING_GB=11``, the repair of ``bf_psfp`` alone 10 minutes, and the
+``bf_mac`` timing was repeated once the report took paths without a capture
+clock.
 
-.. list-table:: Cells per unit, with every copy of its partitions counted
+.. list-table:: Cells, macros and repair buffers per unit, with every copy of its partitions counted, and worst core slack in ps
    :header-rows: 1
 
    * - unit
      - standard cells
-     - ``fakeregfile_128x64`` macros
-   * - ``bf_mac``
-     - 1,422,016
-     - 0
+     - ``fakeregfile_128x64``
+     - buffers
+     - WC setup
+     - BC hold
    * - ``bf_psfp``
-     - 1,285,176
+     - 1,349,319
      - 32
+     - 178,453
+     - 438.7
+     - -21.2
    * - ``bf_buf``
-     - 608,924
+     - 650,865
      - 2,624
-   * - ``bf_parse``
-     - 404,526
-     - 256
-   * - ``bf_sched``
-     - 339,474
-     - 48
-   * - ``bf_qm``
-     - 297,391
-     - 1,092
-   * - ``bf_csr``
-     - 176,609
-     - 128
-   * - ``bf_edit``
-     - 115,104
+     - 190,051
+     - -1,008.6
+     - -7.9
+   * - ``bf_mac``
+     - 565,723
      - 0
+     - 54,475
+     - -92.9
+     - 3.8
+   * - ``bf_parse``
+     - 397,613
+     - 256
+     - 54,917
+     - -1,796.7
+     - -3.6
+   * - ``bf_sched``
+     - 341,568
+     - 48
+     - 46,755
+     - -1,180.7
+     - -7.9
+   * - ``bf_qm``
+     - 280,764
+     - 1,092
+     - 78,825
+     - 448.5
+     - -7.9
+   * - ``bf_csr``
+     - 174,557
+     - 128
+     - 24,709
+     - 972.7
+     - 5.3
+   * - ``bf_edit``
+     - 86,317
+     - 0
+     - 12,346
+     - -345.2
+     - 5.3
    * - ``bf_fdb``
-     - 52,201
+     - 50,490
      - 100
+     - 11,349
+     - 419.4
+     - -33.4
    * - ``bf_time``
-     - 37,599
+     - 36,753
      - 32
+     - 5,004
+     - 591.5
+     - -7.9
    * - ``bf_frer``
-     - 11,699
+     - 11,643
      - 20
+     - 1,874
+     - 699.9
+     - -16.4
    * - total
-     - 4,750,722
+     - 3,945,615
      - 4,332
+     - 658,758
+     -
+     -
 
-The other two macro kinds are not used. The largest single partitions are
-the cell RAM array (231,181 cells and 2,304 macros), ``bf_csr`` (176,609),
-the MAC port slice (158,252 cells, eight copies) and ``bf_parse`` without its
-header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
-21,797 cells each plus 15,398 in their executor.
+The top level adds three cells. The other two macro kinds are not used. The
+repair left no slew, capacitance or fanout violation in any unit.
 
 .. list-table:: Worst slack, total negative slack and failing endpoints, in ps
    :header-rows: 1
@@ -342,16 +377,16 @@ header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
      - hold TNS (endpoints)
    * - ``clk_core``
      - WC
-     - -3,219,920
-     - -30,504,416,353 (233,864)
+     - -1,796.7
+     - -2,731,964.6 (7,406)
      - -17.4
-     - -75,391 (4,357)
+     - -75,198.3 (4,325)
    * - ``clk_core``
      - BC
-     - -10,763,905
-     - -89,531,093,475 (215,173)
-     - -26.9
-     - -35,144 (4,422)
+     - -557.5
+     - -25,537.5 (85)
+     - -33.4
+     - -39,005.7 (5,111)
    * - each ``xgmii_rx_clk_<p>``
      - WC
      - 1,558.4
@@ -366,29 +401,20 @@ header extractors (73,910). The 32 stream gate engines of ``bf_psfp`` are
      - 0
    * - each ``xgmii_tx_clk_<p>``
      - WC
-     - 1,129.0
+     - 1,064.5
      - 0
      - -112.2
-     - -8,081 (72)
+     - -8,080.6 (72)
    * - each ``xgmii_tx_clk_<p>``
      - BC
      - 1,581.3
      - 0
      - -156.8
-     - -11,289 (72)
+     - -11,289.4 (72)
 
-The eight ports give the same figures. The core clock figures are dominated
-by nets that synthesis leaves unbuffered. Yosys does not build buffer trees,
-and the flow only does so during placement, so a net that drives thousands of
-pins has a slew far outside the library tables and a delay of microseconds.
-These delays only say that a net must be buffered, and the fast corner
-extrapolates them worse than the slow one. Setting a maximum fanout and
-running the resizer of OpenROAD on the unplaced netlist was tried on
-``bf_fdb``. It resized 27 cells and inserted no buffer, so it was not added
-to the flow.
-
-The worst setup path of each unit at the slow corner, with the largest fanout
-on it and the arrival time at the input of that net:
+The eight ports give the same figures. With the buffer trees in place no RAM
+write control fails any more, and ``bf_qm``, ``bf_fdb`` and ``bf_frer`` pass.
+The setup failures at the slow corner are of two kinds:
 
 .. list-table::
    :header-rows: 1
@@ -396,115 +422,51 @@ on it and the arrival time at the input of that net:
    * - unit
      - slack
      - path
-     - largest fanout
-     - arrival before it
-   * - ``bf_buf``
-     - -3,219,920
-     - ``g_writer[14].write_ready``, slot arbiter (``write_take``),
-       ``g_writer[2].retire_valid``, ``status_waddr``, write mask of the
-       ``u_status_front`` tiles, 45 levels
-     - 8,195
-     - 1,811
-   * - ``bf_fdb``
-     - -46,879
-     - ``beat_in.beat[837]`` (unit input) to the write mask of the
-       ``u_static`` and ``u_vlan`` tiles
-     - 499
-     - 1,621
-   * - ``bf_qm``
-     - -11,340
-     - ``u_refcount.stage_update`` through the write mask of the count RAM to
-       the free queue of ``u_refcount``, 17 levels
-     - 257
-     - 3,327
    * - ``bf_parse``
-     - -5,418
-     - ``u_sid.s2_beat`` to the write address of the way RAMs
-     - 256
-     - 364
-   * - ``bf_frer``
-     - -3,904
-     - ``init_busy`` to the write mask and address of ``u_gen`` and ``u_rec``
-     - 84
-     - 2,373
+     - -1,796.7
+     - ``u_sid.s1_hdr`` to ``u_sid.s2_hash_ip``, the IP key hash, 79 levels
    * - ``bf_sched``
-     - -1,073
+     - -1,180.7
      - ``time_base.tick`` (unit input) through ``u_port`` (``may_start``) and
-       ``u_select`` to ``egress[0].deq_class``, 27 levels (up to 48 levels
-       into ``backlog_*`` and ``sending`` of ``u_port``)
-     - 63
-     - none above 63
+       ``u_select`` to ``egress[0].deq_class``, 30 levels, and up to 50
+       levels into ``backlog_*``, ``sending`` and ``remaining`` of ``u_port``
+   * - ``bf_buf``
+     - -1,008.6
+     - ``beat_in.beat`` to ``free_in.ready``, combinational from a unit input
+       to a unit output, 22 levels
    * - ``bf_edit``
-     - -354
-     - ``tx[16].ready`` to ``eg[16].ready``, combinational through the host
-       egress context, unit input to unit output
-     - 10
-     - none
-   * - ``bf_psfp``
-     - 276.8
-     - ``u_filter`` read row to the meter operand ``u_meter.op1``
-     - 25
-     - 1,945
-   * - ``bf_time``
-     - 646.1
-     - ``regs.addr`` (unit input) to ``u_regs.rx_latency``
-     - 10
-     - none
-   * - ``bf_csr``
-     - 1,023.0
-     - ``mgmt_done.beat`` (unit input) to ``u_global.table_data``
-     - 10
-     - none
+     - -345.2
+     - ``tx[0].ready`` to ``eg[0].ready``, unit input to unit output
+   * - ``bf_parse``
+     - -345.1
+     - ``cfg.global_cfg`` to ``mgmt_host.ready``, ``mgmt_frer.ready`` and
+       ``mgmt_fdb.ready``, unit input to unit output
+   * - ``bf_buf``
+     - -169.5
+     - ``rx[7].nbytes`` (unit input) to ``u_alloc.cells_high_water``, 32
+       levels
    * - ``bf_mac``
-     - -86.7
-     - ``m_axis_tready`` to ``txts.ready``, and ``tx[16].valid`` to
-       ``tx[16].ready``, both combinational from a unit input to a unit
-       output through the host adapters
-     - not read
-     - none
+     - -92.9
+     - ``m_axis_tready`` to ``tx[16].ready`` and ``txts.ready``, unit input to
+       unit output through the host adapters
+   * - ``bf_buf``
+     - -89.9
+     - ``ctxhead.rec_room`` to ``ctxhead.head_valid``, unit input to unit
+       output
 
-Read this way, the RAM write controls are the main problem. Every tile array
-shares one write address, mask and enable across all its tiles, so each of
-those nets fans out to every tile, and in ``bf_buf``, ``bf_fdb``,
-``bf_frer`` and ``bf_qm`` they are driven by logic (or, in ``bf_fdb``, a unit
-input) that already uses half a cycle or more. A buffer tree of several
-levels and its wires come on top of that, so a register in front of the
-write controls is the safer fix. The count RAM write of ``bf_qm`` fails on logic depth alone, at 3.3 ns
-before any fanout, and the status write of ``bf_buf`` reaches its fanout net
-at 1.8 ns after a path from one writer through the slot arbiter into
-another writer's retire logic. The scheduler's
-selection is 27 to 48 levels deep from the local tick and only passes if the
-tick leaves a flop early in the cycle. The hold failures are the XGMII
-transmit outputs, which leave a flop straight to the port against the
--200 ps minimum output delay, and unit inputs, whose 0 ps minimum delay at a
-unit port is pessimistic, into RAM enables and flops. None of these paths
-has been fixed yet, so ``make synth`` fails on negative slack.
+The IP key hash and the scheduler selection are too deep for one cycle. The
+paths from a unit input to a unit output fail by construction of the unit
+budgets (see Flow), and they need a register on one side or a budget agreed
+between the two units. The hold failures are the XGMII transmit outputs,
+which leave a flop straight to the port against the -200 ps minimum output
+delay, and unit inputs, whose 0 ps minimum delay at a unit port is
+pessimistic, into RAM pins and flops. Wire delay after placement comes on
+top of every setup figure.
 
 The twenty worst paths of every run, one per pair of start and end bus, are
 in the output of ``make synth``. The crossing exceptions of the SDC matched
-2,808 flops of synchronizer stages (both stages, see Constraints), 212,128
+2,568 flops of synchronizer stages (both stages, see Constraints), 62,624
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
-
-``bf_edit`` has since replaced its chunk stage and byte buffer by two
-realigners per context (``bf_edit`` unit document, Datapath), and has not been
-through the flow again. Both versions were counted with generic Yosys cells
-on one context at full size, from the repository root::
-
-  yosys -p "read_slang -f rtl/pkg/pkg.f -f rtl/if/if.f -f rtl/edit/edit.f \
-    --top bf_edit_ctx -G PASS_THROUGH=0; synth -flatten -top bf_edit_ctx; stat"
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``bf_edit_ctx``
-     - editing context (``PASS_THROUGH=0``)
-     - host context (``PASS_THROUGH=1``)
-   * - chunk stage and 32-byte buffer
-     - 5,968
-     - 4,600
-   * - two realigners
-     - 3,636
-     - 3,511
 
 Gate-level
 ----------
@@ -565,29 +527,74 @@ port 0, and it checks every FCS with its own CRC-32.
 Results
 ~~~~~~~
 
-.. list-table::
+The reduced build sets ``STREAM_GATES=2``, which leaves two of the 32 stream
+gates, each with its own gate list engine. A stream filter's gate number is
+then taken modulo two. No other size of the reduced build changes the
+repeated slices, because the port and context counts are fixed in
+``bf_pkg`` (eight ports, 17 receive and 17 egress contexts, nine queue
+slices).
+
+.. list-table:: Cells per unit, in ``make synth`` at full size and expected in the reduced build (rounded)
    :header-rows: 1
 
-   * - run
-     - result
-   * - ``make synth SYNTH_SIZE=small``, ``SYNTH_JOBS=2``
-     - netlist written after 40 minutes on the loaded machine, 4,739,542
-       standard cells and 328 register file macros, then FAIL on negative
-       slack like the full-size run
-   * - ``make gl GL_MEMORY_GB=6``
-     - FAIL, the compile stopped on an allocation failure after 30 seconds,
-       so neither the reset check nor the main-path test has a result
+   * - unit
+     - full size
+     - reduced, expected
+   * - ``bf_psfp``
+     - 1,349,319
+     - 120,000
+   * - ``bf_buf``
+     - 650,865
+     - 362,000
+   * - ``bf_mac``
+     - 565,723
+     - 566,000
+   * - ``bf_parse``
+     - 397,613
+     - 363,000
+   * - ``bf_sched``
+     - 341,568
+     - 392,000
+   * - ``bf_qm``
+     - 280,764
+     - 486,000
+   * - ``bf_csr``
+     - 174,557
+     - 175,000
+   * - others
+     - 185,206
+     - 192,000
+   * - total
+     - 3,945,615
+     - 2,655,000
 
-The cell count includes every copy of a partition, and most of it does not
-shrink with the reduced sizes: ``bf_mac`` has 1,422,016 cells and
-``bf_psfp`` 1,298,206. The Icarus compiler needs about 10 KB of memory per
-cell instance. Compiled alone by hand, the 176,737 cell and macro instances
-of ``bf_csr`` took 1.7 GB, so the whole netlist would need about 47 GB.
-That partition simulated 1,000 core cycles in about a minute, and scaled to
-the whole netlist the run of about 5,000 core cycles would take about two
-hours.
+The full-size figures are those of Results above. The expected figures take
+each partition of that run, scale the partitions whose size depends on the
+tables by the ratio of their reduced and full-size cell counts in the two
+runs of the earlier design, leave out the full-size tile arrays and count two stream
+gates. ``make synth SYNTH_SIZE=small`` has not been run with two stream
+gates yet. Small tables (4,096 bits or fewer) become flops, which is why
+``bf_qm`` grows in the reduced build.
+
+.. list-table:: Simulator memory, measured on the reduced netlist of ``bf_fdb`` (54,374 cell and macro instances)
+   :header-rows: 1
+
+   * - step
+     - memory
+     - per instance
+   * - ``iverilog -g2012`` compile
+     - 569 MB
+     - 10.5 KB
+   * - ``vvp`` load
+     - 196 MB
+     - 3.6 KB
+   * - Verilator 5.052 build (``--cc --build``, 11 minutes)
+     - 1.36 GB
+     - 25 KB
+
+At 2.7 million cells the Icarus compile would need about 28 GB and a
+Verilator build about 68 GB, so ``make gl`` has no result in this release:
+neither the reset check nor the main-path test has run on the whole netlist.
 ``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``) so that it
 fails instead of pushing a shared machine into swap. A run needs a machine
-with about 48 GB of free memory, or a reduced build in which the MAC port
-slices and the stream gates shrink as well.
-
+with about 32 GB of free memory, or a reduced build with fewer ports.
