@@ -85,8 +85,8 @@ FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
 RAM read (16 x 576 bits) are flop arrays.
 
 The whole netlist cannot be timed in one OpenSTA run on the shared machine.
-At 4.75 million cells it would need about 14 GB, going by the 3 KB per cell
-that OpenSTA took on ``bf_csr`` alone, and the repair about 28 GB at the
+At 3.95 million cells it would need about 12 GB, going by the 3 KB per cell
+that OpenSTA took on ``bf_csr`` alone, and the repair about 24 GB at the
 6 KB per cell that OpenROAD took on ``bf_buf`` and ``bf_qm``. Every unit is
 therefore linked, repaired and timed alone with its child partitions. The
 SDC then sees the unit's ports: ``clk`` is ``clk_core``,
@@ -120,9 +120,9 @@ Every flop has a synchronous reset, so a reset reaches the flops through
 their data pins like any other signal, and the netlist holds no flop with an
 asynchronous reset and no clock gate. ``syn/timing.tcl`` leaves out the paths
 that start at a reset port (``rst``, ``rst_core``, ``xgmii_rx_rst`` and
-``xgmii_tx_rst``), because a reset is distributed from its port by a tree
-that the placer builds, and the half-period budget of a unit port says
-nothing about it. Every other path is timed, including those of the clock
+``xgmii_tx_rst``), because a reset net spans the whole unit, its delay is
+only known once the flops are placed, and the half-period budget of a unit
+port says nothing about it. Every other path is timed, including those of the clock
 crossings.
 
 Constraints
