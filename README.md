@@ -64,12 +64,13 @@ make formal     # SymbiYosys proofs and the same properties as SVA
 make mutants    # deliberate test bugs against their tests
 make model      # Murphi models of cell ownership and the merge sublayer
 make synth      # ASAP7 synthesis and timing at full size
+make pnr        # ASAP7 layout of the reduced build, block by block
 make gl         # reduced-size netlist in Icarus from X
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs lint, elab,
 formal, coverage and mutants. Verilator 5, Yosys with `read_slang`, slang
-and SymbiYosys must be on the path. `make synth` and `make gl` need the
+and SymbiYosys must be on the path. `make synth`, `make pnr` and `make gl` need the
 OpenROAD flow in `FLOW_HOME`, and `make model` needs rumur. A test listed in
 `dv/known_failures.txt` still runs but does not fail `make test`. The
 Interface document in `doc/` gives everything seen at the ports and
@@ -77,34 +78,40 @@ registers.
 
 ## Measured results
 
-Full size, seed 7. The `make synth` rows are from the design before the
-latest area and guard band changes.
+Full size, seed 7, from one `.ci/run` of the merged tree unless the row says
+otherwise. `make synth` times each unit alone before placement, after buffer
+trees are inserted, with ideal wires. `make pnr` lays out the reduced build
+of `make lint`: `bf_frer` and `bf_time` whole, and one slice each of
+`bf_sched` (port, gate engine), `bf_buf` (reader, writer), `bf_qm` (port
+queue) and `bf_edit` (context), as listed in `syn/pnr/blocks.txt`.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
 | cut-through, XGMII start to start, 64 to 1,518 bytes | 400 ns | 391.6 ns worst (210 bytes) | `make top-cut_through_latency` |
-| line rate, eight ports, 64, 69, 1,518 bytes and mixed | 10 Gb/s, no loss | no loss, within 52.3 ns of an ideal port (run before the last merge) | `make top-line_rate` |
+| line rate, eight ports, 64, 69, 1,518 bytes and mixed | 10 Gb/s, no loss | no loss, within 52.6 ns of an ideal port | `make top-line_rate` |
 | transmit rate of one port | 10 Gb/s | 100.005 % of line rate | `make unit-mac_tx` |
 | express wait, bridge pair, other classes saturated | 178.4 ns (model bound 114.4 ns plus 20 cycles) | 83.1 ns worst, every frame byte for byte | `make top-uc2_preempt` |
-| express wait at every word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.8 ns worst, smallest fragments 68 and 64 bytes | `make top-pre_sweep` |
+| express wait at every word of a 120 to 136-byte preemptable frame | 178.4 ns, no fragment under 64 bytes | 121.8 ns worst over 347 cases, smallest fragments 68 and 64 bytes | `make top-pre_sweep` |
 | express frames behind a preemptable mPacket | none ends after its gate closes | none, `addFragSize` 0 to 3 | `make top-pre_express_guard0` to `3` |
 | gate change at transmission selection | within one core clock | in its cycle in all 556,289 cycles, 54 list changes, 25 steps | `make unit-sched_gate` |
-| gate states against the model, random lists | within one core clock | 1,767 changes in their exact cycle, 16 at list changes | `make top-sched_uc3_gates` |
+| gate states against the model, random lists | within one core clock | 5,059 changes in their exact cycle, 16 at list changes | `make top-sched_uc3_gates` |
 | CQF, one frame per window | leaves in the next cycle | 99 of 99, also across a backward step | `make top-sched_cqf`, `make top-sched_dr_step_cqf` |
-| CBS, two shaped classes | idle slope | 3.044 and 2.020 Gb/s (model 3.047 and 2.021) | `make top-sched_cbs` |
+| CBS, two shaped classes | idle slope | 3.043 and 2.019 Gb/s (model 3.047 and 2.021) | `make top-sched_cbs` |
 | redundant stream, one path cut | each number once, none lost | 240 of 240 once, across the wrap | `make top-uc4_frer` |
 | babbling talker | drops equal the model, others' latency unchanged | every counter equal, latency within tolerance | `make top-uc5_babbler`, `make top-uc5_babbler_ct` |
 | stream gates with 200 ns entries | judged at arrival | every frame judged at arrival | `make top-psfp_gate_short` |
-| timestamps, trims, steps and a set | 3.2 ns | 1.927 ns worst over 206 (run before the latest timing changes) | `make top-time_uc6` |
-| buffer out of cells mid-frame | truncated, stomped, no cell leaked | fails (Known issues) | `make top-err_no_cell` |
+| timestamps, trims, steps and a set, every transmit lane | 3.2 ns | 1.912 ns worst over 229 | `make top-time_uc6` |
+| buffer out of cells mid-frame | truncated, stomped, no cell leaked | 66 whole, 1 truncated and counted, 5 without a cell, 1 stomped, every cell back | `make top-err_no_cell` |
 | cell ownership and merge sublayer protocols | no error, planted bugs caught | no error, every bug caught | `make model` |
 | freed once, recovery, list swap, order in a class | proved | unbounded at small sizes, order bounded at 16 cycles | `make formal` |
 | line and branch coverage, cover points | 90 %, every point | 98.5 % and 97.9 %, 16 of 16 | `make coverage` |
 | deliberate test bugs | 30, at most two waived | 52 rows: 47 killed, 1 equivalent, 4 lines gone | `make mutants` |
-| cells at full size | arrays over 4,096 bits in macros | 4,750,722 cells, 4,332 `fakeregfile_128x64` | `make synth` |
-| worst slack, slow corner | none negative | core setup -3,219,920 ps, hold -17.4 ps, XGMII tx hold -112.2 ps | `make synth` |
-| worst slack, fast corner | none negative | core setup -10,763,905 ps, hold -26.9 ps, XGMII tx hold -156.8 ps | `make synth` |
-| CI on a clean clone | half an hour | not measured as a whole, its parts ran separately (instrumented top build 13 min) | `.ci/run` |
+| cells at full size | arrays over 4,096 bits in macros | 4,155,252 cells (`bf_psfp` 1,352,972, `bf_buf` 677,778, `bf_mac` 572,457, `bf_parse` 411,997, `bf_sched` 371,028), 4,332 `fakeregfile_128x64`, no other macro | `make synth` |
+| worst slack, slow corner (WC), ps | none negative | core setup -1,724.2, hold -17.4; XGMII rx setup 1,558.4, hold 73.8; tx setup 1,093.0, hold -112.2 | `make synth` |
+| worst slack, fast corner (BC), ps | none negative | core setup -454.0, hold -31.1; XGMII rx setup 1,581.3, hold 36.7; tx setup 1,581.3, hold -156.8 | `make synth` |
+| layout, `bf_frer` (whole unit) | routed, no DRC, no negative slack at WC and BC | 20,242 cells, 2 macros, 45.8 %; setup 461.7 / 1,094.1 ps, hold 30.7 / 4.9 ps (WC / BC), macro input hold 4.9 ps; 0 DRC, 0 unrouted | `make pnr PNR_BLOCKS=bf_frer` |
+| layout, `bf_sched_port` (one of eight) | same | 15,873 cells, 43.0 %; setup -829.6 / -384.0 ps, hold 32.4 / 15.4 ps; 0 DRC, 0 unrouted (run before the registered eligibility) | `make pnr PNR_BLOCKS=bf_sched_port` |
+| CI on a clean clone | half an hour | 29.8 min for the previous landing | `.ci/run` |
 
 ## Known issues
 
@@ -112,20 +119,22 @@ Tests listed as failing are in `dv/known_failures.txt`. The Verification
 document, section Limits, lists what the tests leave out.
 
 Not finished:
-- `make synth` misses core setup in eight units, because RAM tile write controls are fed by deep logic and left unbuffered, and the `bf_qm` count update has 3.3 ns of logic. No path is fixed yet.
-- Hold fails on the XGMII transmit outputs (-157 ps), because a flop drives each port directly against the -200 ps minimum output delay. Direct flop-to-macro paths may also miss the macros' 50 ps input hold (not measured).
-- `make synth` (40 minutes) was not repeated after the latest changes to `bf_edit`, `bf_buf`, the MAC FIFOs, `bf_psfp` and `bf_sched`, so the stream gate history lookup (384 subtractions in one cycle) and the hold turn of `bf_mac_cnt` are untimed.
-- The netlist is timed unit by unit, with half a core period at unit ports, because OpenSTA would need about 14 GB for the whole.
-- The `bf_buf` stage lookup and the readers' 17-way progress multiplexer are not pipelined, and the 17 staging areas take 26,112 flops, because no RAM serves 17 writers in one cycle.
-- The 32 stream gates carry 32 full gate list engines (1.29 M cells), because a shared engine with one-clock accuracy has not been written.
-- `make pnr` does not exist, because nothing has been placed yet.
-- `make gl` fails, because Icarus needs about 47 GB for the reduced netlist (the MAC ports and stream gates do not shrink with the tables). The reset check passed only on single partitions, by hand.
+- `make synth` misses the core clock after its second and last attempt. The paths still failing, at WC: the `bf_parse` IP key hash (`u_sid.s1_hdr` to `s2_hash_ip`, -1,724.2 ps, 78 levels), the `bf_sched` register decode (`regs.addr` to `port_cfg`, -234.6 ps, 33 levels) and the `bf_buf` high-water update (`rx.nbytes` to `cells_high_water`, -204.4 ps, 33 levels), because each is too deep for one cycle.
+- `make synth` also fails every path from a unit input to a unit output, because the unit-by-unit timing gives such a path no budget: `bf_buf` `beat_in` to `free_in.ready` (-938.1 ps), `bf_sched` selection from `pstate`, `head_valid`, `reader_idle` and `held_rest` to `deq_class` (-523.9 ps), `bf_parse` `cfg` to `mgmt_*.ready` (-389.0 ps), `bf_mac` `m_axis_tready` to `txts.ready` (-136.1 ps, kept because a timestamp record must leave its queue in the cycle its first beat is taken) and `bf_buf` `rec_room` to `head_valid` (-91.2 ps).
+- Hold fails before layout at the XGMII transmit outputs (-112.2 ps WC, -156.8 ps BC), because each comes straight from a flop against the SDC's -200 ps minimum output delay, and at core unit inputs (-17.4 / -31.1 ps), because their minimum delay is 0. Both are left to the layout flow's hold repair, which met hold in `bf_frer`.
+- The `make synth` figures are from the merged design before its last commits to the RAM read multiplexers, the count forwarding copy and the split stream gate lookup, because the 70-minute run had started.
+- The netlist is timed unit by unit, with half a core period at unit ports and ideal wires, because the whole would need about 12 GB in OpenSTA and 24 GB in repair.
+- The 32 stream gates carry 32 full gate list engines (1.19 M of the 1.35 M cells of `bf_psfp`), because a shared engine with one-clock accuracy has not been written.
+- The `bf_buf` staging areas take 26,112 flops, because no RAM serves 17 writers in one cycle. Read addresses of tile arrays without read groups reach every tile from caller logic (about 130 pins on the status RAM), because registering them would change the read latency.
+- `make pnr` fails on `bf_sched_port`, because `may_start` is combinational from unit inputs to a unit output (-829.6 ps at WC, measured before `may_start` took registered terms, and the gate inputs still pass through it). `bf_edit_ctx` failed setup at `in_ready` (-232.7 ps) in a first run that does not count, made before its skid buffers.
+- `make pnr` has no result yet for `bf_qm_slice`, `bf_buf_reader`, `bf_buf_writer`, `bf_gate_engine` and `bf_time`, because each run takes 40 to 60 minutes here. `bf_mac`, `bf_psfp`, `bf_parse`, `bf_fdb`, `bf_csr` and the shared logic of `bf_buf`, `bf_qm`, `bf_sched` and `bf_edit` are not laid out, because no block under 40,000 cells has been cut from them (a MAC port slice alone is 51,511 cells).
+- `make pnr` refers every port delay to the block's earliest or latest flop after clock tree synthesis, which assumes a balanced tree at the top, so port setup is optimistic by up to the block's clock skew (19 ps seen).
+- `make gl` has no result, because the reduced netlist is still about 2.7 M cells with two stream gates (ports, contexts and queue slices are fixed), and Icarus needs about 10.5 KB per cell to compile it (about 28 GB).
 
 Failing tests:
-- `make top-pre_guard_hold`, because the model still selects the class 1 frame at the release, where the Interface document now waits for the held rest to end.
-- `make top-pre_guard_hold_wire`, because its cover check needs a class 1 frame behind a held rest, which the design no longer selects.
-- `make top-err_no_cell`, because no frame of port 0 was truncated for want of a cell (1 expected). Not diagnosed.
-- `make top-time_uc6`, because its cover point (a transmit timestamp on lane 4 of port 3) was missed after a timing change, so accuracy was not compared.
+- `make top-pre_guard_hold`, because the class 1 frame behind the held rest starts at 49,305.2 ns, after the latest start the model allows (48,936.8 to 49,125.2 ns). Not diagnosed.
+- `make top-pre_guard_hold_wire`, because its cover point (a class 1 frame waiting behind a held rest) was not reached. Not diagnosed.
+- `make top-pre_port_config` (new), because with preemption enabled and verification disabled `PORT_STATUS` shows preemption inactive, where the Interface document makes it active. Not yet known whether the design or the test is wrong.
 
 Limits in use:
 - Cut-through has 8.4 ns of margin, and another transmit clock phase may give up to 394.8 ns, because starts fall on lane boundaries.
@@ -141,3 +150,5 @@ Limits in use:
 - A core reset can let a frame start up to 12.8 ns after it and cut it after one word, and a preemptable frame waiting between fragments is lost, as the Interface document allows.
 - After a receive reset the port ignores frames for up to 32 receive cycles while its FIFOs finish their handshake, and verify is not restarted.
 - `CNT_DROP_TX_RESET` is exact only if every frame result reaches the core before the transmit FIFO handshake ends, which `make unit-mac_tx_core_reset` shows but no assertion checks.
+- A transmit reset of a port without a gate list adds every discarded copy to the 16-bit guard band backlog, which wraps past 65,535 bytes, so for up to 52 µs after a long reset a shaped class counts as sending for the wrong time (found by reasoning, no test).
+- The cell_three_frames model needs 172 to 223 s of its 300 s limit under load, so `make model` can fail on time on a loaded machine.
