@@ -351,7 +351,7 @@ Interface document.
        and ``CELLS_IN_USE`` ends within 34 of ``CELLS`` and equals
        ``HIGH_WATER``. Transmit resets then discard part of the backlog, and
        every cell and charge must come back.
-     - fails (README)
+     - 66 whole, 1 truncated and stomped, 5 without a cell, every cell back
    * - ``err_learn_bucket_full``
      - Six sources in one bucket with a static entry in way 3. Three learnt,
        two refused and counted in ``CNT_LEARN_DROP``, a move still lands,
@@ -634,15 +634,28 @@ Tests
        inside its window.
      -
    * - ``pre_guard_hold_wire``
-     - As ``pre_guard_hold`` with class 1 open 160 ns per window. A class 0
-       frame cut twice and a 300-byte class 1 frame behind its rest must fit
-       that window.
+     - As ``pre_guard_hold`` with class 1 open 160 ns per window and port 2
+       sending an express frame into every express window. From the wire, no
+       preemptable frame that became complete after a cut by hold starts
+       before it could be selected behind the last fragment, and every
+       express frame lies in its window. Cover: a preemptable frame waited
+       behind a held rest.
      - fails (README)
    * - ``pre_hold_rest``
      - A 1,504-byte class 0 frame cut twice by hold and a 1,004-byte class 1
        frame waiting. The class 1 frame starts no earlier than the rest's
        last terminate plus the shortest selection-to-wire delay.
      - started 198.4 ns after the rest
+   * - ``pre_port_config``
+     - Port 1 with a merge sublayer partner under preemptable and express
+       traffic, while ``addFragSize`` goes up and down (two writes inside the
+       16-cycle bound), preemption goes off and on without verification,
+       ``VERIFY_TIME`` drops from 8 to 3 between verifies, and a transmit and
+       a core reset come. Every cut is one that a value the frame may have
+       allows, no SMD-S goes out while preemption cannot be active, verifies
+       keep the spacing they were sent with, and ``CNT_TX_FRAGMENTS`` and
+       ``CNT_DROP_TX_RESET`` match the wire.
+     - fails (README)
 
 Stream policing and FRER tests
 ------------------------------
@@ -787,8 +800,9 @@ acceptance of its own first beat. Where these windows leave the outcome open,
      - Use case 6. Different latency registers per port, 14 rounds of
        receive and transmit timestamps on lanes 0 and 4, trims of +400, -300
        and +150 ppm, steps of +1,000,003 and -777,777 ns and a set. Every
-       timestamp within 3.2 ns.
-     - fails (README)
+       timestamp within 3.2 ns. Ports that show no transmit start on lane 4
+       get up to 16 more rounds with a frame length swept one byte a round.
+     - 1.912 ns worst over 229
    * - ``time_pps``
      - ``PPS_WIDTH`` 1 µs, ``PPS_PERIOD`` 5 µs, trims of +5,000 and
        -2,000 ppm and steps of +1,700 and -2,300 ns between pulses. Every
@@ -918,15 +932,13 @@ Not reached:
   character, stomped FCS, ``CNT_TX_UNDERRUN``) is checked at unit level only.
   ``dr_sdu_late_ct`` never saw a 90-byte copy start, so the stomp of a late
   SDU check is not exercised there.
-* ``err_no_cell`` passed only in an earlier form (fill at port 4 alone), in
-  which nothing was truncated. The Interface document does not say whether a
-  frame truncated for want of a cell counts in ``CNT_RX_FRAMES``, nor whether
-  its copy discarded under a transmit reset counts in ``CNT_DROP_TX_RESET``,
-  and the test accepts both. A frame dropped whole for want of a cell is
-  counted in ``CNT_RX_FRAMES``, because it was received good.
-* Of the port configuration only ``PORT_MAX_FRAME`` is written under traffic
-  at the top level. ``PORT_CTRL`` bits 3 to 6 and ``VERIFY_TIME`` are checked
+* ``err_no_cell`` still accepts a truncated frame in ``CNT_RX_FRAMES`` or
+  not, although the Interface document now counts it there.
+* ``PORT_CTRL`` bits 3 to 6 and ``VERIFY_TIME`` are written under traffic at
+  the top level only by ``pre_port_config``, which fails, so they are checked
   in ``unit-mac_rx``, ``unit-mac_preempt`` and ``unit-mac_tx_core_reset``.
+* Host frames are always stored and forwarded (Interface document,
+  Forwarding), so the host port cannot drive a cut-through underrun either.
 * ``err_counter_burst`` drives one burst pattern, and no test runs sustained
   one-bank traffic against a loss bound, because the Interface document gives
   none.
