@@ -14,6 +14,7 @@ localparam int ConfigPort = 1;
 localparam bit [31:0] PortCtrlReset = 32'h0000_0003;
 localparam bit [31:0] VerifyTimeReset = 32'h0000_5F5E;
 localparam real ConfigSettlePs = 16 * XgmiiPeriodPs;
+localparam int StatusDelayCycles = 8;
 localparam real ConfigTxResetSettlePs = 32 * XgmiiPeriodPs;
 localparam real ConfigCoreResetSettlePs = 24 * XgmiiPeriodPs;
 localparam real StatusSettlePs = 8 * CorePeriodPs;
@@ -201,6 +202,11 @@ task automatic test_pre_port_config();
   repeat (2000) @(posedge clk_core);
   config_write(port_ctrl_word(1, 0, 0));
   inactive_to.push_back(config_writes[config_writes.size()-1].response_ps);
+
+  // The verify status is 0 before and after this write, so the poll would
+  // stop at once. Wait for the write to settle and for the status delay.
+  wait ($realtime >= config_writes[config_writes.size()-1].settled_ps);
+  repeat (StatusDelayCycles) @(posedge clk_core);
   wait_verify_status(0, ConfigPort, 0, "pre_port_config: port 1 without verification", 1);
   windows_from.push_back(config_writes[config_writes.size()-1].settled_ps);
   windows_before.push_back(-1);
