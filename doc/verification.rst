@@ -655,7 +655,7 @@ Tests
        allows, no SMD-S goes out while preemption cannot be active, verifies
        keep the spacing they were sent with, and ``CNT_TX_FRAGMENTS`` and
        ``CNT_DROP_TX_RESET`` match the wire.
-     - fails (README)
+     - 714 frames matched, smallest fragment 64 bytes after each lowered size
 
 Stream policing and FRER tests
 ------------------------------
@@ -934,9 +934,6 @@ Not reached:
   SDU check is not exercised there.
 * ``err_no_cell`` still accepts a truncated frame in ``CNT_RX_FRAMES`` or
   not, although the Interface document now counts it there.
-* ``PORT_CTRL`` bits 3 to 6 and ``VERIFY_TIME`` are written under traffic at
-  the top level only by ``pre_port_config``, which fails, so they are checked
-  in ``unit-mac_rx``, ``unit-mac_preempt`` and ``unit-mac_tx_core_reset``.
 * Host frames are always stored and forwarded (Interface document,
   Forwarding), so the host port cannot drive a cut-through underrun either.
 * ``err_counter_burst`` drives one burst pattern, and no test runs sustained
