@@ -66,16 +66,12 @@ partitions, one Yosys process each:
    clock has no timed path, or when any slack is negative.
 
 The partitions depart from the stock flow, which synthesizes the whole
-design in one process. That process does not finish in reasonable time on
-this design: one attempt spent about 45 minutes in the coarse steps, then 30
-minutes in ABC on ``bf_buf`` and more than 40 minutes on ``bf_edit`` before
-it was stopped. Partitioning by unit alone was not enough either, because
-every unit still flattened all its copies, and two runs stopped with units
-in ABC after more than an hour. Merging the copies first means every unique
-module is synthesized once and the cell counts per module can be read from
-the report directly. Logic is not optimized across a partition boundary,
-so a constant on a partition's input port is not propagated into it. The
-synthesis script and its options are the flow's.
+design in one process. That process was stopped after about two hours, and
+partitions by unit alone still flattened every copy and stalled in ABC for
+over an hour. With the copies merged, every unique module is synthesized
+once. Logic is not optimized across a partition boundary, so a constant on a
+partition's input port is not propagated into it. The synthesis script and
+its options are the flow's.
 
 Two settings of ``syn/config.mk`` differ from the flow's defaults. The flow
 takes ABC's delay target from the first ``-period`` in the SDC, which is a
@@ -256,29 +252,15 @@ select and the sense amplifiers are inside the macro.
 Timing risks
 ------------
 
-These were the risks known from reading the RTL before the first timing
-report. The cell RAM and the frame status RAMs of ``bf_buf`` have been
-restructured for the core clock:
-
-- The cell RAM registers its read inputs in each of its 16 groups of 16 tile
-  rows, and its write passes two register stages, so the read address chosen
-  by the wheel and the write data cross the array in cycles of their own.
-  Macro access plus a 16-to-1 mux of 576 bits
-  end in the group registers, and the 16-to-1 mux across the groups ends in
-  the output register. The readers load from that register.
-- Both frame status copies have an output register, so the maximum SDU
-  compare, the drop decision, the cell count of a free and the readers'
-  length and result registers start at a flop.
-- Every tiled array registers its write in two stages, so no logic of a
-  caller reaches a tile pin, and its row and word muxes are AND-OR trees of
-  one-hot terms. Written as if-chains, they were synthesized as priority
-  chains as deep as the array has rows.
-
-Two more paths were to be checked once a timing report existed, and both
-pass at the slow corner in the results below: the buffer stage lookup
-(context mux of the frame records, three head compares and the claim into
-the writer, 325 ps of slack at 25 levels) and the readers' 17-way progress
-mux, which is not among the failing endpoints of ``bf_buf``.
+The RAMs of ``bf_buf`` were the risks known from the RTL, and they are
+restructured for the core clock. The cell RAM is grouped as above. Both frame
+status copies have an output register, so the maximum SDU compare, the drop
+decision, the cell count of a free and the readers' length and result
+registers start at a flop. The row and word muxes of every tiled array are
+AND-OR trees of one-hot terms, because as if-chains they were synthesized as
+priority chains as deep as the array. Two more suspect paths pass at the
+slow corner in the results below: the buffer stage lookup (325 ps of slack at
+25 levels) and the readers' 17-way progress mux.
 
 Results
 -------
@@ -461,7 +443,8 @@ The setup failures at the slow corner are of two kinds:
    * - ``bf_mac``
      - -92.9
      - ``m_axis_tready`` to ``tx[16].ready`` and ``txts.ready``, unit input to
-       unit output through the host adapters
+       unit output through the host adapters, kept because a timestamp record
+       must leave its queue in the cycle its first beat is taken
    * - ``bf_buf``
      - -89.9
      - ``ctxhead.rec_room`` to ``ctxhead.head_valid``, unit input to unit
@@ -485,36 +468,33 @@ Gate-level
 ----------
 
 ``make gl`` simulates the netlist of ``make synth SYNTH_SIZE=small``
-(``build/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v``) in Icarus
-Verilog 13. It compiles the netlist with the ASAP7 RVT cell models and
-``empty.v`` from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the register
-file macro wrappers of ``dv/models`` and a line store from ``dv/gl`` that
-starts unknown instead of random. A macro write with an unknown enable or
-address makes every line it could have reached unknown. Nothing has an initial
-value, so every flop of the cell models starts at X. The cells have zero
-delay (Icarus ignores the specify blocks), and the testbench samples every
-output at the falling edge of its clock. The target fails when ``FLOW_HOME``,
-a cell model, ``iverilog``, ``vvp`` or the netlist is missing, or when the
-netlist is older than the RTL.
+(``build/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v``) from X in
+Icarus Verilog 13. The netlist is compiled with the ASAP7 RVT cell models and
+``empty.v`` of the platform, the register file wrappers of ``dv/models`` and
+a line store from ``dv/gl`` that starts unknown. A macro write with an
+unknown enable or address makes every line it could reach unknown. Cells
+have zero delay, because Icarus ignores their specify blocks, so the
+testbench samples every output at the falling edge of its clock. The target
+fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp`` or the netlist
+is missing, or when the netlist is older than the RTL.
 
-The testbench ``tb_gl`` first checks that the netlist leaves reset in a known
-and quiet state, then runs one frame test on the main path.
+The testbench ``tb_gl`` first checks that the bridge leaves reset known and
+quiet, and prints the first failing output as ``FAIL gl reset``.
 
 .. list-table:: Reset check
    :header-rows: 1
 
    * - item
      - value
-   * - core clock
-     - 3.2 ns
-   * - XGMII clocks
-     - 6.4 ns, each with its own phase and an offset of up to 87.5 ppm
+   * - clocks
+     - core 3.2 ns, XGMII 6.4 ns, each with its own phase and an offset of up
+       to 87.5 ppm
    * - resets
-     - all asserted from time 0, each released 0.4 ns after the 32nd rising
-       edge of its own clock
+     - asserted from time 0, each released 0.4 ns after the 32nd rising edge
+       of its own clock
    * - inputs
-     - idle on every XGMII receive port, no AXI4-Lite or AXI4-Stream request,
-       ``m_axis_tready`` high
+     - idle XGMII, no AXI4-Lite or AXI4-Stream request, ``m_axis_tready``
+       high
    * - window
      - 3,000 core cycles after ``rst_core`` falls, and 1,500 cycles of each
        ``xgmii_tx_clk`` after its own reset falls
@@ -522,95 +502,31 @@ and quiet state, then runs one frame test on the main path.
      - ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
        ``s_axil_wready``, ``s_axil_arready``, ``irq``, ``pps_out``
    * - low in every core cycle
-     - ``s_axil_bvalid`` and ``s_axil_rvalid``, since no request was made
-   * - idle in every cycle of each port
+     - ``s_axil_bvalid`` and ``s_axil_rvalid``
+   * - every cycle of each port
      - ``xgmii_txc`` 0xFF and ``xgmii_txd`` 0x07 in every lane
 
-The first failing output is printed as ``FAIL gl reset`` with its time.
+It then runs one main-path test. The host reads ``ID``, waits for
+``INIT_STATUS`` to clear and writes VLAN 1 through the table access
+registers, with ports 0 to 7 as untagged members, FID 1 and learning on.
+Every port keeps its reset PVID of 1 and has cut-through off. Eight frames of
+64, 65, 127, 300, 1,518, 64, 1,000 and 71 bytes go into port 0 to a station
+that is never learned. The testbench expects each on ports 1 to 7, in order
+and byte for byte, and nothing on port 0, and checks every FCS with its own
+CRC-32.
 
-In the main-path test the host reads ``ID`` and waits for ``INIT_STATUS`` to
-clear, then writes VLAN 1 through the table access registers with ports 0 to
-7 as untagged members, FID 1 and learning on. Every port keeps its reset PVID
-of 1 and has cut-through off. Eight frames of 64, 65, 127, 300, 1,518, 64,
-1,000 and 71 bytes go into port 0, addressed to a station that is never
-learned, so each floods. A scoreboard in the testbench expects every frame,
-in order and byte for byte as sent, on each of ports 1 to 7 and nothing on
-port 0, and it checks every FCS with its own CRC-32.
-
-Results
-~~~~~~~
-
-The reduced build sets ``STREAM_GATES=2``, which leaves two of the 32 stream
-gates, each with its own gate list engine. A stream filter's gate number is
-then taken modulo two. No other size of the reduced build changes the
-repeated slices, because the port and context counts are fixed in
-``bf_pkg`` (eight ports, 17 receive and 17 egress contexts, nine queue
-slices).
-
-.. list-table:: Cells per unit, in ``make synth`` at full size and expected in the reduced build (rounded)
-   :header-rows: 1
-
-   * - unit
-     - full size
-     - reduced, expected
-   * - ``bf_psfp``
-     - 1,349,319
-     - 120,000
-   * - ``bf_buf``
-     - 650,865
-     - 362,000
-   * - ``bf_mac``
-     - 565,723
-     - 566,000
-   * - ``bf_parse``
-     - 397,613
-     - 363,000
-   * - ``bf_sched``
-     - 341,568
-     - 392,000
-   * - ``bf_qm``
-     - 280,764
-     - 486,000
-   * - ``bf_csr``
-     - 174,557
-     - 175,000
-   * - others
-     - 185,206
-     - 192,000
-   * - total
-     - 3,945,615
-     - 2,655,000
-
-The full-size figures are those of Results above. The expected figures take
-each partition of that run, scale the partitions whose size depends on the
-tables by the ratio of their reduced and full-size cell counts in the two
-runs of the earlier design, leave out the full-size tile arrays and count two stream
-gates. ``make synth SYNTH_SIZE=small`` has not been run with two stream
-gates yet. Small tables (4,096 bits or fewer) become flops, which is why
-``bf_qm`` grows in the reduced build.
-
-.. list-table:: Simulator memory, measured on the reduced netlist of ``bf_fdb`` (54,374 cell and macro instances)
-   :header-rows: 1
-
-   * - step
-     - memory
-     - per instance
-   * - ``iverilog -g2012`` compile
-     - 569 MB
-     - 10.5 KB
-   * - ``vvp`` load
-     - 196 MB
-     - 3.6 KB
-   * - Verilator 5.052 build (``--cc --build``, 11 minutes)
-     - 1.36 GB
-     - 25 KB
-
-At 2.7 million cells the Icarus compile would need about 28 GB and a
-Verilator build about 68 GB, so ``make gl`` has no result in this release:
-neither the reset check nor the main-path test has run on the whole netlist.
+``make gl`` has no result in this release. One run of it compiled the
+reduced netlist of 4,739,542 cells, which then held all 32 stream gates,
+with ``GL_MEMORY_GB=6``, and Icarus stopped on an allocation failure after 30
+seconds. The reduced build now sets ``STREAM_GATES=2``, but the port, context
+and queue slice counts are fixed in ``bf_pkg``, so the netlist is still
+expected at about 2.7 million cells. That netlist has not been synthesized
+yet. Icarus took 10.5 KB per instance to compile the reduced ``bf_fdb``
+netlist (569 MB for 54,374 instances) and a Verilator build 25 KB, so the
+whole would need about 28 GB or 68 GB, more than the shared machine has free.
+Neither the reset check nor the main-path test has run on the whole netlist.
 ``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``) so that it
-fails instead of pushing a shared machine into swap. A run needs a machine
-with about 32 GB of free memory, or a reduced build with fewer ports.
+fails instead of pushing the machine into swap.
 
 
 Layout
