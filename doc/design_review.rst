@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
 show, and a second reading added cases 11 to 15. Each row gives the failing
-case, its severity, the fix now in the design and the tests that cover it.
+case, its severity, the fix in the design and the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -16,54 +16,50 @@ case, its severity, the fix now in the design and the tests that cover it.
      - fix
      - covered by
    * - 1
-     - A cut-through frame gets no admitted copy, or its only started copy is
-       released by a transmit reset, while its cells are still written. The
-       splice uses a stale tail and corrupts the free list.
+     - A cut-through frame loses its last copy (refused, or released by a
+       transmit reset) while its cells are still written, and the splice uses
+       a stale tail.
      - high
-     - The receive context holds its own reference until it has published
-       tail and status.
+     - The receive context keeps a reference until it has published tail and
+       status.
      - ``unit-buf_path``, ``unit-psfp_meter``, ``top-dr_ct_no_copy``,
        ``top-uc5_babbler_ct``, ``make model``, ``make formal``
    * - 2
-     - A split stream goes cut-through to two idle ports, whose last-cell
-       decrements of one head come a cycle apart and both read the old
-       count. The frame leaks.
+     - Two ports decrement one head's count a cycle apart, both read the old
+       count, and the frame leaks.
      - high
      - One read-modify-write pipeline takes every count update, merges
        same-cycle updates and forwards writes in flight.
      - ``unit-qm_refcount``, ``top-dr_multicast_ct``, ``make model``,
        ``make formal``
    * - 3
-     - A transmit reset clears only the read pointer of a clock-crossing
-       FIFO, and the MAC sends stale words. Core and receive resets show the
-       mirror cases.
+     - A transmit reset clears only the read pointer of a clock-crossing FIFO
+       and the MAC sends stale words (core and receive resets likewise).
      - high
      - ``bf_cdc_fifo`` has a reset handshake, and both sides hold until both
        pointers are cleared.
      - ``unit-cdc_fifo``, ``unit-mac_tx_core_reset``, ``top-reset_rx``,
        ``top-reset_tx``, ``top-reset_core``, ``top-dr_reset_first_cycle``
    * - 4
-     - A cut-through preemptable frame is preempted on the ingress wire by a
-       long express frame, or a host frame loses ``tvalid``. The egress copy
-       underruns.
+     - A cut-through preemptable frame is preempted on the ingress wire, or a
+       host frame drops ``tvalid``, and the egress copy underruns.
      - high
-     - Frames on preemptable contexts with receive preemption active, and
-       host frames, are store-and-forward.
-     - ``unit-mac_preempt``, ``top-host_inject``, ``top-uc2_preempt`` (no
-       stomped copy across the bridge pair)
+     - Preemptable-context frames with receive preemption active, and host
+       frames, are store-and-forward.
+     - ``unit-mac_preempt``, ``top-host_inject``, ``top-uc2_preempt``
    * - 5
-     - After a backward PHC step, a frame's receive time is compared with a
-       gate change of the old time base and is gated or steered wrongly.
+     - After a backward PHC step a frame is judged against a gate change of
+       the old time base.
      - high
      - Gate engines record the local tick of each change, and frames carry
        their receive tick.
      - ``unit-sched_gate``, ``unit-sched_port``, ``top-sched_dr_step_cqf``,
        ``top-psfp_gate_step``
    * - 6
-     - A babbling talker's oversize cut-through frames pass the maximum SDU
-       check and the meter, because the header pass has no length.
+     - Oversize cut-through frames pass the maximum SDU check and the meter,
+       because the header pass has no length.
      - high
-     - The writer enforces the returned maximum SDU. Meters and ATS charge
+     - The writer enforces the returned maximum SDU, and meters and ATS charge
        the filter's maximum SDU for an unknown length.
      - ``unit-psfp_sdu``, ``unit-buf_path``, ``unit-psfp_meter``,
        ``unit-sched_ats``, ``top-dr_sdu_late_ct``, ``top-dr_babbler_ct``,
@@ -71,73 +67,70 @@ case, its severity, the fix now in the design and the tests that cover it.
        length is not tested at the top level.
    * - 7
      - 64-byte cut-through frames behind a closed gate are charged as maximum
-       frames, and admission refuses frames at 4 % buffer use.
+       frames, and admission refuses at 4 % buffer use.
      - high
      - Each slice trims a copy's charge to the actual cell count at the
        writer's release.
      - ``unit-qm_queues``, ``top-dr_trim``, ``top-sched_dr_gate_trim``
    * - 8
-     - With eight ports of preemptable minimum frames, an express header
-       waits 18 to 34 cycles in a flat round robin.
+     - With eight ports of preemptable minimum frames, an express header waits
+       18 to 34 cycles in a flat round robin.
      - high
      - A two-level arbiter serves express contexts first, and express goes
        first on the write and read slots.
      - ``unit-arb``, ``unit-parse_sid``, ``unit-buf_path``,
        ``unit-mac_preempt``, ``top-uc2_preempt``, ``top-pre_sweep``
    * - 9
-     - A link write for every cell plus the splices needs about 10.8 link
-       writes per revolution with 69-byte frames on eight ports.
+     - A link write per cell plus the splices needs about 10.8 link writes per
+       revolution with 69-byte frames on eight ports.
      - high
-     - A cell's link is written only with the next cell of its frame, and
-       the splice writes only the old tail's link.
+     - A cell's link is written with the next cell of its frame, and a splice
+       writes only the old tail's link.
      - ``top-line_rate``, ``top-dr_line_rate_69_ct``, the splice queue
        assertion, ``make formal``
    * - 10
-     - A 64-bit gate compare over two stages with a registered output lands
-       a change two or three cycles late.
+     - A 64-bit gate compare over two stages with a registered output lands a
+       change two or three cycles late.
      - high
-     - Changes are compared against a look-ahead PHC, so they land in the
-       first cycle at or after their time.
+     - Changes are compared against a look-ahead PHC.
      - ``unit-time_phc``, ``unit-sched_gate``, ``unit-sched_port``,
        ``make formal``, ``top-sched_uc3_gates``
    * - 11
-     - A servo trims the rate in mid-cycle. If an increment write froze the
-       lists until the next cycle boundary, a later window would be lost.
+     - A rate trim in mid-cycle freezes the lists until the next cycle
+       boundary and a window is lost.
      - high
-     - The look-ahead is accumulated with the PHC's increment, so only a
-       step or a set holds the gates.
+     - The look-ahead uses the PHC's increment, so only a step or a set holds
+       the gates.
      - ``unit-time_phc``, ``unit-sched_gate`` (trims of up to 5 %)
    * - 12
      - A 90-byte cut-through frame with a 72-byte limit ends before its beat
-       reaches the filter, and the returned limit hits the context's next
-       frame.
+       reaches the filter, and the limit hits the context's next frame.
      - high
      - The buffer stage decides atomically whether the frame has ended and
-       checks an ended frame against the limit in its beat. A limit never
+       checks an ended frame against the limit in its beat, so a limit never
        outlives its frame.
      - ``unit-buf_path``, ``top-dr_sdu_late_ct``
    * - 13
-     - 1,024 MAC-keyed streams fill two ways of 1,024 slots to 50 %, where a
-       random key set fails to place about one time in five.
+     - 1,024 MAC-keyed streams in two ways of 1,024 fail to place about one
+       time in five.
      - high
-     - Ways of 2,048 entries and an eight-entry stash searched in parallel.
+     - Ways of 2,048 entries and an eight-entry stash.
      - ``unit-parse_sid``, ``top-pipe_stream_1024``
    * - 14
-     - Eight ports of 64-byte cut-through frames need set, release and
-       decrement per frame, 357 M updates/s against one per core cycle, and
-       the release can overtake the set.
+     - 64-byte cut-through frames on eight ports need 357 M count updates/s
+       against one per core cycle, and a release can overtake its set.
      - high
-     - An ended frame's count is set without the writer's reference and
-       gets no release, and a release always follows its set.
+     - An ended frame's count is set without the writer's reference and gets
+       no release, and a release always follows its set.
      - ``unit-qm_refcount``, ``unit-buf_path``, ``top-dr_line_rate_69_ct``,
        ``make model``
    * - 15
      - A 123-byte preemptable frame starts because its first fragment fits,
-       but it cannot be split and overruns the close by 59 bytes.
+       cannot be split and overruns the close by 59 bytes.
      - medium
-     - A frame the MAC cannot cut (every frame under 128 bytes, as cuts fall
-       on 8-byte multiples) must fit whole, a cut frame needs room for a
-       68-byte first fragment, and an unknown length room for 127 bytes.
+     - A frame under 128 bytes (cuts fall on 8-byte multiples) must fit
+       whole, a cut frame needs room for a 68-byte first fragment, and an
+       unknown length 127 bytes.
      - ``unit-sched_port``, ``top-pre_guard_band``
 
 Found after the reviews
@@ -156,37 +149,34 @@ top level.
      - fix
      - covered by
    * - 16
-     - A short cut-through frame's learn request waits for the end notice,
-       the next record of the context passes the lookup first, and the
-       request is dropped as abandoned.
+     - A short cut-through frame's learn request waits for its end notice and
+       is dropped as abandoned when the next record passes the lookup.
      - medium
      - Two learn slots per context, each waiting for its release or end
        notice.
      - ``unit-fdb_learn``
    * - 17
-     - Eight store-and-forward ports end frames from new sources at once,
-       and eight learn requests meet a queue of four.
+     - Eight ports end frames from new sources at once into a learn queue of
+       four.
      - medium
-     - The shared learn queue holds sixteen requests.
-     - ``unit-fdb_learn``. Not tested at the top level.
+     - The learn queue holds sixteen requests.
+     - ``unit-fdb_learn``, not at the top level
    * - 18
-     - A unit sends one counter event per cycle while the host polls, each
-       read takes a bank cycle, and events are lost after eight reads.
+     - Counter events at one per cycle lose events after eight host reads,
+       each taking a bank cycle.
      - medium
-     - A host read takes a cycle without a waiting event, or the next after
-       16 cycles of waiting.
+     - A host read takes a cycle without an event, or the next after 16 cycles
+       of waiting.
      - ``unit-csr_counters``, ``unit-csr_axil``
    * - 19
-     - Hold cuts a preemptable frame, the backlog drains during the hold, and
-       a frame selected at the release runs past its own close behind the
-       rest without an overrun count.
+     - The backlog drains while hold is high, and a frame selected at the
+       release runs past its close behind the rest without an overrun count.
      - medium
-     - The backlog keeps an express and a preemptable part. The preemptable
-       part stands still while hold is high and 8 cycles after, and a rise
-       adds 24 bytes.
-     - ``unit-sched_port``. ``top-pre_guard_hold`` fails (README).
+     - The backlog has an express and a preemptable part. The preemptable part
+       stands still during hold and 8 cycles after, and a rise adds 24 bytes.
+     - ``unit-sched_port``. ``top-pre_guard_hold`` fails (a known issue).
    * - 20
-     - ``PORT_MAX_FRAME`` written under traffic crosses bit by bit, so a
+     - ``PORT_MAX_FRAME`` written under traffic crosses bit by bit, and a
        frame meets a limit never written (1,535 seen as 272).
      - medium
      - Each configuration word crosses whole with a handshake, and a frame
@@ -195,46 +185,44 @@ top level.
        ``top-err_max_frame_crossing``
    * - 21
      - One port's transmit timestamps fill a shared two-step queue of 16 and
-       other ports lose their Sync timestamps.
+       other ports lose theirs.
      - low
-     - A queue of four records and a drop count per port, records leaving
-       in capture order.
+     - A queue of four records and a drop count per port, records leaving in
+       capture order.
      - ``unit-time_map``, ``top-host_backpressure``
    * - 22
      - A stream gate with 200 ns entries changes about seven times before a
-       1,518-byte frame's check, and with one previous state kept the frame
-       is judged wrongly.
+       1,518-byte frame's check, and one kept state judges it wrongly.
      - high
-     - Each stream gate keeps its last 12 changes with their ticks, and an
-       age sweep marks old ones.
+     - Each stream gate keeps its last 12 changes with their ticks, and an age
+       sweep marks old ones.
      - ``unit-psfp_gate``, ``top-psfp_gate_short``, ``top-uc5_babbler``,
        ``top-psfp_gate_step``
    * - 23
-     - An express window closes while a preemptable frame is in its first
-       64 bytes without hold, and the express frame ends after its close.
+     - An express window closes while a preemptable frame is in its first 64
+       bytes without hold, and the express frame ends late.
      - high
-     - With a preemptable class on the port, an express frame's guard band
-       adds ``147 + 64 x addFragSize`` bytes, and an express selection onto
-       an empty express part adds 24 bytes to the preemptable part.
+     - With a preemptable class on the port, an express guard band adds
+       ``147 + 64 x addFragSize`` bytes, and an express selection onto an
+       empty express part adds 24 bytes to the preemptable part.
      - ``unit-sched_port``, ``top-pre_express_guard0`` to ``3``
    * - 24
      - A frame cut twice by hold leaves a rest up to about 240 bytes longer
-       than selection counts, and the next frame runs outside its window.
+       than selection counts, and the next frame leaves its window.
      - medium
      - The MAC reports a frame cut under hold until its last fragment ends,
        and the preemptable context selects nothing meanwhile.
      - ``unit-mac_hold``, ``unit-sched_port``, ``top-pre_hold_rest``
    * - 25
-     - ``CNT_TX_HOLD`` read soon after a rise misses it, because the MAC sent
-       each count on a scan of 234 pairs (up to 749 ns).
+     - ``CNT_TX_HOLD`` read soon after a rise misses it, because the MAC
+       scanned 234 pairs per count (up to 749 ns).
      - low
      - A waiting hold count takes a free scan cycle and is sent within 22
-       cycles. The Interface document bounds it at 64 cycles.
+       cycles, inside the documented 64.
      - ``unit-mac_cnt_hold``
    * - 26
-     - The buffer runs out of cells inside a cut-through frame. The started
-       copy is stomped and its cells come back, but ``CNT_RX_TRUNCATED``
-       stays 0, because only the MAC counted truncations.
+     - The buffer runs out of cells inside a cut-through frame and
+       ``CNT_RX_TRUNCATED`` stays 0, because only the MAC counted truncations.
      - low
      - The receive context counts a frame it cut for want of a cell once the
        frame ends good on the wire.
