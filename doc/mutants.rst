@@ -96,7 +96,10 @@ per test, where a data line exists. These draws, all with seed 7, added:
 * m45 to m50 for ``bf_gate_executor``, ``bf_time_txts`` and ``bf_sync_word``.
 
 Rows m51 and m52 were drawn for the realigner ``bf_edit_align`` and committed
-before their run.
+before their run. The other files changed most recently (the rest of
+``bf_edit``, the ``bf_buf`` reader and RAM tiles, ``bf_psfp_gates`` and the
+hold path) have no rows yet, because their draw was left to the next
+``--add``.
 
 Results
 -------

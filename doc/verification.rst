@@ -180,9 +180,8 @@ A counter that a test compares itself is left out by name
 
 Many tests also check cover conditions of their own (for example a frame cut
 on the link in each direction) and fail when one is missed. The figures below
-are from a recorded run of each target with seed 7, several of them from
-before the latest design changes. The README gives the main figures and the
-tests that fail.
+are from a run of each target with seed 7, several of them from before the
+latest design changes.
 
 Forwarding and reset tests
 --------------------------
@@ -529,10 +528,9 @@ Frame preemption tests
 Merge sublayer partner
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every link partner can speak the merge sublayer, with codes from IEEE 802.3
-clause 99: SMD-E 0xD5, SMD-V 0x07, SMD-R 0x19, SMD-S 0xE6, 0x4C, 0x7F and
-0xB3 for frame counts 0 to 3, SMD-C 0x61, 0x52, 0x9E and 0x2A, and fragment
-counts coded like SMD-S. The mCRC is the CRC so far XORed with 0x0000FFFF.
+Every link partner can speak the merge sublayer, with the SMD and count
+codes of IEEE 802.3 clause 99 and the mCRC rule, as the Interface document
+gives them in section Frame preemption.
 
 The transmit half answers each verify unless told to stay silent or drop
 some, and can verify the bridge itself. It cuts a preemptable frame where the
@@ -567,9 +565,8 @@ the first point the cut rule allows, or runs whole. That point is placed
 between -4 ns and +64 ns from the rise on XGMII. Any other cut must fall
 where an express frame waits.
 
-At the unit level, ``make unit-mac_hold`` measures ``hold`` to the MAC
-against the Interface document's after 12.8 ns and by 25.6 ns: 12.863 to
-20.167 ns over 270 changes at every clock phase.
+The delay from ``hold`` to the MAC is measured at unit level by
+``make unit-mac_hold`` (MAC document, section Verification).
 
 Tests
 ~~~~~
@@ -627,7 +624,7 @@ Tests
        the opening, a 1,004-byte class 1 frame. The model must find the
        express frame fits only without the held rest, and class 1 only at
        the second release.
-     - fails (README)
+     - fails, a known issue
    * - ``pre_express_guard0`` to ``3``
      - addFragSize 0 to 3, no hold. Express class 7 opens 800 ns in a 2 µs
        cycle behind 200 back-to-back preemptable frames. Every express frame
@@ -640,7 +637,7 @@ Tests
        before it could be selected behind the last fragment, and every
        express frame lies in its window. Cover: a preemptable frame waited
        behind a held rest.
-     - fails (README)
+     - fails, a known issue
    * - ``pre_hold_rest``
      - A 1,504-byte class 0 frame cut twice by hold and a 1,004-byte class 1
        frame waiting. The class 1 frame starts no earlier than the rest's
@@ -825,7 +822,8 @@ Cover points
 
 Every ``cover property`` in a bound checker is a cover point. The corner
 cases of the requirements have their own, in ``rtl/chk/cover_chk.f``, which
-only the top-level build includes:
+only the top-level build includes. The conditions are our own reading of the
+corner cases:
 
 .. list-table::
    :header-rows: 1
@@ -868,25 +866,25 @@ build uses are excluded.
 Limits
 ------
 
-These are what the tests leave out or accept loosely. A failing test and a
-limit that affects the use of the block are in the README instead.
+These are what the tests leave out or accept loosely. Failing tests and the
+limits that affect the use of the block are known issues in the README.
 
 Method:
 
-* Outside the scheduled traffic tests strict priority is checked with the
-  2 µs margin, so a wrong choice made faster than that is not seen there.
+* Outside the scheduled traffic tests strict priority is checked only with
+  the scoreboard's margin, so a faster wrong choice is not seen there.
 * Start times are compared only where the egress model's two latency runs
   agree, so many starts stay open, none where shaped classes compete. CBS
   timing is judged by bandwidth and credit range only.
-* The latency bounds of the egress model, the 60 ns CQF edge band, the
-  -4 to +64 ns hold point and the reset windows are the testbench's reading of
-  the budgets, not documented figures. ``sched_overrun_trim`` allows up to
+* The latency bounds of the egress model, the CQF edge band, the hold point
+  window and the reset windows are the testbench's reading of the budgets,
+  not documented figures. ``sched_overrun_trim`` allows up to
   eight cycles of selection delay after an opening.
-* The gate monitor accepts changes one cycle late, which the requirement
-  allows and the Interface document does not.
-* The express guard band tests accept a late start up to the latest
-  selection-to-XGMII delay (117.6 ns plus slack), because the ports do not
-  show the selection time.
+* The gate monitor's one-cycle tolerance is allowed by the requirement but
+  not by the Interface document.
+* The express guard band tests accept a late start up to the upper
+  selection-to-XGMII bound plus slack, because the ports do not show the
+  selection time.
 * A cut by ``hold`` is pinned to one point only when ``hold`` reaches the MAC
   before the frame's 64th byte, which no run has done. In ``pre_guard_band``
   a frame selected at an opening can reach XGMII up to 194 ns later, after
@@ -895,16 +893,17 @@ Method:
   not against a per-frame prediction of the cut point, and ``pre_sweep``
   places the express frame by its ingress time, so its arrival at the MAC
   moves by a few cycles.
-* The step tests draw traffic from their own generator, and
-  ``sched_step_back`` compares 23 of 97 starts.
+* The step tests draw traffic from their own generator and compare few
+  starts (see Scheduled traffic tests).
 * At the nominal increment the end check expects no overrun, although a
   frame that met its guard band exactly may be counted.
 * The end check takes ``CNT_TX_FRAGMENTS`` from the partner, accepts a range
   next to a reset, and leaves out by name the counters a test cannot predict.
   ``CNT_RX_TRUNCATED``, ``CNT_DROP_INIT`` and ``CNT_TX_UNDERRUN`` are only
   bounded.
-* Stream tests keep frames clear of decision edges (3 ticks, 500 ns, one timer
-  unit), and the latent error count is checked against a range.
+* Stream tests keep frames clear of the decision edges given under Stream
+  policing and FRER tests, and the latent error count is checked against a
+  range.
 * Two-step drop counts and the record order are checked within windows,
   because the ports do not show when a record enters its queue. Only the half
   of the turn rule between the two record kinds that the ports show is
@@ -916,15 +915,13 @@ Method:
   is optional.
 * Stomped copies in ``bad_frames`` are matched up to the error character or
   the end, so a stomp that cuts the frame short is accepted.
-* The corner cover points are the testbench's own definitions, as in the
-  table above.
 * ``dr_trim`` reads a 64-byte cut-through frame as ended when its copies are
   enqueued, so it is charged one cell.
 * ``err_max_frame_crossing`` takes the write response at the cycle in which
   the bus model returns, at or after the handshake, so its 16-cycle bound has
   up to one core cycle to spare.
-* The proofs run at small sizes with restricted neighbours, and queue order
-  is bounded at 16 cycles with two classes (Formal proofs document, Limits).
+* The proofs run at small sizes with restricted neighbours (Formal proofs
+  document, section Limits).
 
 Not reached:
 
@@ -954,7 +951,3 @@ Not reached:
   ahead of them, or as lost frames.
 * The cycle in which a time command takes effect is not tested, because the
   Interface document does not give it.
-* The files changed most recently (``bf_edit``, the ``bf_buf`` reader and RAM
-  tiles, ``bf_psfp_gates``, the hold path) have no new mutant rows apart from
-  m51 and m52, because their draw was left to the next ``draw.py --add``, and
-  row m07 lost its line.

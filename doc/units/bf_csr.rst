@@ -208,5 +208,5 @@ lose an event. The last run gave these results.
 Not built yet
 -------------
 
-The unit has no registers for other units; those live in their own windows.
 A counter event lost to a full queue is flagged but cannot be recovered.
+The registers of the other units live in their own windows.

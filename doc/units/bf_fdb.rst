@@ -153,4 +153,5 @@ Limitations
 * The timing of ``mgmt_req`` against the arbiter is not covered here,
   because the testbench stands in for it.
 * The CRC-32 of (FID, MAC) and the bucket compares share cycles 1, 3 and 4
-  with other logic and have not been through synthesis yet.
+  with other logic. ``bf_fdb`` meets setup at the slow corner in
+  ``make synth`` (Synthesis and timing document, Results), before placement.

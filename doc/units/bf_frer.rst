@@ -8,8 +8,7 @@ number that ``bf_parse`` decoded from the R-TAG, decides pass or discard, and
 then gives tagless frames of a generating handle their next number. It also
 issues the timer scan beats that serve the reset timeout and the latent
 error test. The rules that a frame sees are in the section Frame replication
-and elimination of the Interface document. This page explains how the stage
-carries them out.
+and elimination of the Interface document.
 
 Pipeline
 --------

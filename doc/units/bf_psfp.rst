@@ -6,7 +6,7 @@ stream filter per stream handle, the 1,024 flow meters and the 32 stream
 gates, and decides for every frame with a stream handle whether it passes,
 with which internal priority and color, or why it is dropped. The checks and
 their arithmetic are given in the Interface document, section Stream
-policing. This document covers how the stage is built.
+policing.
 
 Operation
 ---------
