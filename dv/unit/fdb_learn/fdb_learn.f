@@ -1,5 +1,6 @@
 +incdir+dv/unit/common
 -f rtl/pkg/pkg.f
+dv/unit/common/bf_unit_beat_pkg.sv
 -f rtl/if/if.f
 -f rtl/common/common.f
 -f rtl/fdb/fdb.f

@@ -1,6 +1,7 @@
 // VLAN and MAC lookup, learning and aging of bf_fdb against a model
 module tb_fdb_learn;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam string TestName = "fdb_learn";
   localparam int Watchdog = 400_000;
@@ -627,18 +628,6 @@ module tb_fdb_learn;
     return b;
   endfunction
 
-  function automatic beat_t make_cmd(table_e table_id, mgmt_op_e op, int index,
-                                     logic [MgmtDataW-1:0] data);
-    beat_t b;
-    b = '0;
-    b.mgmt_valid = 1'b1;
-    b.mgmt.table_id = table_id;
-    b.mgmt.op = op;
-    b.mgmt.index = MgmtIndexW'(index);
-    b.mgmt.data = data;
-    return b;
-  endfunction
-
   task automatic drain();
     int quiet;
     quiet = 0;
@@ -750,28 +739,28 @@ module tb_fdb_learn;
       d[28:17] = (vid == 10 || vid == 20) ? 12'd5 : 12'(vid);
       d[29] = vid != 30;
       d[31] = 1'b1;
-      inject_queue.push_back(make_cmd(TBL_VLAN, MGMT_WRITE, vid, d));
+      inject_queue.push_back(mgmt_request(TBL_VLAN, MGMT_WRITE, vid, d));
     end
-    inject_queue.push_back(make_cmd(TBL_STATIC, MGMT_WRITE, 5, MgmtDataW'(16'h801E)));
-    inject_queue.push_back(make_cmd(TBL_STATIC, MGMT_WRITE, 6, MgmtDataW'(16'hC003)));
-    inject_queue.push_back(make_cmd(TBL_STATIC, MGMT_WRITE, 7, MgmtDataW'(16'h41FF)));
-    inject_queue.push_back(make_cmd(TBL_MCAST, MGMT_WRITE, 3, MgmtDataW'(9'h1F0)));
-    inject_queue.push_back(make_cmd(TBL_MCAST, MGMT_WRITE, 7, MgmtDataW'(9'h0AA)));
+    inject_queue.push_back(mgmt_request(TBL_STATIC, MGMT_WRITE, 5, MgmtDataW'(16'h801E)));
+    inject_queue.push_back(mgmt_request(TBL_STATIC, MGMT_WRITE, 6, MgmtDataW'(16'hC003)));
+    inject_queue.push_back(mgmt_request(TBL_STATIC, MGMT_WRITE, 7, MgmtDataW'(16'h41FF)));
+    inject_queue.push_back(mgmt_request(TBL_MCAST, MGMT_WRITE, 3, MgmtDataW'(9'h1F0)));
+    inject_queue.push_back(mgmt_request(TBL_MCAST, MGMT_WRITE, 7, MgmtDataW'(9'h0AA)));
     begin
       mac_m e;
       e = '{1, 1, 0, 0, 3, 1, station[0]};
       inject_queue.push_back(
-          make_cmd(TBL_MAC, MGMT_WRITE, bucket_of(1, station[0]) * Ways + 3, mac_data(e)));
+          mgmt_request(TBL_MAC, MGMT_WRITE, bucket_of(1, station[0]) * Ways + 3, mac_data(e)));
       e = '{1, 1, 0, 1, 7, 5, 48'h0100_5E00_0001};
       inject_queue.push_back(
-          make_cmd(TBL_MAC, MGMT_WRITE, bucket_of(5, 48'h0100_5E00_0001) * Ways + 3, mac_data(e)));
+          mgmt_request(TBL_MAC, MGMT_WRITE, bucket_of(5, 48'h0100_5E00_0001) * Ways + 3, mac_data(e)));
     end
-    foreach (vids[i]) inject_queue.push_back(make_cmd(TBL_VLAN, MGMT_READ, vids[i], '0));
-    inject_queue.push_back(make_cmd(TBL_VLAN, MGMT_READ, 77, '0));
-    inject_queue.push_back(make_cmd(TBL_STATIC, MGMT_READ, 6, '0));
-    inject_queue.push_back(make_cmd(TBL_MCAST, MGMT_READ, 7, '0));
-    inject_queue.push_back(make_cmd(TBL_MAC, MGMT_READ, bucket_of(1, station[0]) * Ways + 3, '0));
-    inject_queue.push_back(make_cmd(TBL_MAC, MGMT_READ, Buckets * Ways, '0));
+    foreach (vids[i]) inject_queue.push_back(mgmt_request(TBL_VLAN, MGMT_READ, vids[i], '0));
+    inject_queue.push_back(mgmt_request(TBL_VLAN, MGMT_READ, 77, '0));
+    inject_queue.push_back(mgmt_request(TBL_STATIC, MGMT_READ, 6, '0));
+    inject_queue.push_back(mgmt_request(TBL_MCAST, MGMT_READ, 7, '0));
+    inject_queue.push_back(mgmt_request(TBL_MAC, MGMT_READ, bucket_of(1, station[0]) * Ways + 3, '0));
+    inject_queue.push_back(mgmt_request(TBL_MAC, MGMT_READ, Buckets * Ways, '0));
     drain();
 
     // Random traffic, one frame per context at a time
@@ -786,7 +775,7 @@ module tb_fdb_learn;
       while (inject_queue.size() > 2) @(posedge clk);
       if (n % 500 == 0) begin
         for (int b = 0; b < Buckets * Ways; b += 7) begin
-          inject_queue.push_back(make_cmd(TBL_MAC, MGMT_READ, b, '0));
+          inject_queue.push_back(mgmt_request(TBL_MAC, MGMT_READ, b, '0));
         end
       end
       if (n == Frames / 2) begin
@@ -810,7 +799,7 @@ module tb_fdb_learn;
       d[28:17] = 12'd1;
       d[29] = 1'b1;
       d[31] = 1'b1;
-      inject_queue.push_back(make_cmd(TBL_VLAN, MGMT_WRITE, 1, d));
+      inject_queue.push_back(mgmt_request(TBL_VLAN, MGMT_WRITE, 1, d));
       queued = learn_expected.size();
       for (int i = 0; i < FullQueueFrames; i++) begin
         beat_t f;

@@ -1,7 +1,2 @@
--f rtl/pkg/pkg.f
--f rtl/if/if.f
--f rtl/common/common.f
--f rtl/frer/frer.f
--f rtl/chk/chk_common.f
--f rtl/chk/frer_chk.f
+-f dv/unit/common/frer.f
 dv/unit/frer_recovery/tb_frer_recovery.sv

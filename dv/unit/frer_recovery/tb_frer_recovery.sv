@@ -1,6 +1,7 @@
 // Sequence recovery of bf_frer against a model of both algorithms
 module tb_frer_recovery;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam int Streams = 1024;
   localparam longint Latency = 4;
@@ -10,34 +11,10 @@ module tb_frer_recovery;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
-  logic init_busy;
-  logic irq;
 
   always #5 clk = ~clk;
 
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_mgmt_if mgmt_req ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-
-  bf_frer #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .mgmt_req (mgmt_req),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .init_busy(init_busy),
-      .irq      (irq)
-  );
+  `include "bf_frer_tb.svh"
 
   // Model state, as the Interface document gives it
   typedef struct {
@@ -573,11 +550,7 @@ module tb_frer_recovery;
   task automatic write_rec(int h, bit match, bit take_no_seq = 0, bit strip = 0,
                            bit latent = 0);
     beat_t beat;
-    beat = '0;
-    beat.mgmt_valid = 1'b1;
-    beat.mgmt.table_id = TBL_FRER_REC;
-    beat.mgmt.op = MGMT_WRITE;
-    beat.mgmt.index = MgmtIndexW'(h);
+    beat = mgmt_request(TBL_FRER_REC, MGMT_WRITE, h, '0);
     beat.mgmt.data[0] = 1'b1;
     beat.mgmt.data[1] = match;
     beat.mgmt.data[2] = take_no_seq;
@@ -588,14 +561,7 @@ module tb_frer_recovery;
   endtask
 
   task automatic table_beat(table_e table_id, mgmt_op_e op, int h, logic [MgmtDataW-1:0] data);
-    beat_t beat;
-    beat = '0;
-    beat.mgmt_valid = 1'b1;
-    beat.mgmt.table_id = table_id;
-    beat.mgmt.op = op;
-    beat.mgmt.index = MgmtIndexW'(h);
-    beat.mgmt.data = data;
-    push(beat, 2);
+    push(mgmt_request(table_id, op, h, data), 2);
   endtask
 
   // Copies of numbers first to last over several paths, each path with its
@@ -654,22 +620,7 @@ module tb_frer_recovery;
   endtask
 
   initial begin
-    beat_in.valid          = 1'b0;
-    beat_in.beat           = '0;
-    mgmt_req.ready         = 1'b0;
-    regs.req               = 1'b0;
-    regs.we                = 1'b0;
-    regs.addr              = '0;
-    regs.wdata             = '0;
-    regs.wstrb             = '0;
-    time_base.phc_ns       = '0;
-    time_base.phc_frac     = '0;
-    time_base.phc_ahead_ns = '0;
-    time_base.tick         = '0;
-    time_base.tick_gray    = '0;
-    time_base.step         = 1'b0;
-    cfg.global_cfg         = '0;
-    for (int p = 0; p < NumPorts; p++) cfg.port_cfg[p] = '0;
+    idle_inputs();
     for (int h = 0; h < Streams; h++) begin
       model[h] = '{default: 0};
       gen_enable[h] = 0;

@@ -1,6 +1,7 @@
 // Sequence generation of bf_frer against a model of the generation table
 module tb_frer_seqgen;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam string TestName = "frer_seqgen";
   localparam int Streams = 64;
@@ -13,40 +14,15 @@ module tb_frer_seqgen;
   `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
   logic rst = 1'b1;
-  logic init_busy;
-  logic irq;
 
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_mgmt_if mgmt_req ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-
-  bf_frer #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .mgmt_req (mgmt_req),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .init_busy(init_busy),
-      .irq      (irq)
-  );
+  `include "bf_frer_tb.svh"
 
   // Model of the generation table
   logic model_enable[Streams];
   seq_t model_next[Streams];
 
-  // Expected output beats in order, with the cycle they must appear
-  beat_t expected_beat[$];
-  longint expected_cycle[$];
+  `include "bf_beat_tb.svh"
+
   longint cycle = 0;
   int checked = 0;
   int numbered = 0;
@@ -57,12 +33,8 @@ module tb_frer_seqgen;
   // Output checker
   always @(negedge clk) begin
     if (!rst && beat_out.valid) begin
-      beat_t  want;
-      longint when;
-      if (expected_beat.size() == 0) fail("unexpected output beat");
-      want = expected_beat.pop_front();
-      when = expected_cycle.pop_front();
-      if (cycle != when) fail($sformatf("beat out at cycle %0d, expected %0d", cycle, when));
+      beat_t want;
+      take_expected(cycle, want);
       if (beat_out.beat !== want) begin
         fail($sformatf(
              "beat mismatch: seq %h op %0d mgmt done %b error %b data %h, expected seq %h op %0d done %b error %b data %h",
@@ -89,8 +61,7 @@ module tb_frer_seqgen;
     @(negedge clk);
     beat_in.valid = 1'b1;
     beat_in.beat  = beat;
-    expected_beat.push_back(want);
-    expected_cycle.push_back(cycle + Latency);
+    expect_beat(want, cycle + Latency);
     @(negedge clk);
     beat_in.valid = 1'b0;
     beat_in.beat  = '0;
@@ -131,15 +102,10 @@ module tb_frer_seqgen;
   function automatic beat_t mgmt_beat(table_e table_id, mgmt_op_e op, int index, logic enable,
                                       seq_t next);
     beat_t beat;
-    beat                  = '0;
-    beat.mgmt_valid       = 1'b1;
-    beat.mgmt.table_id    = table_id;
-    beat.mgmt.op          = op;
-    beat.mgmt.index       = MgmtIndexW'(index);
-    beat.mgmt.data        = '0;
-    beat.mgmt.data[0]     = enable;
+    beat = mgmt_request(table_id, op, index, '0);
+    beat.mgmt.data[0] = enable;
     beat.mgmt.data[31:16] = next;
-    beat.frame.sid        = stream_t'($urandom);
+    beat.frame.sid = stream_t'($urandom);
     return beat;
   endfunction
 
@@ -190,22 +156,7 @@ module tb_frer_seqgen;
   endtask
 
   initial begin
-    beat_in.valid          = 1'b0;
-    beat_in.beat           = '0;
-    regs.req               = 1'b0;
-    regs.we                = 1'b0;
-    regs.addr              = '0;
-    regs.wdata             = '0;
-    regs.wstrb             = '0;
-    mgmt_req.ready         = 1'b0;
-    time_base.phc_ns       = '0;
-    time_base.phc_frac     = '0;
-    time_base.phc_ahead_ns = '0;
-    time_base.tick         = '0;
-    time_base.tick_gray    = '0;
-    time_base.step         = 1'b0;
-    cfg.global_cfg         = '0;
-    for (int p = 0; p < NumPorts; p++) cfg.port_cfg[p] = '0;
+    idle_inputs();
     for (int s = 0; s < Streams; s++) begin
       model_enable[s] = 1'b0;
       model_next[s]   = '0;

@@ -7,8 +7,10 @@ module tb_mac_preempt;
 
   localparam string TestName = "mac_preempt";
   localparam int WatchdogCycles = 2000000;
+  localparam bit PreemptEnable = 1'b1;
+  localparam bit VerifyEnable = 1'b1;
   // Verify time in units of 64 transmit cycles, about 3.3 us
-  localparam int VerifyUnits = 8;
+  localparam int VerifyTime = 8;
 
   `include "bf_unit_tb.svh"
 
@@ -17,93 +19,7 @@ module tb_mac_preempt;
   `BF_UNIT_CLOCK(rx_clk, 6.39936)
   `BF_UNIT_CLOCK(tx_clk, 6.40064)
 
-  logic rst = 1'b1;
-  logic rx_rst = 1'b1;
-  logic tx_rst = 1'b1;
-  logic [63:0] rxd = {8{8'h07}};
-  logic [7:0] rxc = 8'hFF;
-  tick_t tick = '0;
-  tick_t tick_gray;
-  always @(posedge clk) tick <= tick + 1'b1;
-  assign tick_gray = tick ^ (tick >> 1);
-
-  logic preempt_enable = 1'b1;
-  logic verify_enable = 1'b1;
-  logic [1:0] add_frag_size = 2'd0;
-  logic hold = 1'b0;
-  logic preempt_active;
-  logic [1:0] verify_status;
-
-  logic [1:0] rx_valid;
-  logic [1:0] rx_sop;
-  logic [1:0] rx_eop;
-  logic [1:0][63:0] rx_data;
-  logic [1:0][3:0] rx_nbytes;
-  rx_status_t [1:0] rx_status;
-  cap_t [1:0] rx_cap;
-  logic [1:0] rx_active;
-  logic [1:0] tx_valid;
-  logic [1:0] tx_ready;
-  logic [1:0] tx_sop;
-  logic [1:0] tx_eop;
-  logic [1:0][63:0] tx_data;
-  logic [1:0][3:0] tx_nbytes;
-  logic [1:0] tx_active;
-  logic [63:0] txd;
-  logic [7:0] txc;
-  logic cap_valid;
-  logic [15:0] cap_tag;
-  cap_t cap_value;
-  logic link_seen;
-  logic [MacCntCodes-1:0][CntAddW-1:0] cnt_add;
-
-  bf_mac_port dut (
-      .clk           (clk),
-      .rst           (rst),
-      .rx_clk        (rx_clk),
-      .rx_rst        (rx_rst),
-      .rxd           (rxd),
-      .rxc           (rxc),
-      .tx_clk        (tx_clk),
-      .tx_rst        (tx_rst),
-      .txd           (txd),
-      .txc           (txc),
-      .tick_gray     (tick_gray),
-      .max_frame_len (12'd1522),
-      .rx_enable     (1'b1),
-      .preempt_enable(preempt_enable),
-      .verify_enable (verify_enable),
-      .add_frag_size (add_frag_size),
-      .verify_time   (20'(VerifyUnits)),
-      .hold          (hold),
-      .preempt_active(preempt_active),
-      .verify_status (verify_status),
-      .rx_valid      (rx_valid),
-      .rx_sop        (rx_sop),
-      .rx_eop        (rx_eop),
-      .rx_data       (rx_data),
-      .rx_nbytes     (rx_nbytes),
-      .rx_status     (rx_status),
-      .rx_cap        (rx_cap),
-      .rx_active     (rx_active),
-      .tx_valid      (tx_valid),
-      .tx_ready      (tx_ready),
-      .tx_sop        (tx_sop),
-      .tx_eop        (tx_eop),
-      .tx_data       (tx_data),
-      .tx_nbytes     (tx_nbytes),
-      .tx_stomp      (2'b00),
-      .tx_ct         (2'b00),
-      .tx_ts_request (2'b00),
-      .tx_ts_tag     ('0),
-      .tx_active     (tx_active),
-      .cap_valid     (cap_valid),
-      .cap_ready     (1'b1),
-      .cap_tag       (cap_tag),
-      .cap_value     (cap_value),
-      .link_seen     (link_seen),
-      .cnt_add       (cnt_add)
-  );
+  `include "bf_mac_port_tb.svh"
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -157,6 +73,7 @@ module tb_mac_preempt;
   assign tx_eop    = src_eop;
   assign tx_data   = src_data;
   assign tx_nbytes = src_nbytes;
+  assign {tx_stomp, tx_ct, tx_ts_request, tx_ts_tag} = '0;
 
   typedef byte unsigned frame_t[$];
   frame_t to_send[2][$];
@@ -874,7 +791,7 @@ module tb_mac_preempt;
     verifies_before = verifies_seen;
     answer_verifies = 0;
     link_fault();
-    repeat (2 * 4 * VerifyUnits * 64 * 2) @(posedge clk);
+    repeat (2 * 4 * VerifyTime * 64 * 2) @(posedge clk);
     if (verifies_seen != verifies_before + 3) begin
       fail($sformatf("%0d verifies without an answer", verifies_seen - verifies_before));
     end

@@ -8,6 +8,9 @@ module tb_mac_rx;
   localparam int MaxLen = 1522;
   localparam string TestName = "mac_rx";
   localparam int WatchdogCycles = 400000;
+  localparam bit PreemptEnable = 1'b0;
+  localparam bit VerifyEnable = 1'b0;
+  localparam int VerifyTime = 1;
 
   `include "bf_unit_tb.svh"
 
@@ -17,82 +20,11 @@ module tb_mac_rx;
   `BF_UNIT_CLOCK(tx_clk, 6.4)
   `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
-  logic rst = 1'b1;
-  logic rx_rst = 1'b1;
-  logic tx_rst = 1'b1;
-  logic [LenW:0] max_len = (LenW + 1)'(MaxLen);
-  logic [63:0] rxd = {8{8'h07}};
-  logic [7:0] rxc = 8'hFF;
-  tick_t tick = '0;
-  tick_t tick_gray;
-  always @(posedge clk) tick <= tick + 1'b1;
-  assign tick_gray = tick ^ (tick >> 1);
+  `include "bf_mac_port_tb.svh"
 
-  logic [1:0] rx_valid;
-  logic [1:0] rx_sop;
-  logic [1:0] rx_eop;
-  logic [1:0][63:0] rx_data;
-  logic [1:0][3:0] rx_nbytes;
-  rx_status_t [1:0] rx_status;
-  cap_t [1:0] rx_cap;
-  logic [1:0] rx_active;
-  logic [1:0] tx_ready;
-  logic [1:0] tx_active;
-  logic [63:0] txd;
-  logic [7:0] txc;
-  logic cap_valid;
-  logic [15:0] cap_tag;
-  cap_t cap_value;
-  logic link_seen;
-  logic [MacCntCodes-1:0][CntAddW-1:0] cnt_add;
-
-  bf_mac_port dut (
-      .clk           (clk),
-      .rst           (rst),
-      .rx_clk        (rx_clk),
-      .rx_rst        (rx_rst),
-      .rxd           (rxd),
-      .rxc           (rxc),
-      .tx_clk        (tx_clk),
-      .tx_rst        (tx_rst),
-      .txd           (txd),
-      .txc           (txc),
-      .tick_gray     (tick_gray),
-      .max_frame_len (max_len),
-      .rx_enable     (1'b1),
-      .preempt_enable(1'b0),
-      .verify_enable (1'b0),
-      .add_frag_size (2'd0),
-      .verify_time   (20'd1),
-      .hold          (1'b0),
-      .preempt_active(),
-      .verify_status (),
-      .rx_valid      (rx_valid),
-      .rx_sop        (rx_sop),
-      .rx_eop        (rx_eop),
-      .rx_data       (rx_data),
-      .rx_nbytes     (rx_nbytes),
-      .rx_status     (rx_status),
-      .rx_cap        (rx_cap),
-      .rx_active     (rx_active),
-      .tx_valid      ('0),
-      .tx_ready      (tx_ready),
-      .tx_sop        ('0),
-      .tx_eop        ('0),
-      .tx_data       ('0),
-      .tx_nbytes     ('0),
-      .tx_stomp      ('0),
-      .tx_ct         ('0),
-      .tx_ts_request ('0),
-      .tx_ts_tag     ('0),
-      .tx_active     (tx_active),
-      .cap_valid     (cap_valid),
-      .cap_ready     (1'b1),
-      .cap_tag       (cap_tag),
-      .cap_value     (cap_value),
-      .link_seen     (link_seen),
-      .cnt_add       (cnt_add)
-  );
+  // The transmit side stays idle
+  assign {tx_valid, tx_sop, tx_eop, tx_data, tx_nbytes} = '0;
+  assign {tx_stomp, tx_ct, tx_ts_request, tx_ts_tag} = '0;
 
   typedef enum {
     KindGood,

@@ -7,6 +7,9 @@ module tb_mac_tx;
 
   localparam string TestName = "mac_tx";
   localparam int WatchdogCycles = 400000;
+  localparam bit PreemptEnable = 1'b0;
+  localparam bit VerifyEnable = 1'b0;
+  localparam int VerifyTime = 1;
 
   `include "bf_unit_tb.svh"
 
@@ -16,88 +19,7 @@ module tb_mac_tx;
   `BF_UNIT_CLOCK(tx_clk, 6.39936)
   `BF_UNIT_WATCHDOG(clk, WatchdogCycles)
 
-  logic  rst = 1'b1;
-  logic  rx_rst = 1'b1;
-  logic  tx_rst = 1'b1;
-  tick_t tick = '0;
-  tick_t tick_gray;
-  always @(posedge clk) tick <= tick + 1'b1;
-  assign tick_gray = tick ^ (tick >> 1);
-
-  logic [1:0] rx_valid;
-  logic [1:0] rx_sop;
-  logic [1:0] rx_eop;
-  logic [1:0][63:0] rx_data;
-  logic [1:0][3:0] rx_nbytes;
-  rx_status_t [1:0] rx_status;
-  cap_t [1:0] rx_cap;
-  logic [1:0] rx_active;
-  logic [1:0] tx_valid;
-  logic [1:0] tx_ready;
-  logic [1:0] tx_sop;
-  logic [1:0] tx_eop;
-  logic [1:0][63:0] tx_data;
-  logic [1:0][3:0] tx_nbytes;
-  logic [1:0] tx_stomp;
-  logic [1:0] tx_ct;
-  logic [1:0] tx_ts_request;
-  logic [1:0][15:0] tx_ts_tag;
-  logic [1:0] tx_active;
-  logic [63:0] txd;
-  logic [7:0] txc;
-  logic cap_valid;
-  logic [15:0] cap_tag;
-  cap_t cap_value;
-  logic link_seen;
-  logic [MacCntCodes-1:0][CntAddW-1:0] cnt_add;
-
-  bf_mac_port dut (
-      .clk           (clk),
-      .rst           (rst),
-      .rx_clk        (rx_clk),
-      .rx_rst        (rx_rst),
-      .rxd           ({8{8'h07}}),
-      .rxc           (8'hFF),
-      .tx_clk        (tx_clk),
-      .tx_rst        (tx_rst),
-      .txd           (txd),
-      .txc           (txc),
-      .tick_gray     (tick_gray),
-      .max_frame_len (12'd1522),
-      .rx_enable     (1'b1),
-      .preempt_enable(1'b0),
-      .verify_enable (1'b0),
-      .add_frag_size (2'd0),
-      .verify_time   (20'd1),
-      .hold          (1'b0),
-      .preempt_active(),
-      .verify_status (),
-      .rx_valid      (rx_valid),
-      .rx_sop        (rx_sop),
-      .rx_eop        (rx_eop),
-      .rx_data       (rx_data),
-      .rx_nbytes     (rx_nbytes),
-      .rx_status     (rx_status),
-      .rx_cap        (rx_cap),
-      .rx_active     (rx_active),
-      .tx_valid      (tx_valid),
-      .tx_ready      (tx_ready),
-      .tx_sop        (tx_sop),
-      .tx_eop        (tx_eop),
-      .tx_data       (tx_data),
-      .tx_nbytes     (tx_nbytes),
-      .tx_stomp      (tx_stomp),
-      .tx_ct         (tx_ct),
-      .tx_ts_request (tx_ts_request),
-      .tx_ts_tag     (tx_ts_tag),
-      .tx_active     (tx_active),
-      .cap_valid     (cap_valid),
-      .cap_ready     (1'b1),
-      .cap_tag       (cap_tag),
-      .cap_value     (cap_value),
-      .link_seen     (link_seen),
-      .cnt_add       (cnt_add)
-  );
+  `include "bf_mac_port_tb.svh"
 
   typedef enum {
     KindGood,

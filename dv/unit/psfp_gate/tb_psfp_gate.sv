@@ -1,6 +1,7 @@
 // Stream gates of bf_psfp against a model of the gate rules
 module tb_psfp_gate;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam int Streams = 64;
   localparam int Filters = 12;
@@ -19,36 +20,10 @@ module tb_psfp_gate;
 
   logic clk = 1'b0;
   logic rst;
-  logic init_busy;
-  logic irq_gate;
-
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_event_if sdu_viol ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-  bf_cnt_if cnt_color ();
-
-  bf_psfp #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .sdu_viol (sdu_viol),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .cnt_color(cnt_color),
-      .irq_gate (irq_gate),
-      .init_busy(init_busy)
-  );
 
   always #1.6 clk = ~clk;
+
+  `include "bf_psfp_tb.svh"
 
   // Gate model
   typedef struct {
@@ -97,8 +72,8 @@ module tb_psfp_gate;
   int stat_long_pass = 0;
   int stat_short_oldest = 0;
 
-  beat_t expected_beat[$];
-  longint expected_cycle[$];
+  `include "bf_beat_tb.svh"
+
   int expected_count_code[$];
   int expected_count_index[$];
 
@@ -232,12 +207,8 @@ module tb_psfp_gate;
   // Output checkers
   always @(negedge clk) begin
     if (!rst && beat_out.valid) begin
-      beat_t  want;
-      longint when;
-      if (expected_beat.size() == 0) fail("unexpected output beat");
-      want = expected_beat.pop_front();
-      when = expected_cycle.pop_front();
-      if (cycle != when) fail($sformatf("beat out at cycle %0d, expected %0d", cycle, when));
+      beat_t want;
+      take_expected(cycle, want);
       if (beat_out.beat !== want) begin
         fail($sformatf(
              "beat mismatch at cycle %0d: sid %0d drop %0d/%0d ipv %b%0d/%b%0d done %b/%b error %b/%b data %h/%h",
@@ -282,8 +253,7 @@ module tb_psfp_gate;
     beat_in.valid = valid;
     beat_in.beat  = valid ? beat : '0;
     if (valid) begin
-      expected_beat.push_back(want);
-      expected_cycle.push_back(cycle + Latency);
+      expect_beat(want, cycle + Latency);
     end
   endtask
 
@@ -319,18 +289,6 @@ module tb_psfp_gate;
     return 16'(32'h1000 + 32'h40 * g + offset);
   endfunction
 
-  function automatic beat_t mgmt(table_e table_id, mgmt_op_e op, int index,
-                                 logic [MgmtDataW-1:0] data);
-    beat_t beat;
-    beat               = '0;
-    beat.mgmt_valid    = 1'b1;
-    beat.mgmt.table_id = table_id;
-    beat.mgmt.op       = op;
-    beat.mgmt.index    = MgmtIndexW'(index);
-    beat.mgmt.data     = data;
-    return beat;
-  endfunction
-
   function automatic logic [MgmtDataW-1:0] pack_entry(entry_m e);
     logic [MgmtDataW-1:0] data;
     data        = '0;
@@ -351,7 +309,7 @@ module tb_psfp_gate;
   task automatic write_list(int g, int list, int k, entry_m e, bit refused);
     beat_t beat;
     beat_t want;
-    beat = mgmt(TBL_SGATE_LIST, MGMT_WRITE, 32 * g + 16 * list + k, pack_entry(e));
+    beat = mgmt_request(TBL_SGATE_LIST, MGMT_WRITE, 32 * g + 16 * list + k, pack_entry(e));
     want = beat;
     if (refused) want.mgmt.error = 1'b1;
     else want.mgmt.done = 1'b1;
@@ -362,7 +320,7 @@ module tb_psfp_gate;
     beat_t beat;
     beat_t want;
     beat =
-        mgmt(TBL_SGATE_LIST, MGMT_READ, 32 * g + 16 * list + k, MgmtDataW'({$urandom, $urandom}));
+        mgmt_request(TBL_SGATE_LIST, MGMT_READ, 32 * g + 16 * list + k, MgmtDataW'({$urandom, $urandom}));
     want = beat;
     want.mgmt.done = 1'b1;
     want.mgmt.data = pack_entry(e);
@@ -378,7 +336,7 @@ module tb_psfp_gate;
     data[26:16] = 11'(max_sdu);
     data[68:64] = 5'(g);
     data[79] = gate_enable;
-    beat = mgmt(TBL_FILTER, MGMT_WRITE, s, data);
+    beat = mgmt_request(TBL_FILTER, MGMT_WRITE, s, data);
     want = beat;
     want.mgmt.done = 1'b1;
     send_mgmt(beat, want);
@@ -472,15 +430,7 @@ module tb_psfp_gate;
     stat_before = 0;
     stat_restart_pass = 0;
     stat_restart_octets = 0;
-    beat_in.valid = 1'b0;
-    beat_in.beat = '0;
-    sdu_viol.valid = 1'b0;
-    sdu_viol.index = '0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
+    idle_inputs();
     for (int g = 0; g < AllGates; g++) begin
       gates[g].enable = 1'b0;
       gates[g].armed = 1'b0;
@@ -548,7 +498,7 @@ module tb_psfp_gate;
     begin
       beat_t beat;
       beat_t want;
-      beat = mgmt(TBL_SGATE_LIST, MGMT_READ, 1024, '0);
+      beat = mgmt_request(TBL_SGATE_LIST, MGMT_READ, 1024, '0);
       want = beat;
       want.mgmt.error = 1'b1;
       send_mgmt(beat, want);

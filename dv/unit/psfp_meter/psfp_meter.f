@@ -1,11 +1,2 @@
--f rtl/pkg/pkg.f
--f rtl/if/if.f
--f rtl/common/common.f
-rtl/sched/bf_gate_sequencer.sv
-rtl/sched/bf_gate_planner.sv
-rtl/sched/bf_gate_executor.sv
-rtl/sched/bf_gate_engine.sv
--f rtl/psfp/psfp.f
--f rtl/chk/chk_common.f
--f rtl/chk/psfp_chk.f
+-f dv/unit/common/psfp.f
 dv/unit/psfp_meter/tb_psfp_meter.sv

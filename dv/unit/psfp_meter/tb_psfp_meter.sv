@@ -1,6 +1,7 @@
 // Flow meters of bf_psfp against a model of the metering rules
 module tb_psfp_meter;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam int Streams = 64;
   localparam int Filters = 16;
@@ -11,36 +12,10 @@ module tb_psfp_meter;
 
   logic clk = 1'b0;
   logic rst;
-  logic init_busy;
-  logic irq_gate;
-
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_event_if sdu_viol ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-  bf_cnt_if cnt_color ();
-
-  bf_psfp #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .sdu_viol (sdu_viol),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .cnt_color(cnt_color),
-      .irq_gate (irq_gate),
-      .init_busy(init_busy)
-  );
 
   always #1.6 clk = ~clk;
+
+  `include "bf_psfp_tb.svh"
 
   // Meter model, token amounts in 2^-14 bytes, ticks as true 64-bit counts
   typedef struct {
@@ -87,8 +62,8 @@ module tb_psfp_meter;
   int unknown_length;
   int filtered;
 
-  beat_t expected_beat[$];
-  longint expected_cycle[$];
+  `include "bf_beat_tb.svh"
+
   int expected_count_code[$];
   int expected_count_index[$];
   int expected_yellow_index[$];
@@ -274,12 +249,8 @@ module tb_psfp_meter;
   // Output checkers
   always @(negedge clk) begin
     if (!rst && beat_out.valid) begin
-      beat_t  want;
-      longint when;
-      if (expected_beat.size() == 0) fail("unexpected output beat");
-      want = expected_beat.pop_front();
-      when = expected_cycle.pop_front();
-      if (cycle != when) fail($sformatf("beat out at cycle %0d, expected %0d", cycle, when));
+      beat_t want;
+      take_expected(cycle, want);
       if (beat_out.beat !== want) begin
         fail($sformatf(
              "beat mismatch at cycle %0d: sid %0d drop %0d/%0d yellow %b/%b mgmt %b data %h/%h",
@@ -342,8 +313,7 @@ module tb_psfp_meter;
     beat_in.valid = valid;
     beat_in.beat  = valid ? beat : '0;
     if (valid) begin
-      expected_beat.push_back(model_beat(beat));
-      expected_cycle.push_back(cycle + Latency);
+      expect_beat(model_beat(beat), cycle + Latency);
     end
   endtask
 
@@ -352,18 +322,6 @@ module tb_psfp_meter;
     drive(1'b1, beat);
     repeat (gap) drive(1'b0, '0);
   endtask
-
-  function automatic beat_t mgmt(table_e table_id, mgmt_op_e op, int index,
-                                 logic [MgmtDataW-1:0] data);
-    beat_t beat;
-    beat               = '0;
-    beat.mgmt_valid    = 1'b1;
-    beat.mgmt.table_id = table_id;
-    beat.mgmt.op       = op;
-    beat.mgmt.index    = MgmtIndexW'(index);
-    beat.mgmt.data     = data;
-    return beat;
-  endfunction
 
   function automatic beat_t frame(int stream, int len, bit len_valid, bit dei, int age);
     beat_t beat;
@@ -407,11 +365,11 @@ module tb_psfp_meter;
   endfunction
 
   task automatic write_meter(int index, meter_m m);
-    send(mgmt(TBL_METER, MGMT_WRITE, index, pack_meter(m)), 1);
+    send(mgmt_request(TBL_METER, MGMT_WRITE, index, pack_meter(m)), 1);
   endtask
 
   task automatic write_filter(int index, filter_m f);
-    send(mgmt(TBL_FILTER, MGMT_WRITE, index, pack_filter(f)), 1);
+    send(mgmt_request(TBL_FILTER, MGMT_WRITE, index, pack_filter(f)), 1);
   endtask
 
   task automatic random_frame(int gap);
@@ -435,15 +393,8 @@ module tb_psfp_meter;
     late_frames    = 0;
     unknown_length = 0;
     filtered       = 0;
-    beat_in.valid  = 1'b0;
-    beat_in.beat   = '0;
-    sdu_viol.valid = 1'b0;
-    sdu_viol.index = '0;
-    regs.req       = 1'b0;
-    regs.we        = 1'b0;
-    regs.addr      = '0;
-    regs.wdata     = '0;
-    rst            = 1'b1;
+    idle_inputs();
+    rst = 1'b1;
     repeat (4) @(negedge clk);
     rst = 1'b0;
     while (init_busy) @(negedge clk);
@@ -493,7 +444,7 @@ module tb_psfp_meter;
       end else if (choice < 90) begin
         int m;
         m = $urandom_range(0, Meters - 1);
-        send(mgmt(TBL_METER, MGMT_READ, m, MgmtDataW'($urandom)), 1);
+        send(mgmt_request(TBL_METER, MGMT_READ, m, MgmtDataW'($urandom)), 1);
       end else if (choice < 92) begin
         int m;
         m = $urandom_range(0, Meters - 1);
@@ -521,7 +472,7 @@ module tb_psfp_meter;
       tick_offset = tick_offset + (longint'(1) << 30) + $urandom_range(0, 100000);
       repeat (Streams * 256 + 600) drive(1'b0, '0);
       for (int n = 0; n < 200; n++) random_frame(1);
-      for (int m = 0; m < Meters; m++) send(mgmt(TBL_METER, MGMT_READ, m, '0), 1);
+      for (int m = 0; m < Meters; m++) send(mgmt_request(TBL_METER, MGMT_READ, m, '0), 1);
     end
 
     repeat (20) drive(1'b0, '0);

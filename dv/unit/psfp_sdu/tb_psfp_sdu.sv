@@ -1,6 +1,7 @@
 // Stream filter stage of bf_psfp against a model of the filter table
 module tb_psfp_sdu;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam int Streams = 64;
   localparam longint Latency = 7;
@@ -9,36 +10,10 @@ module tb_psfp_sdu;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
-  logic init_busy;
 
   always #5 clk = ~clk;
 
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_event_if sdu_viol ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-  bf_cnt_if cnt_color ();
-  logic irq_gate;
-
-  bf_psfp #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .sdu_viol (sdu_viol),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .cnt_color(cnt_color),
-      .irq_gate (irq_gate),
-      .init_busy(init_busy)
-  );
+  `include "bf_psfp_tb.svh"
 
   // Filter model, in the management data layout
   typedef struct {
@@ -59,8 +34,8 @@ module tb_psfp_sdu;
   filter_m model[Streams];
   int viol_queue[$];
 
-  beat_t expected_beat[$];
-  longint expected_cycle[$];
+  `include "bf_beat_tb.svh"
+
   int expected_count_code[$];
   int expected_count_index[$];
   longint expected_count_cycle[$];
@@ -193,12 +168,8 @@ module tb_psfp_sdu;
   // Output checkers
   always @(negedge clk) begin
     if (!rst && beat_out.valid) begin
-      beat_t  want;
-      longint when;
-      if (expected_beat.size() == 0) fail("unexpected output beat");
-      want = expected_beat.pop_front();
-      when = expected_cycle.pop_front();
-      if (cycle != when) fail($sformatf("beat out at cycle %0d, expected %0d", cycle, when));
+      beat_t want;
+      take_expected(cycle, want);
       if (beat_out.beat !== want) begin
         fail($sformatf(
              "beat mismatch at cycle %0d: sid %0d drop %0d/%0d prio %0d/%0d sdu_check %b/%b max_sdu %0d/%0d done %b/%b error %b/%b",
@@ -258,8 +229,7 @@ module tb_psfp_sdu;
     sdu_viol.valid = has_viol;
     sdu_viol.index = stream_t'(viol_stream);
     if (has_beat) begin
-      expected_beat.push_back(model_beat(beat));
-      expected_cycle.push_back(cycle + Latency);
+      expect_beat(model_beat(beat), cycle + Latency);
     end else if (viol_queue.size() != 0) begin
       model_viol(viol_queue.pop_front());
     end
@@ -273,14 +243,10 @@ module tb_psfp_sdu;
 
   function automatic beat_t mgmt(table_e table_id, mgmt_op_e op, int index, filter_m f);
     beat_t beat;
-    beat               = '0;
-    beat.mgmt_valid    = 1'b1;
-    beat.mgmt.table_id = table_id;
-    beat.mgmt.op       = op;
-    beat.mgmt.index    = MgmtIndexW'(index);
-    beat.mgmt.data     = (op == MGMT_WRITE) ? pack(f) : MgmtDataW'({$urandom, $urandom});
-    beat.frame.sid     = stream_t'($urandom);
-    beat.frame.len     = len_t'($urandom);
+    beat = mgmt_request(table_id, op, index,
+                        (op == MGMT_WRITE) ? pack(f) : MgmtDataW'({$urandom, $urandom}));
+    beat.frame.sid = stream_t'($urandom);
+    beat.frame.len = len_t'($urandom);
     return beat;
   endfunction
 
@@ -337,15 +303,7 @@ module tb_psfp_sdu;
     stat_blocks            = 0;
     stat_late              = 0;
     last_beat              = 1'b0;
-    beat_in.valid          = 1'b0;
-    beat_in.beat           = '0;
-    sdu_viol.valid         = 1'b0;
-    sdu_viol.index         = '0;
-    regs.req               = 1'b0;
-    regs.we                = 1'b0;
-    regs.addr              = '0;
-    regs.wdata             = '0;
-    regs.wstrb             = '0;
+    idle_inputs();
     time_base.phc_ns       = '0;
     time_base.phc_frac     = '0;
     time_base.phc_ahead_ns = '0;
