@@ -1,5 +1,4 @@
-// Proof harness of the gate list engine: the operational list swaps only at
-// the change time
+// Proof harness of the gate list engine
 module bf_gate_engine_formal
   import bf_pkg::*;
 #(

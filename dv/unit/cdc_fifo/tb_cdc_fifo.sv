@@ -1,5 +1,4 @@
-// bf_cdc_fifo between unrelated clocks, with random backpressure, a sequence
-// scoreboard, and one-cycle resets of each side in mid-traffic
+// bf_cdc_fifo between unrelated clocks, with resets of each side
 module tb_cdc_fifo;
 
   localparam string TestName = "cdc_fifo";

@@ -1,5 +1,4 @@
-// bf_time with its core clock, cycle count and register commands, for the
-// time unit testbenches. Included after bf_unit_tb.svh.
+// bf_time with its clock and register commands, after bf_unit_tb.svh
 
 `BF_UNIT_CLOCK(clk, 3.2ns)
 `BF_UNIT_WATCHDOG(clk, WatchdogCycles)

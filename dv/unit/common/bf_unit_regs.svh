@@ -1,5 +1,4 @@
-// Register access on bf_reg_if for the unit testbenches that hold the
-// request until its acknowledge. Needs clk, regs and RegWindow.
+// Register access on bf_reg_if, after clk, regs and RegWindow
 
 task automatic reg_access(input bit write, input logic [15:0] offset, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic err);

@@ -1,5 +1,4 @@
-// Cycle model of the PHC for the time unit tests, from section Time of the
-// bf_time unit document
+// Cycle model of the PHC, from the bf_time unit document (Time)
 package tb_time_model_pkg;
 
   // Each test uses only some of the offsets and the class is not the

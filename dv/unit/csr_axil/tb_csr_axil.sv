@@ -1,5 +1,4 @@
-// bf_csr through its AXI4-Lite port, with stand-ins for the units, the
-// pipeline and the counter sources
+// bf_csr through its AXI4-Lite port, with stand-ins for the units
 module tb_csr_axil;
   import bf_pkg::*;
 

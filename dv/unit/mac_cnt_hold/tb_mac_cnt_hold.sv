@@ -1,5 +1,4 @@
-// Counter merge of the MAC under load: no count lost, and every hold rise
-// sent as an event soon enough for a read 64 cycles later
+// Counter merge of the MAC under load
 `timescale 1ns / 1ps
 module tb_mac_cnt_hold;
   import bf_pkg::*;

@@ -1,5 +1,4 @@
-// Random test of bf_qm at reduced size against a model of its queues,
-// admission, charges and reference counts
+// Random test of bf_qm at reduced size against its model
 module tb_qm_queues;
   import bf_pkg::*;
 

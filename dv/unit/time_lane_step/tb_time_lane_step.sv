@@ -1,5 +1,4 @@
-// Lane-4 receive captures whose lane offset spans a PHC step, against
-// section Timestamps of the Interface (PHC at the edge plus 3.2 ns)
+// Lane-4 receive captures whose lane offset spans a PHC step
 module tb_time_lane_step;
   // Output arguments of the register tasks and the unit's unused outputs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -63,6 +62,7 @@ module tb_time_lane_step;
       @(posedge clk);
       if (tsmap.rsp_valid !== 1'b1) fail("result missing");
       base  = model.phc_of[step_cycle-1][95:32];
+      // Lane 4 starts 3.2 ns after the edge (Interface, section Timestamps)
       ideal = model.time_at(step_cycle - 1, fraction, base) + 3.2;
       error = real'($signed(tsmap.rsp_ts - base)) - ideal;
       if (error > TargetNs || error < -TargetNs) begin

@@ -158,9 +158,9 @@ module tb_time_map;
     end
 
   // A capture as the MAC makes it: the tick sampled a fixed number of cycles
-  // before the defining edge, which lies a random fraction into its cycle,
-  // a quarter-tick offset, and the lane 4 flag for quarters of 4 and up. Returns the expectation for a
-  // request presented in cycle request_cycle.
+  // before the defining edge, which lies a random fraction into its cycle, a
+  // quarter-tick offset, and the lane 4 flag for quarters of 4 and up.
+  // Returns the expectation for a request presented in cycle request_cycle.
   function automatic expect_t make_capture(input bit transmit, input longint unsigned request_cycle,
                                            input int age, input int quarters, input port_t port,
                                            output cap_t cap);
