@@ -1,5 +1,4 @@
-// Queue order of the proofs: every class of a slice hands out its copies in
-// the order they were queued, each once
+// Queue order property of the slice proofs
 module bf_qm_order_formal_sva
   import bf_pkg::*;
 #(

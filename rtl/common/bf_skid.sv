@@ -1,8 +1,7 @@
-// Skid buffer: a valid and ready handshake with a registered ready.
-// A word passes straight through while the buffer is empty, so it costs no
-// cycle. A word offered while the output stalls is kept in the spare
-// register, and ready falls in the next cycle. The output ready therefore
-// never reaches the input ready in the same cycle.
+// Skid buffer with a registered ready. A word passes straight through while
+// the buffer is empty, and a word offered while the output stalls is kept in
+// the spare register. The output ready therefore never reaches the input
+// ready in the same cycle.
 module bf_skid #(
     parameter int WIDTH = 64
 ) (

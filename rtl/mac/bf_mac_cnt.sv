@@ -1,12 +1,9 @@
-// Counter merge of the MAC. Every (index, code) pair has an accumulator that
-// takes its increments each cycle, and a pointer that visits every pair in
-// turn sends a non-zero accumulator as one bf_cnt_if event. A pair is visited
-// every MacCntIndexes * MacCntCodes cycles, so no accumulator can overflow
-// and no count is lost. A waiting CNT_TX_HOLD count goes out in the first
-// cycle whose scanned pair is zero, or takes the scan's cycle after waiting
-// one, because hold keeps rising while software reads that count.
-// Each accumulator has a flag that is set while it is non-zero, so the hold
-// turn is decided from one-bit flags while both candidate totals are read.
+// Counter merge of the MAC. Every (index, code) pair has an accumulator, and
+// a scan pointer that visits every pair in turn sends a non-zero accumulator
+// as one bf_cnt_if event, so no accumulator can overflow. A waiting
+// CNT_TX_HOLD count goes out in the first cycle whose scanned pair is zero,
+// or after waiting one cycle, because hold keeps rising while software reads
+// that count.
 module bf_mac_cnt
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -51,7 +48,7 @@ module bf_mac_cnt
     end
   end
 
-  // Both candidates are read in parallel with the turn decision
+  // The turn is decided from the non-zero flags while both totals are read
   assign scan_nonzero = nonzero[scan_index][scan_code];
   assign scan_value   = total[scan_index][scan_code];
   assign hold_value   = total[hold_index][CodeW'(CNT_TX_HOLD)];

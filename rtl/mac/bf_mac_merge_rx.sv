@@ -1,11 +1,10 @@
 // Receive part of the merge sublayer, in the XGMII receive clock domain.
-// We watch the lane-0 aligned word stream of the receive MAC. Verify and
-// respond mPackets are checked and reported with a pulse. SMD-S and SMD-C
-// mPackets are reassembled into the preemptable receive FIFO: four bytes
-// are always held back, so the CRC runs over frame bytes only and the held
-// bytes are the mCRC or FCS at the terminate, and a byte packer turns
-// fragments of any length into full words. Reassembly results travel to the
-// core with the FIFO words, so a reset drops them along with the frame.
+// We check verify and respond mPackets in the lane-0 aligned word stream of
+// the receive MAC and reassemble SMD-S and SMD-C mPackets into the
+// preemptable receive FIFO. Four bytes are always held back, so the CRC runs
+// over frame bytes only and the held bytes are the mCRC or FCS at the
+// terminate. Reassembly results travel to the core with the FIFO words, so a
+// reset drops them along with the frame.
 module bf_mac_merge_rx
   import bf_pkg::*;
   import bf_mac_pkg::*;

@@ -1,11 +1,10 @@
 // Look-ahead of the preemptable transmit FIFO, in the XGMII transmit domain.
 // We keep up to eight words of preemptable frames so that the transmit MAC
-// knows, before each word, whether at least 60 bytes of its frame are left.
-// Only then may it end the fragment there. The look-ahead refills no faster
-// than it drains, so a frame that may be cut starts only with a full view
-// (eight words or its eop). We also tell whether enough of the frame is in
-// hand to start or resume a fragment, from the FIFO level and from the count
-// of frame ends written on the core side.
+// knows, before each word, whether at least 60 bytes of its frame are left
+// and it may end the fragment there. A frame that may be cut starts only with
+// a full view (eight words or its eop), because the look-ahead refills no
+// faster than it drains. We also tell whether enough of the frame is in hand
+// to start or resume a fragment.
 module bf_mac_merge_tx
   import bf_mac_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Register window of the MAC: port and host adapter status, verify time and
-// the verify status events behind the MAC interrupt
+// Register window of the MAC
 module bf_mac_regs
   import bf_pkg::*;
   import bf_mac_pkg::*;

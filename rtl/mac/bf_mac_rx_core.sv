@@ -1,9 +1,9 @@
 // Core side of one receive context: drains the clock-crossing FIFO onto
 // bf_rx_if and turns frame results and the reassembly results that ride on
-// the words into counter increments. A frame that is
-// open when the FIFO goes inactive (receive reset) is closed with a
-// truncated eop, and active falls one cycle after that eop. Words read while
-// the FIFO is inactive are dropped, so no sop goes out while active is low.
+// the words into counter increments. A frame that is open when the FIFO goes
+// inactive (receive reset) is closed with a truncated eop, and active falls
+// one cycle after that eop. Words read while the FIFO is inactive are
+// dropped, so no sop goes out while active is low.
 module bf_mac_rx_core
   import bf_pkg::*;
   import bf_mac_pkg::*;

@@ -3,9 +3,8 @@
 // A frame is released at its first word, or for cut-through at its
 // CT_START_WORDS-th word or its eop. While the FIFO is inactive we take and
 // drop the words of any frame in flight, so the egress reader never stalls.
-// The open level tells the transmit side that this side is out of reset and
-// its FIFO handshake is done. With AHEAD_LIMIT set, we hold at most that many
-// words in the FIFO, so that this context leaves read slots to the other one.
+// With AHEAD_LIMIT set, we hold at most that many words in the FIFO, so that
+// this context leaves read slots to the other one.
 module bf_mac_tx_core
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -171,7 +170,8 @@ module bf_mac_tx_core
     end
   end
 
-  // The transmit side reads open through bf_sync, one stage faster than the
+  // Open tells the transmit side that this side is out of reset and its FIFO
+  // handshake is done. It crosses through bf_sync, one stage faster than the
   // release count through bf_gray_sync. Both fall at the first reset edge, so
   // open is seen low no later than the count is seen to jump to zero.
   always_ff @(posedge clk) begin

@@ -1,7 +1,8 @@
-// Shared widths, field layouts and codes of Bielefeld-TSN.
-// Widths are fixed at full size. Depths are parameters of bf_bridge, so a
-// reduced build keeps every field and leaves upper index bits at zero.
+// Shared widths, field layouts and codes
 package bf_pkg;
+
+  // Widths are fixed at full size. Depths are parameters of bf_bridge, so a
+  // reduced build keeps every field and leaves upper index bits at zero.
 
   // Ports, contexts and classes
   localparam int NumPorts = 8;
@@ -81,9 +82,7 @@ package bf_pkg;
     return ctx_t'({port, preemptable});
   endfunction
 
-  // ---------------------------------------------------------------------
   // Receive stream, MAC to core (one per receive context)
-  // ---------------------------------------------------------------------
 
   typedef struct packed {
     logic fcs_bad;
@@ -117,9 +116,7 @@ package bf_pkg;
     logic [15:0] ts_tag;
   } host_meta_t;
 
-  // ---------------------------------------------------------------------
   // Header record and pipeline beat
-  // ---------------------------------------------------------------------
 
   typedef enum logic [1:0] {
     IP_NONE = 2'd0,
@@ -269,9 +266,7 @@ package bf_pkg;
     frame_t frame;
   } beat_t;
 
-  // ---------------------------------------------------------------------
   // Descriptor, buffer stage to queue manager
-  // ---------------------------------------------------------------------
 
   typedef struct packed {
     cell_t head;
@@ -352,9 +347,7 @@ package bf_pkg;
     logic [RefCountW-1:0] value;
   } ref_update_t;
 
-  // ---------------------------------------------------------------------
   // Egress word stream, buffer reader to edit and edit to MAC
-  // ---------------------------------------------------------------------
 
   typedef struct packed {
     logic [2:0] prio;
@@ -393,9 +386,7 @@ package bf_pkg;
     logic [PhcNsW-1:0] ts;
   } txts_t;
 
-  // ---------------------------------------------------------------------
   // Register windows, byte address bits 19:16
-  // ---------------------------------------------------------------------
 
   typedef enum logic [3:0] {
     WIN_CSR   = 4'h0,

@@ -1,11 +1,10 @@
 // Stream gates of the stream policing stage.
 // Each of the 32 gates runs its own gate list engine, whose entries carry the
-// open state, the IPV and the octet budget. Every gate keeps its last twelve
-// changes with the tick of each. When a beat enters the stage we compare its
-// capture tick with every change and register the results, shifted the way
-// the history itself shifts at that edge. In the next cycle each gate picks
-// the newest change at or before the capture, and the gate check selects one
-// gate and compares the octets left.
+// open state, the IPV and the octet budget, and keeps its last twelve changes
+// with the tick of each. When a beat enters the stage we compare its capture
+// tick with every change, shifted the way the history itself shifts at that
+// edge. In the next cycle each gate picks the newest change at or before the
+// capture, and the gate check selects one gate and compares the octets left.
 module bf_psfp_gates
   import bf_pkg::*;
 #(
@@ -193,9 +192,7 @@ module bf_psfp_gates
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  // ---------------------------------------------------------------------
   // Octets left in the entry in force
-  // ---------------------------------------------------------------------
 
   logic [OctetW-1:0] octets_left[GATES];
   logic [GATES-1:0] octets_unlimited;
@@ -225,9 +222,7 @@ module bf_psfp_gates
     end
   end
 
-  // ---------------------------------------------------------------------
   // Change history
-  // ---------------------------------------------------------------------
 
   change_t history[GATES][HistoryDepth];
   logic [GATES-1:0] running_shown;
@@ -315,9 +310,7 @@ module bf_psfp_gates
     end
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 0: capture tick against every change
-  // ---------------------------------------------------------------------
 
   // A change counts when it is at or before the capture, or old. The change
   // that the history takes in at this edge carries the present tick.
@@ -359,9 +352,7 @@ module bf_psfp_gates
     end
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 1: what a frame of this capture tick saw at every gate
-  // ---------------------------------------------------------------------
 
   view_t [GATES-1:0] arrival1;
   logic [GATES-1:0] open1;
@@ -402,9 +393,7 @@ module bf_psfp_gates
     end
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 1: the check
-  // ---------------------------------------------------------------------
 
   logic latched;
   logic octets_short;
@@ -424,9 +413,7 @@ module bf_psfp_gates
   assign take_gate   = check_gate;
   assign take_len    = check_len;
 
-  // ---------------------------------------------------------------------
   // List commands
-  // ---------------------------------------------------------------------
 
   // A read is held at its engine until done, which the engine answers within
   // a few cycles because its planner and sequencer each read only once in
@@ -488,9 +475,7 @@ module bf_psfp_gates
   // the bound checker flags because it should never happen.
   assign list_error = answer_error[ReadWait] || (answer_due[ReadWait] && reading);
 
-  // ---------------------------------------------------------------------
   // Registers, latches and drop counts
-  // ---------------------------------------------------------------------
 
   logic [GateW-1:0] reg_gate;
   logic [5:0] reg_offset;

@@ -242,9 +242,7 @@ module bf_psfp_meter
     index6 <= op5.index;
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 2: newest configuration and last tick, elapsed ticks
-  // ---------------------------------------------------------------------
 
   meter_t meter1;
   tick_t elapsed1;
@@ -309,9 +307,7 @@ module bf_psfp_meter
     write1 = write1 && valid1;
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 3: refill products
-  // ---------------------------------------------------------------------
 
   logic [DtW-1:0] dt2;
   logic [RateW+DtW-HalfW-1:0] committed_high3;
@@ -346,9 +342,7 @@ module bf_psfp_meter
     excess_less3 <= burst_units(meter2.ebs - BurstW'(op2.len));
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 4: refill amounts, limited to what can fill the buckets
-  // ---------------------------------------------------------------------
 
   logic [31:0] committed_sum3;
   logic [31:0] excess_sum3;
@@ -386,9 +380,7 @@ module bf_psfp_meter
     end
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 5, stage X: every bucket sum the decision can need
-  // ---------------------------------------------------------------------
 
   bucket_t committed_base;
   bucket_t excess_base;
@@ -492,9 +484,7 @@ module bf_psfp_meter
     excess_coupled_full5  <= !excess_coupled_over[31];
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 6, stage Y: color and new buckets from signs and selects only
-  // ---------------------------------------------------------------------
 
   logic coupled;
   logic excess_full;
@@ -560,9 +550,7 @@ module bf_psfp_meter
     result_data     = meter_to_data(shown);
   end
 
-  // ---------------------------------------------------------------------
   // Cycle 7: write and history
-  // ---------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
     meter6 <= meter_y;

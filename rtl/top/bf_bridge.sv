@@ -1,5 +1,4 @@
-// Bielefeld-TSN top: eight 10 Gb/s XGMII ports, host stream and registers.
-// The units meet here through their interfaces; nothing else lives at the top.
+// Bielefeld-TSN top level, where the units meet through their interfaces
 module bf_bridge
   import bf_pkg::*;
 #(
