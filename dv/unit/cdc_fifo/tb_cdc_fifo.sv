@@ -90,14 +90,7 @@ module tb_cdc_fifo;
   `BF_UNIT_WATCHDOG(wr_clk, WatchdogCycles)
 
   int rd_cycle;
-
-  initial begin
-    rd_cycle = 0;
-    forever begin
-      @(posedge rd_clk);
-      rd_cycle++;
-    end
-  end
+  `BF_UNIT_CYCLES(rd_clk, rd_cycle)
 
 
   // Pulse and counter crossings on the same clocks

@@ -13,6 +13,16 @@
     forever #((period) / 2) name = ~name; \
   end
 
+// Rising edges of a clock since time zero
+`define BF_UNIT_CYCLES(clock, count) \
+  initial begin \
+    count = 0; \
+    forever begin \
+      @(posedge clock); \
+      count++; \
+    end \
+  end
+
 // Fails the test once the clock has run this many cycles
 `define BF_UNIT_WATCHDOG(clock, cycles) \
   initial begin \

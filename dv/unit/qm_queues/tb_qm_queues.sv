@@ -19,14 +19,7 @@ module tb_qm_queues;
 
   logic rst;
   int cycle;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-    end
-  end
+  `BF_UNIT_CYCLES(clk, cycle)
 
   // Device under test
   bf_desc_if desc_in ();

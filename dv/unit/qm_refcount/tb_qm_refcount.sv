@@ -15,14 +15,7 @@ module tb_qm_refcount;
 
   logic rst;
   int cycle;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-    end
-  end
+  `BF_UNIT_CYCLES(clk, cycle)
 
   // Device under test
   logic set_valid;
