@@ -51,8 +51,8 @@ module tb_cdc_fifo;
 
   // Clocks
   // Edges are placed from an accumulated real time, so the average period
-  // carries the ppm offset although the time step is coarser.
-  // Set at declaration, so they are valid before any initial block runs
+  // carries the ppm offset although the time step is coarser. The periods
+  // are set at declaration, so they are valid before any initial block runs.
   real wr_period = FastPeriod;
   real rd_period = SlowPeriod;
   real wr_phase = 1234.0;

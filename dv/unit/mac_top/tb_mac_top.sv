@@ -1,6 +1,5 @@
 `timescale 1ns / 1fs
-// bf_mac top: one frame each way on every port, capture merge, counter
-// merge and the register window
+// bf_mac with one frame each way on every port
 module tb_mac_top;
   import bf_pkg::*;
   import bf_unit_pkg::*;
