@@ -1,5 +1,4 @@
-// bf_cdc_fifo between unrelated clocks, with random backpressure, a sequence
-// scoreboard, and one-cycle resets of each side in mid-traffic
+// bf_cdc_fifo between unrelated clocks, with resets of each side
 module tb_cdc_fifo;
 
   localparam string TestName = "cdc_fifo";
@@ -52,8 +51,8 @@ module tb_cdc_fifo;
 
   // Clocks
   // Edges are placed from an accumulated real time, so the average period
-  // carries the ppm offset although the time step is coarser.
-  // Set at declaration, so they are valid before any initial block runs
+  // carries the ppm offset although the time step is coarser. The periods
+  // are set at declaration, so they are valid before any initial block runs.
   real wr_period = FastPeriod;
   real rd_period = SlowPeriod;
   real wr_phase = 1234.0;
@@ -91,14 +90,7 @@ module tb_cdc_fifo;
   `BF_UNIT_WATCHDOG(wr_clk, WatchdogCycles)
 
   int rd_cycle;
-
-  initial begin
-    rd_cycle = 0;
-    forever begin
-      @(posedge rd_clk);
-      rd_cycle++;
-    end
-  end
+  `BF_UNIT_CYCLES(rd_clk, rd_cycle)
 
 
   // Pulse and counter crossings on the same clocks

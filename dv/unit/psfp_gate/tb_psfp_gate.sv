@@ -1,6 +1,7 @@
 // Stream gates of bf_psfp against a model of the gate rules
 module tb_psfp_gate;
   import bf_pkg::*;
+  import bf_unit_beat_pkg::*;
 
   localparam int Streams = 64;
   localparam int Filters = 12;
@@ -19,36 +20,10 @@ module tb_psfp_gate;
 
   logic clk = 1'b0;
   logic rst;
-  logic init_busy;
-  logic irq_gate;
-
-  bf_beat_if beat_in ();
-  bf_beat_if beat_out ();
-  bf_event_if sdu_viol ();
-  bf_time_if time_base ();
-  bf_cfg_if cfg ();
-  bf_reg_if regs ();
-  bf_cnt_if cnt ();
-  bf_cnt_if cnt_color ();
-
-  bf_psfp #(
-      .STREAMS(Streams)
-  ) dut (
-      .clk      (clk),
-      .rst      (rst),
-      .beat_in  (beat_in),
-      .beat_out (beat_out),
-      .sdu_viol (sdu_viol),
-      .time_base(time_base),
-      .cfg      (cfg),
-      .regs     (regs),
-      .cnt      (cnt),
-      .cnt_color(cnt_color),
-      .irq_gate (irq_gate),
-      .init_busy(init_busy)
-  );
 
   always #1.6 clk = ~clk;
+
+  `include "bf_psfp_tb.svh"
 
   // Gate model
   typedef struct {
@@ -97,8 +72,8 @@ module tb_psfp_gate;
   int stat_long_pass = 0;
   int stat_short_oldest = 0;
 
-  beat_t expected_beat[$];
-  longint expected_cycle[$];
+  `include "bf_beat_tb.svh"
+
   int expected_count_code[$];
   int expected_count_index[$];
 
@@ -232,12 +207,8 @@ module tb_psfp_gate;
   // Output checkers
   always @(negedge clk) begin
     if (!rst && beat_out.valid) begin
-      beat_t  want;
-      longint when;
-      if (expected_beat.size() == 0) fail("unexpected output beat");
-      want = expected_beat.pop_front();
-      when = expected_cycle.pop_front();
-      if (cycle != when) fail($sformatf("beat out at cycle %0d, expected %0d", cycle, when));
+      beat_t want;
+      take_expected(cycle, want);
       if (beat_out.beat !== want) begin
         fail($sformatf(
              "beat mismatch at cycle %0d: sid %0d drop %0d/%0d ipv %b%0d/%b%0d done %b/%b error %b/%b data %h/%h",
@@ -282,14 +253,28 @@ module tb_psfp_gate;
     beat_in.valid = valid;
     beat_in.beat  = valid ? beat : '0;
     if (valid) begin
-      expected_beat.push_back(want);
-      expected_cycle.push_back(cycle + Latency);
+      expect_beat(want, cycle + Latency);
     end
   endtask
 
   task automatic idle(int cycles);
     repeat (cycles) drive(1'b0, '0, '0);
   endtask
+
+  // Whole good frame of a directed case, captured at the given tick
+  function automatic beat_t whole_frame(int stream, int dest, int len, longint arrival);
+    beat_t beat;
+    beat = '0;
+    beat.frame.sid_valid = 1'b1;
+    beat.frame.sid = stream_t'(stream);
+    beat.frame.dest = dest_t'(dest);
+    beat.frame.len_valid = 1'b1;
+    beat.frame.at_eof = 1'b1;
+    beat.frame.good = 1'b1;
+    beat.frame.len = len_t'(len);
+    beat.frame.cap.tick = 32'(arrival);
+    return beat;
+  endfunction
 
   task automatic reg_access(logic write, logic [15:0] offset, logic [31:0] wdata,
                             output logic [31:0] rdata, output logic error);
@@ -319,18 +304,6 @@ module tb_psfp_gate;
     return 16'(32'h1000 + 32'h40 * g + offset);
   endfunction
 
-  function automatic beat_t mgmt(table_e table_id, mgmt_op_e op, int index,
-                                 logic [MgmtDataW-1:0] data);
-    beat_t beat;
-    beat               = '0;
-    beat.mgmt_valid    = 1'b1;
-    beat.mgmt.table_id = table_id;
-    beat.mgmt.op       = op;
-    beat.mgmt.index    = MgmtIndexW'(index);
-    beat.mgmt.data     = data;
-    return beat;
-  endfunction
-
   function automatic logic [MgmtDataW-1:0] pack_entry(entry_m e);
     logic [MgmtDataW-1:0] data;
     data        = '0;
@@ -351,7 +324,7 @@ module tb_psfp_gate;
   task automatic write_list(int g, int list, int k, entry_m e, bit refused);
     beat_t beat;
     beat_t want;
-    beat = mgmt(TBL_SGATE_LIST, MGMT_WRITE, 32 * g + 16 * list + k, pack_entry(e));
+    beat = mgmt_request(TBL_SGATE_LIST, MGMT_WRITE, 32 * g + 16 * list + k, pack_entry(e));
     want = beat;
     if (refused) want.mgmt.error = 1'b1;
     else want.mgmt.done = 1'b1;
@@ -362,7 +335,7 @@ module tb_psfp_gate;
     beat_t beat;
     beat_t want;
     beat =
-        mgmt(TBL_SGATE_LIST, MGMT_READ, 32 * g + 16 * list + k, MgmtDataW'({$urandom, $urandom}));
+        mgmt_request(TBL_SGATE_LIST, MGMT_READ, 32 * g + 16 * list + k, MgmtDataW'({$urandom, $urandom}));
     want = beat;
     want.mgmt.done = 1'b1;
     want.mgmt.data = pack_entry(e);
@@ -378,7 +351,7 @@ module tb_psfp_gate;
     data[26:16] = 11'(max_sdu);
     data[68:64] = 5'(g);
     data[79] = gate_enable;
-    beat = mgmt(TBL_FILTER, MGMT_WRITE, s, data);
+    beat = mgmt_request(TBL_FILTER, MGMT_WRITE, s, data);
     want = beat;
     want.mgmt.done = 1'b1;
     send_mgmt(beat, want);
@@ -472,15 +445,7 @@ module tb_psfp_gate;
     stat_before = 0;
     stat_restart_pass = 0;
     stat_restart_octets = 0;
-    beat_in.valid = 1'b0;
-    beat_in.beat = '0;
-    sdu_viol.valid = 1'b0;
-    sdu_viol.index = '0;
-    regs.req = 1'b0;
-    regs.we = 1'b0;
-    regs.addr = '0;
-    regs.wdata = '0;
-    regs.wstrb = '0;
+    idle_inputs();
     for (int g = 0; g < AllGates; g++) begin
       gates[g].enable = 1'b0;
       gates[g].armed = 1'b0;
@@ -548,7 +513,7 @@ module tb_psfp_gate;
     begin
       beat_t beat;
       beat_t want;
-      beat = mgmt(TBL_SGATE_LIST, MGMT_READ, 1024, '0);
+      beat = mgmt_request(TBL_SGATE_LIST, MGMT_READ, 1024, '0);
       want = beat;
       want.mgmt.error = 1'b1;
       send_mgmt(beat, want);
@@ -603,15 +568,7 @@ module tb_psfp_gate;
         offset = (phc_of(cycle + 1) - gates[3].base) % gates[3].cycle;
       end while (!(offset >= target + 8 && offset < target + 12));
       arrival = cycle + 1 - 20 + (n % 3);
-      beat = '0;
-      beat.frame.sid_valid = 1'b1;
-      beat.frame.sid = stream_t'(3);
-      beat.frame.dest = dest_t'(1);
-      beat.frame.len_valid = 1'b1;
-      beat.frame.at_eof = 1'b1;
-      beat.frame.good = 1'b1;
-      beat.frame.len = len_t'(100);
-      beat.frame.cap.tick = 32'(arrival);
+      beat = whole_frame(3, 1, 100, arrival);
       drive(1'b1, beat, model_frame(beat, arrival));
       if (n % 2 == 0) stat_before++;
     end
@@ -629,16 +586,8 @@ module tb_psfp_gate;
         longint arrival;
         arrival = first + 2 * n;
         while (cycle + 1 < arrival + short_wait[w]) idle(1);
-        beat = '0;
-        beat.frame.sid_valid = 1'b1;
-        beat.frame.sid = stream_t'(ShortStream);
-        beat.frame.dest = dest_t'(3);
+        beat = whole_frame(ShortStream, 3, 1514, arrival);
         beat.frame.prio = 3'(n);
-        beat.frame.len_valid = 1'b1;
-        beat.frame.at_eof = 1'b1;
-        beat.frame.good = 1'b1;
-        beat.frame.len = len_t'(1514);
-        beat.frame.cap.tick = 32'(arrival);
         want = model_frame(beat, arrival);
         if (want.frame.drop == DROP_GATE) stat_short_drop++;
         else stat_short_pass++;
@@ -669,15 +618,7 @@ module tb_psfp_gate;
           judged = ((gates[ShortGate].base + 200 * (newest - 11)) * 5 + 15) / 16;
           stat_short_oldest++;
         end
-        beat = '0;
-        beat.frame.sid_valid = 1'b1;
-        beat.frame.sid = stream_t'(ShortStream);
-        beat.frame.dest = dest_t'(3);
-        beat.frame.len_valid = 1'b1;
-        beat.frame.at_eof = 1'b1;
-        beat.frame.good = 1'b1;
-        beat.frame.len = len_t'(1514);
-        beat.frame.cap.tick = 32'(arrival);
+        beat = whole_frame(ShortStream, 3, 1514, arrival);
         want = model_frame(beat, judged);
         drive(1'b1, beat, want);
       end
@@ -696,15 +637,7 @@ module tb_psfp_gate;
       beat_t  want;
       longint arrival;
       arrival = cycle + 1 - $urandom_range(20, 600);
-      beat = '0;
-      beat.frame.sid_valid = 1'b1;
-      beat.frame.sid = stream_t'(LongStream);
-      beat.frame.dest = dest_t'(4);
-      beat.frame.len_valid = 1'b1;
-      beat.frame.at_eof = 1'b1;
-      beat.frame.good = 1'b1;
-      beat.frame.len = len_t'(500);
-      beat.frame.cap.tick = 32'(arrival);
+      beat = whole_frame(LongStream, 4, 500, arrival);
       want = model_frame(beat, arrival);
       if (want.frame.drop == DROP_NONE) stat_long_pass++;
       drive(1'b1, beat, want);
@@ -729,15 +662,7 @@ module tb_psfp_gate;
       end while (!(offset >= target && offset < target + 20));
       if (n % 2 == 0) arrival = cycle + 1 - ((offset - 700) * 5) / 16;
       else arrival = cycle + 1 - ((gates[0].cycle - 1000 + offset) * 5) / 16;
-      beat = '0;
-      beat.frame.sid_valid = 1'b1;
-      beat.frame.sid = stream_t'(7);
-      beat.frame.dest = dest_t'(2);
-      beat.frame.len_valid = 1'b1;
-      beat.frame.at_eof = 1'b1;
-      beat.frame.good = 1'b1;
-      beat.frame.len = len_t'(200);
-      beat.frame.cap.tick = 32'(arrival);
+      beat = whole_frame(7, 2, 200, arrival);
       want = model_frame(beat, arrival);
       if (want.frame.drop == DROP_GATE) stat_two_closed++;
       else stat_two_open++;

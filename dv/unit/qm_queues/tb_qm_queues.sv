@@ -1,5 +1,4 @@
-// Random test of bf_qm at reduced size against a model of its queues,
-// admission, charges and reference counts
+// Random test of bf_qm at reduced size against its model
 module tb_qm_queues;
   import bf_pkg::*;
 
@@ -20,14 +19,7 @@ module tb_qm_queues;
 
   logic rst;
   int cycle;
-
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle++;
-    end
-  end
+  `BF_UNIT_CYCLES(clk, cycle)
 
   // Device under test
   bf_desc_if desc_in ();
