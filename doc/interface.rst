@@ -485,6 +485,28 @@ usual checks of the XGMII section (runt, oversize) applied to the whole frame.
 The receive capture of a reassembled frame is that of its SMD-S. Fragment sizes
 are not checked on receive.
 
+A preemptable frame is checked and counted exactly like an express frame with
+the same frame bytes. With fewer than 60 frame bytes it is a runt and counts
+in ``CNT_RX_RUNT``, also when it has no frame byte at all and however many
+mPackets it came in. Its maximum frame length ``M`` is the value of
+``PORT_MAX_FRAME[p]`` taken at its SMD-S. With more than ``M - 4`` frame bytes
+it is oversize and counts in ``CNT_RX_OVERSIZE``, and the port does not wait
+for its last fragment to decide. Once ``8 x floor(M / 8) + 4`` of its frame
+bytes have arrived, the frame is ended as oversize at the byte where an
+express frame of that length is ended, so no more than ``8 x floor(M / 8)``
+bytes of it are taken in. The rest of that frame, its later continuations
+included, is ignored without a count up to the next SMD-S, like the rest of a
+discarded frame. Only continuations that start before that point are counted
+in ``CNT_RX_FRAGMENTS``. Runt and oversize frames are dropped, and because a
+preemptable context is store-and-forward no copy of them leaves the bridge.
+
+For example, with ``M`` at its reset value of 1,522, a frame of 1,600 frame
+bytes sent in fragments of 1,000 and 600 bytes is ended as oversize in its
+second fragment and counts once in ``CNT_RX_OVERSIZE`` and once in
+``CNT_RX_FRAGMENTS``. A frame of 1,520 frame bytes is oversize as well, but
+it is decided only at its FCS. A frame of 10 frame bytes sent in fragments of
+4 and 6 bytes counts once in ``CNT_RX_RUNT``.
+
 Frames received on a preemptable context are always store-and-forward: none of
 their copies leaves a port before the frame has ended good. An express frame
 that arrives between the fragments of a preemptable frame may be cut through
@@ -513,7 +535,9 @@ The merge sublayer counts per port with the codes below (see Counters for the
 addresses). A frame sent or received in fragments is counted once in
 ``CNT_TX_FRAMES`` or ``CNT_RX_FRAMES``, with its frame bytes and FCS in the byte
 counters. Preambles, SMDs, fragment counts and mCRCs are not counted as bytes,
-and verify and respond mPackets are not counted at all.
+and verify and respond mPackets are not counted at all. Every preemptable frame
+that reassembly drops counts once, in ``CNT_RX_ASSEMBLY_ERR`` or in the receive
+counter of its error (Receive, Resets).
 
 .. list-table::
    :header-rows: 1
@@ -536,7 +560,8 @@ and verify and respond mPackets are not counted at all.
      - continuations with no open frame, and mPackets with an unknown SMD
    * - 24
      - ``CNT_RX_ASSEMBLY_OK``
-     - frames received in two or more mPackets whose last ends with a good FCS
+     - frames received in two or more mPackets whose last ends with a good
+       FCS, except oversize frames
    * - 25
      - ``CNT_TX_HOLD``
      - rising edges of ``hold`` at the MAC, counted in the core clock
