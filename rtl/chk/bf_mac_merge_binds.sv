@@ -20,5 +20,7 @@ bind bf_mac_merge_rx bf_mac_merge_rx_chk u_chk (
     .assembly_ok   (assembly_ok),
     .assembly_error(assembly_error),
     .smd_error     (smd_error),
-    .events_waiting(events_waiting)
+    .events_waiting(events_waiting),
+    .runt_event    (runt_event),
+    .write_req     (write_req)
 );

@@ -12,7 +12,9 @@ module bf_mac_merge_rx_chk
     input logic         assembly_ok,
     input logic         assembly_error,
     input logic         smd_error,
-    input merge_event_t events_waiting
+    input merge_event_t events_waiting,
+    input logic         runt_event,
+    input logic         write_req
 );
 
   // The core side reads twice as fast as we write
@@ -29,6 +31,12 @@ module bf_mac_merge_rx_chk
   assert property (@(posedge clk) disable iff (rst) events_waiting == '0)
   else $error("bf_mac_merge_rx: reassembly result waiting for a write");
 
+  // A frame with no byte is reported in the cycle after its end, which
+  // never has a word to write
+  a_runt_written :
+  assert property (@(posedge clk) disable iff (rst) runt_event |-> !write_req)
+  else $error("bf_mac_merge_rx: runt report met a write");
+
   a_one_end :
   assert property (@(posedge clk) disable iff (rst) !(assembly_ok && assembly_error))
   else $error("bf_mac_merge_rx: frame both reassembled and discarded");
@@ -44,5 +52,8 @@ module bf_mac_merge_rx_chk
 
   c_smd_error :
   cover property (@(posedge clk) disable iff (rst) smd_error);
+
+  c_runt_event :
+  cover property (@(posedge clk) disable iff (rst) runt_event);
 
 endmodule

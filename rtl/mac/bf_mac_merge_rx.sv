@@ -181,6 +181,9 @@ module bf_mac_merge_rx
   logic       [      63:0] pending;
   logic       [FrameW-1:0] frame_bytes;
   logic       [    LenW:0] frame_limit;
+  logic       [FrameW-1:0] cut_point;
+  logic                    runt_event;
+  logic                    tail_sop;
   cap_t                    frame_cap;
   logic       [       1:0] tail_count;
   logic       [      63:0] tail_first;
@@ -273,6 +276,14 @@ module bf_mac_merge_rx
       ((smd_start && assembling) || (smd_cont && !cont_ok));
   assign body_bad = !term_ok || error_in || !(fcs_ok || mcrc_ok);
 
+  // An oversize frame is cut where the receive MAC cuts an express frame of
+  // the same length: after the last full word within the limit, once four
+  // more frame bytes are known
+  logic cut;
+
+  assign cut = in_fragment && !start_word && !(word_end && body_bad) &&
+      (frame_bytes + FrameW'(emit) >= cut_point + FrameW'(FcsBytes));
+
   always_comb begin
     write_req = 1'b0;
     write_word = '{
@@ -287,7 +298,7 @@ module bf_mac_merge_rx
     };
     if (tail_count != '0) begin
       write_req = 1'b1;
-      write_word.sop = 1'b0;
+      write_word.sop = tail_sop;
       write_word.eop = tail_count == 2'd1;
       write_word.data = (tail_count == 2'd1) ? tail_last : tail_first;
       write_word.nbytes = (tail_count == 2'd1) ? tail_nbytes : 4'd8;
@@ -297,6 +308,13 @@ module bf_mac_merge_rx
       write_word.eop = 1'b1;
       write_word.status = '{truncated: 1'b1, default: 1'b0};
       write_word.merge.discarded = 1'b1;
+    end else if (cut && writing && pending_valid) begin
+      // Pending is the last word to deliver, or the one before it
+      write_req = 1'b1;
+      if (frame_bytes >= cut_point) begin
+        write_word.eop = 1'b1;
+        write_word.status = '{oversize: 1'b1, default: 1'b0};
+      end
     end else if (in_fragment && writing && pending_valid) begin
       if (body_end && body_bad) begin
         // A broken fragment closes the frame as truncated
@@ -320,7 +338,7 @@ module bf_mac_merge_rx
   always_comb begin
     fifo_valid = write_req && fifo_active;
     fifo_data  = write_word;
-    if (!write_req && events != '0) begin
+    if (!write_req && (events != '0 || runt_event)) begin
       fifo_valid = fifo_active;
       fifo_data = '{
           merge: events,
@@ -328,7 +346,7 @@ module bf_mac_merge_rx
           sop: 1'b0,
           eop: 1'b0,
           nbytes: '0,
-          status: '0,
+          status: '{runt: runt_event, default: 1'b0},
           cap: '0,
           data: '0
       };
@@ -364,6 +382,9 @@ module bf_mac_merge_rx
       frame_bytes    <= '0;
       frame_cap      <= '0;
       frame_limit    <= '0;
+      cut_point      <= '0;
+      runt_event     <= 1'b0;
+      tail_sop       <= 1'b0;
       tail_count     <= '0;
       tail_first     <= '0;
       tail_last      <= '0;
@@ -381,6 +402,10 @@ module bf_mac_merge_rx
 
       if (tail_count != '0) begin
         tail_count <= tail_count - 1'b1;
+        tail_sop   <= 1'b0;
+      end
+      if (!write_req || !fifo_active) begin
+        runt_event <= 1'b0;
       end
 
       // A word lost to a full FIFO ends the writing, and the core side
@@ -414,6 +439,7 @@ module bf_mac_merge_rx
           frame_bytes    <= '0;
           frame_cap      <= start_cap;
           frame_limit    <= max_frame_len;
+          cut_point      <= FrameW'({max_frame_len[LenW:3], 3'b000});
         end else if (smd_cont) begin
           // Each failed frame counts once, so the rest of one is ignored
           if (cont_ok) begin
@@ -451,7 +477,20 @@ module bf_mac_merge_rx
           stage_count <= 3'(packed_count);
         end
 
-        if (word_end) begin
+        // The rest of a cut frame is ignored like that of a discarded one
+        if (cut) begin
+          in_fragment <= 1'b0;
+          assembling  <= 1'b0;
+          discarding  <= 1'b1;
+          writing     <= 1'b0;
+          if (writing && frame_bytes < cut_point) begin
+            tail_count  <= 2'd1;
+            tail_sop    <= 1'b0;
+            tail_last   <= packed_bytes[63:0];
+            tail_nbytes <= 4'd8;
+            tail_status <= '{oversize: 1'b1, default: 1'b0};
+          end
+        end else if (word_end) begin
           in_fragment <= 1'b0;
           if (body_bad) begin
             assembly_error <= 1'b1;
@@ -460,19 +499,24 @@ module bf_mac_merge_rx
           end else if (mcrc_ok) begin
             split <= 1'b1;
           end else begin
-            assembly_ok <= split;
+            assembly_ok <= split && !end_status.oversize;
             assembling  <= 1'b0;
-            // Up to two more words after the pending one
+            // Up to two more words after the pending one. A frame with no
+            // word written yet starts in them, and one with no byte at all
+            // is reported as a runt.
             if (writing) begin
+              tail_sop <= !pending_valid;
               if (packed_count > 4'd8) begin
                 tail_count  <= 2'd2;
                 tail_first  <= packed_bytes[63:0];
                 tail_last   <= {8'd0, packed_bytes[119:64]};
                 tail_nbytes <= packed_count - 4'd8;
               end else if (packed_count != '0) begin
-                tail_count  <= pending_valid ? 2'd1 : 2'd0;
+                tail_count  <= 2'd1;
                 tail_last   <= packed_bytes[63:0];
                 tail_nbytes <= packed_count;
+              end else if (!pending_valid) begin
+                runt_event <= 1'b1;
               end
               tail_status <= end_status;
             end
