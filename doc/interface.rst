@@ -385,8 +385,9 @@ The wait starts when the start character of the verify is sent and ends
 within one unit (409.6 ns) after ``VERIFY_TIME`` units. A respond that comes
 while no verify is waiting is ignored. A failed or succeeded port stays so
 until bit 3 or bit 4 of ``PORT_CTRL[p]`` is cleared (the status becomes 0 and
-preemption inactive) or the transmit side is reset. Setting both bits again,
-or the end of a transmit reset with both bits set, starts a new verification.
+preemption inactive), the transmit side is reset, or the receive side restarts
+verification (Restart from the receive side). Setting both bits again, or the
+end of a transmit reset with both bits set, starts a new verification.
 
 .. list-table:: Verify status (``PORT_STATUS`` bits 5:4)
    :header-rows: 1
@@ -413,6 +414,32 @@ mCRC and the terminate right behind it is answered with a respond, whatever
 the port's configuration. Verifies that arrive while a respond is still
 waiting to be sent are answered by that one respond. A verify or respond with
 any other length, content or mCRC is ignored and not counted.
+
+Restart from the receive side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As in IEEE 802.3br, a failed link starts verification over. With both bits
+set, a receive reset of port p or a link fault seen on its receive side sets
+the verify status to 1 and makes preemption inactive, whatever the status was
+before, and the count of verifies restarts. No verify is sent until the reset
+has ended or the fault has cleared. The first verify then follows within
+160 ns, or after the mPacket on the wire and its gap, and verification goes on
+as above. With verification disabled, neither changes the status or
+preemption active.
+
+A fault ordered set is the sequence character (0x9C, control) on lane 0 or
+lane 4, followed by the data bytes 0x00, 0x00 and 0x01 (local fault) or 0x02
+(remote fault). A link fault begins with the fourth fault ordered set of
+either kind when each of the four comes no more than 64 XGMII words after the
+one before it, and it ends when 64 words in a row carry none. Two sets in one
+word count as two, and other sequence ordered sets are ignored. For example,
+a partner that sends a fault ordered set every 64 words raises a link fault
+with its fourth, while one that sends them every 65 words never does.
+
+The status is 1 within 32 ns of the first ``xgmii_rx_clk[p]`` edge at which the
+receive reset is high, or within 64 ns of the edge at which the port samples
+the word holding the fourth fault ordered set. It then reaches the registers
+within the 8 core cycles given above.
 
 Transmit
 ~~~~~~~~
@@ -581,9 +608,9 @@ A receive reset of port p ends an open preemptable frame as truncated
 (``CNT_RX_TRUNCATED``), whether the reset comes during one of its fragments or
 between them. Continuations of that frame whose start character comes after
 the receive FIFOs have completed their reset handshake (see Clocks and resets)
-are counted in ``CNT_RX_SMD_ERROR``, and those that come earlier are ignored. A receive reset does not restart
-verification, but a respond lost to it lets the verify time out, and
-verification then retries.
+are counted in ``CNT_RX_SMD_ERROR``, and those that come earlier are ignored.
+With verification enabled, a receive reset also starts verification over
+(Restart from the receive side).
 
 A core reset ends a preemptable fragment on the wire like an underrun (error
 character and stomped FCS), and a preemptable frame waiting between fragments
