@@ -18,6 +18,7 @@ module bf_mac_merge_rx
     input  logic     [LenW:0] max_frame_len,
     output logic              verify_seen,
     output logic              respond_seen,
+    output logic              link_up,
     output logic              fifo_valid,
     input  logic              fifo_ready,
     output rx_word_t          fifo_data,
@@ -161,6 +162,60 @@ module bf_mac_merge_rx
           count <= count_next;
         end
       end
+    end
+  end
+
+  // Link fault
+  localparam int FaultSets = 4;
+  localparam int FaultGapWords = 64;
+  localparam int SettleCycles = 4;
+  localparam logic [7:0] XgmiiSequence = 8'h9C;
+  localparam logic [7:0] LocalFault = 8'h01;
+  localparam logic [7:0] RemoteFault = 8'h02;
+
+  logic [                      1:0] fault_in;
+  logic [                      2:0] fault_sets;
+  logic [                      2:0] fault_count;
+  logic [$clog2(FaultGapWords)-1:0] fault_gap;
+  logic                             link_fault;
+  logic [ $clog2(SettleCycles)-1:0] settle;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      fault_in[h] = ctrl[4*h] && (data[32*h+:8] == XgmiiSequence) && (ctrl[4*h+1+:3] == '0) &&
+          (data[32*h+8+:16] == '0) &&
+          ((data[32*h+24+:8] == LocalFault) || (data[32*h+24+:8] == RemoteFault));
+    end
+    fault_sets = fault_count + 3'(fault_in[0]) + 3'(fault_in[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_count <= '0;
+      fault_gap   <= '0;
+      link_fault  <= 1'b0;
+      settle      <= '0;
+      link_up     <= 1'b0;
+    end else begin
+      if (fault_in != '0) begin
+        fault_gap   <= '0;
+        fault_count <= (fault_sets > 3'(FaultSets)) ? 3'(FaultSets) : fault_sets;
+        if (fault_sets >= 3'(FaultSets)) begin
+          link_fault <= 1'b1;
+        end
+      end else if (fault_gap == '1) begin
+        fault_count <= '0;
+        link_fault  <= 1'b0;
+      end else begin
+        fault_gap <= fault_gap + 1'b1;
+      end
+
+      // The receive side counts as up a few cycles after its reset, so that
+      // even a one-cycle reset is long enough to cross to the transmit side
+      if (settle != '1) begin
+        settle <= settle + 1'b1;
+      end
+      link_up <= (settle == '1) && !link_fault;
     end
   end
 

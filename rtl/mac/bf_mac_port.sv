@@ -129,6 +129,7 @@ module bf_mac_port
   logic [7:0] rx_aligned_ctrl;
   logic rx_verify_seen;
   logic rx_respond_seen;
+  logic rx_link_up;
   cap_t rx_start_cap;
   logic pre_wr_valid;
   rx_word_t pre_wr_data;
@@ -160,6 +161,7 @@ module bf_mac_port
       .max_frame_len(rx_max_len),
       .verify_seen  (rx_verify_seen),
       .respond_seen (rx_respond_seen),
+      .link_up      (rx_link_up),
       .fifo_valid   (pre_wr_valid),
       .fifo_ready   (pre_wr_ready),
       .fifo_data    (pre_wr_data),
@@ -488,12 +490,24 @@ module bf_mac_port
       .dst_pulse(tx_respond_seen)
   );
 
+  logic tx_link_up;
+
+  bf_sync #(
+      .WIDTH(1)
+  ) u_link_up_sync (
+      .clk(tx_clk),
+      .rst(tx_rst),
+      .d  (rx_link_up),
+      .q  (tx_link_up)
+  );
+
   bf_mac_verify u_verify (
       .clk           (tx_clk),
       .rst           (tx_rst),
       .preempt_enable(tx_preempt_enable),
       .verify_enable (tx_verify_enable),
       .verify_time   (tx_verify_time),
+      .link_up       (tx_link_up),
       .verify_seen   (tx_verify_seen),
       .respond_seen  (tx_respond_seen),
       .verify_sent   (verify_sent),

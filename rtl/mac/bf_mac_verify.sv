@@ -11,6 +11,7 @@ module bf_mac_verify
     input  logic                   preempt_enable,
     input  logic                   verify_enable,
     input  logic [VerifyTimeW-1:0] verify_time,
+    input  logic                   link_up,
     input  logic                   verify_seen,
     input  logic                   respond_seen,
     input  logic                   verify_sent,
@@ -37,7 +38,7 @@ module bf_mac_verify
   logic          [  PrescaleW-1:0] prescale;
   logic          [VerifyTimeW-1:0] timer;
 
-  assign send_verify = state == VerifySend;
+  assign send_verify = (state == VerifySend) && link_up;
   assign preempt_active = preempt_enable && (!verify_enable || state == VerifyDone);
 
   // Status as in the port status register
@@ -68,6 +69,11 @@ module bf_mac_verify
 
       if (!preempt_enable || !verify_enable) begin
         state    <= VerifyOff;
+        attempts <= '0;
+      end else if (!link_up) begin
+        // A receive reset or link fault starts verification over, and the
+        // first verify waits for the link
+        state    <= VerifySend;
         attempts <= '0;
       end else begin
         case (state)
