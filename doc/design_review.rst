@@ -240,3 +240,28 @@ top level.
        frame ends good on the wire.
      - ``unit-buf_path`` (14 cuts uncounted before the fix),
        ``top-err_no_cell``
+   * - 27
+     - A preemptable frame far above ``max_frame_len`` arrives in fragments.
+       Reassembly marks it oversize only at its FCS, so all of it reaches
+       the core, where an express frame of the same length would have been
+       cut at the limit.
+     - medium
+     - Reassembly ends the frame as oversize at the byte where the receive
+       MAC ends an express frame of that length and ignores its rest.
+     - ``unit-mac_reassembly_limits``
+   * - 28
+     - A preemptable frame of fewer than 16 frame bytes, or of none, is
+       dropped without any count, because its only words lack the sop.
+     - low
+     - The first tail word carries the sop, a frame with no byte is
+       reported as a runt, and both count in ``CNT_RX_RUNT``.
+     - ``unit-mac_reassembly_limits``
+   * - 29
+     - The link partner is replaced, or the receive side is reset while its
+       transmit side runs. Verification is not restarted, so a port stays
+       verified against a partner without a merge sublayer, or stays failed
+       against one that has it.
+     - medium
+     - A receive reset and a link fault (fault ordered sets) restart
+       verification, as IEEE 802.3br does on a link failure.
+     - ``unit-mac_verify_restart``

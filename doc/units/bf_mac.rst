@@ -259,7 +259,7 @@ logic on each side follows the FIFO's active flags.
        when both sides of the FIFO run (the write side's flag crosses through
        ``bf_sync``), so every frame whose start character arrives after that
        is received.
-     - unaffected
+     - verification restarts (Merge sublayer)
    * - transmit reset of port p
      - unaffected
      - The MAC drives idle. ``tx[2p].active`` and
@@ -463,8 +463,9 @@ Verify. ``bf_mac_verify`` runs in the transmit domain. With
 60 zero bytes, mCRC), waits the verify time for a respond and tries up to
 three times. Preemption is active after a respond has arrived, and the
 handshake ends as failed after the third time-out, with preemption off
-until ``preempt_enable`` or ``verify_enable`` is cleared and set again or the
-transmit side is reset. With ``verify_enable`` clear, preemption is active
+until ``preempt_enable`` or ``verify_enable`` is cleared and set again, the
+transmit side is reset, or the receive side restarts it (below). With
+``verify_enable`` clear, preemption is active
 as soon as ``preempt_enable`` is set. Every good verify received is answered
 with a respond, whatever the configuration. The verify time is the register
 ``VERIFY_TIME`` in units of 64 transmit cycles (409.6 ns), reset 24,414
@@ -474,6 +475,28 @@ transmit cycle (verifying to succeeded is 1 to 2), and the synchronizers may
 resolve them one core cycle apart, so the core side takes a new value only
 after it has seen it in two cycles in a row. Each change it takes pulses
 ``verify_changed``, which sets the port's bit in ``PREEMPT_EVENT``.
+
+The receive side restarts verification through ``link_up`` of
+``bf_mac_merge_rx``, which is low during a receive reset, for four receive
+cycles after it and while a link fault is seen. The four cycles make even a
+one-cycle reset long enough to be caught by the transmit clock. ``link_up``
+crosses through ``bf_sync``, and while it is low ``bf_mac_verify`` stays in
+its send state with the attempt count cleared and asks for no verify. We do
+not take the receive FIFO's active flag for this, because a core reset drops
+it too and must leave the verify state alone. The synchronizer resets low, so
+after a transmit reset the first verify waits two more transmit cycles for
+the receive side.
+
+``bf_mac_merge_rx`` looks for fault ordered sets on lanes 0 and 4 of the
+aligned words. The realignment moves words by half a word only, so a set
+stays on one of these lanes and the count of words between sets is that of
+the wire. A word with a set clears a gap counter and adds its sets (one or
+two) to a count that saturates at four. The fourth raises the fault, and 64
+words without a set clear the count and the fault. The status reaches 1 at
+most four transmit cycles after ``link_up`` falls, which is at the reset's
+first edge or four receive cycles after the port samples the word with the
+fourth set, so 25.6 ns and 51.2 ns against the 32 ns and 64 ns of the
+Interface document.
 
 Receive. ``bf_mac_merge_rx`` sees the aligned words of the receive MAC, which
 itself ignores every mPacket other than SMD-E without counting it, as long as
@@ -488,6 +511,33 @@ that register. A byte packer turns fragments of any length into full words,
 and full words are written one word late so that the last one can carry the
 eop. A frame whose last fragment needs more bytes than the packer holds is
 finished in the two cycles after the terminate, which are always free.
+
+These two tail cycles also carry short frames. When no word of the frame has
+been written yet, which can only be so for fewer than 16 frame bytes, the
+first tail word carries the sop. A frame without a single frame byte has no
+word at all, so the cycle after its terminate sends an ``event_only`` word
+with ``runt`` set, and ``bf_mac_rx_core`` counts it as it counts the runt
+events of the receive MAC. The checker asserts that this word never meets a
+write.
+
+The receive MAC ends an oversize express frame at the first full word that
+takes its count past ``max_frame_len``. With the cut point ``C = 8 x
+floor(max_frame_len / 8)`` it therefore passes on ``C`` bytes of a frame that
+has at least ``C + 4`` frame bytes, and the whole frame otherwise.
+``bf_mac_merge_rx`` stores ``C`` at SMD-S and, in every cycle of a fragment,
+compares the frame bytes released by the four-byte hold with ``C + 4``. Bytes
+that leave the hold are known to be frame bytes and not mCRC or FCS. Once
+they reach ``C + 4``, the last word to pass on is either the pending word or
+the word completed in that cycle. In the first case the pending word is
+written as the eop with ``oversize``. In the second the pending word goes out
+as usual and the completed word follows as the eop through the tail path.
+The frame is then closed like a discarded one, so the rest of its fragment
+and its later continuations are ignored, and ``bf_mac_rx_core`` counts the
+eop in ``CNT_RX_OVERSIZE``. A fragment that ends bad in the cycle that
+reaches ``C + 4`` counts as an assembly error instead, because the bytes of
+that cycle are then not known to be frame bytes. A frame that ends before
+``C + 4`` is checked at its FCS as before. ``frame_bytes`` never passes
+``C + 12``, so a babbling partner cannot wrap it.
 
 A continuation is taken only while a frame is open, with its frame count and
 the expected fragment count. A continuation with another count, a fragment
@@ -773,6 +823,29 @@ Verification
        byte for byte, and ``CNT_RX_FRAGMENTS``, ``CNT_RX_ASSEMBLY_OK``,
        ``CNT_RX_ASSEMBLY_ERR``, ``CNT_RX_SMD_ERROR``, ``CNT_RX_TRUNCATED`` and
        ``CNT_RX_XGMII_ERROR`` against the cases
+   * - ``make unit-mac_reassembly_limits``
+     - one port, receive only: every length from ``C - 12`` to the limit
+       plus 12 under limits of 1,522, 1,520, 64, 100 and 2,000, each as an
+       express frame and as a preemptable frame whole and in two to four
+       fragments, fragment ends from ``C - 5`` to ``C + 11``, long frames
+       in up to seven fragments, runts of 0 to 63 frame bytes in one to
+       three fragments (empty fragments included) and 150 random frames.
+       Every frame passed to ``rx[0]`` and ``rx[1]`` (bytes and status) and
+       every receive counter are checked against a model of the length
+       rules. Before the fix it fails on the first oversize preemptable
+       frame (1,524 bytes passed on under a limit of 1,522), and with the
+       runts first on a frame of one byte.
+   * - ``make unit-mac_verify_restart``
+     - one port with a partner that answers verifies: receive resets of 1
+       and 300 cycles, a local fault on both lanes, a remote fault on lane
+       4, sets 64 words apart (a fault) and 65 words apart, three sets and
+       other sequence ordered sets (no fault), a receive reset after a
+       failed verification, a reset and a fault with verification disabled,
+       and a core reset. Each restart must show status 1 within the bound of
+       the Interface document plus 8 core cycles, send no verify before the
+       link is back and one within 160 ns after it. It measures 27.3 to
+       32.5 ns for resets, 53.2 to 57.5 ns for faults and 38.5 to 47.8 ns
+       to the verify. Before the fix it fails at the first receive reset.
    * - ``make unit-mac_host``
      - host frames with ``tvalid`` gaps (runt and oversize included), frame
        and timestamp records with ``m_axis_tready`` stalls
@@ -796,11 +869,6 @@ the reset.
 Not built yet
 -------------
 
-* Verification is restarted by a transmit reset and by the configuration,
-  but not by a receive reset or a link fault seen on the receive side.
-* Reassembly marks an oversize preemptable frame only at its end, so the
-  frame passed to the core can be longer than ``max_frame_len``. A
-  preemptable frame with fewer than 16 bytes is dropped without a count.
 * ``tx_enable`` is not used by the MAC.
 * A start character in the same XGMII word as the previous frame's terminate
   (a gap below the five bytes that a receiver must accept) is not handled.
