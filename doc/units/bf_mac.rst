@@ -838,14 +838,16 @@ Verification
    * - ``make unit-mac_verify_restart``
      - one port with a partner that answers verifies: receive resets of 1
        and 300 cycles, a local fault on both lanes, a remote fault on lane
-       4, sets 64 words apart (a fault) and 65 words apart, three sets and
-       other sequence ordered sets (no fault), a receive reset after a
-       failed verification, a reset and a fault with verification disabled,
-       and a core reset. Each restart must show status 1 within the bound of
-       the Interface document plus 8 core cycles, send no verify before the
-       link is back and one within 160 ns after it. It measures 27.3 to
-       32.5 ns for resets, 53.2 to 57.5 ns for faults and 38.5 to 47.8 ns
-       to the verify. Before the fix it fails at the first receive reset.
+       4, sets 64 words apart and two words with two sets each (faults),
+       sets 65 words apart, three sets on one or two lanes and other
+       sequence ordered sets (no fault), a receive reset while a verify
+       waits for its respond, one after a failed verification, a reset and
+       a fault with verification disabled, and a core reset. Each restart
+       must show status 1 within the bound of the Interface document plus 8
+       core cycles, send no verify before the link is back and one within
+       160 ns after it. It measures 27.3 to 33.1 ns for resets, 53.2 to
+       57.6 ns for faults and 38.5 to 48.2 ns to the verify. Before the fix
+       it fails at the first receive reset.
    * - ``make unit-mac_host``
      - host frames with ``tvalid`` gaps (runt and oversize included), frame
        and timestamp records with ``m_axis_tready`` stalls

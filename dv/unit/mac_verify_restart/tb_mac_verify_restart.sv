@@ -478,13 +478,18 @@ module tb_mac_verify_restart;
     end
 
     // Sets at 64 words from each other are one fault, and at 65 words none.
-    // Three sets alone and other sequence ordered sets are no fault either.
+    // Three sets alone, on one lane or two, and other sequence ordered sets
+    // are no fault either.
     mark = status_seen.size();
     verifies_mark = verify_starts.size();
     for (int w = 0; w < 3; w++) begin
       fault_word(1, 0, 8'h01);
       idle_words(2);
     end
+    idle_words(80);
+    fault_word(1, 1, 8'h01);
+    idle_words(5);
+    fault_word(0, 1, 8'h02);
     idle_words(80);
     for (int w = 0; w < 8; w++) begin
       fault_word(1, 0, 8'h02);
@@ -513,6 +518,48 @@ module tb_mac_verify_restart;
       check_restart("four sets 64 words apart", fourth, FaultBound,
                     fourth + FaultGapWords * RxPeriod, mark, verifies_mark);
     end
+
+    // Two words with a set on both lanes are four sets
+    begin
+      realtime fourth;
+      int sets_before;
+      mark = status_seen.size();
+      verifies_mark = verify_starts.size();
+      sets_before = fault_sets_sampled;
+      fault_word(1, 1, 8'h02);
+      idle_words(10);
+      fault_word(1, 1, 8'h01);
+      while (lane_ctrl.size() > 0) @(posedge rx_clk);
+      repeat (2) @(posedge rx_clk);
+      fourth = fault_set_times[sets_before+3];
+      wait_changes(mark, 2, "two words of two sets");
+      wait_link_quiet();
+      check_restart("two words of two sets", fourth, FaultBound, fourth + FaultGapWords * RxPeriod,
+                    mark, verifies_mark);
+    end
+
+    // A receive reset while a verify waits for its respond sends another
+    // verify once the reset is over. The late respond to the first then
+    // completes verification, and the one to the second is ignored.
+    respond_delay = 1200.0;
+    verify_enable = 1'b0;
+    wait_status(0, "verification disabled");
+    mark = status_seen.size();
+    verifies_mark = verify_starts.size();
+    verify_enable = 1'b1;
+    while (verify_starts.size() == verifies_mark) @(posedge clk);
+    #(300.0);
+    receive_reset(4, first_edge, end_edge);
+    wait_changes(mark, 2, "receive reset while a verify waits");
+    wait_link_quiet();
+    repeat (1000) @(posedge clk);
+    if (verify_starts.size() != verifies_mark + 2 || verify_starts[verifies_mark+1] < end_edge) begin
+      fail($sformatf(
+           "receive reset while a verify waits: %0d verifies", verify_starts.size() - verifies_mark
+           ));
+    end
+    expect_events(mark, {1, 2}, "receive reset while a verify waits");
+    respond_delay   = 300.0;
 
     // A failed verification restarts too
     answer_verifies = 1'b0;
