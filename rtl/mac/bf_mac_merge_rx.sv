@@ -17,6 +17,7 @@ module bf_mac_merge_rx
     input  logic     [LenW:0] max_frame_len,
     output logic              verify_seen,
     output logic              respond_seen,
+    output logic              link_up,
     output logic              fifo_valid,
     input  logic              fifo_ready,
     output rx_word_t          fifo_data,
@@ -163,6 +164,60 @@ module bf_mac_merge_rx
     end
   end
 
+  // Link fault
+  localparam int FaultSets = 4;
+  localparam int FaultGapWords = 64;
+  localparam int SettleCycles = 4;
+  localparam logic [7:0] XgmiiSequence = 8'h9C;
+  localparam logic [7:0] LocalFault = 8'h01;
+  localparam logic [7:0] RemoteFault = 8'h02;
+
+  logic [                      1:0] fault_in;
+  logic [                      2:0] fault_sets;
+  logic [                      2:0] fault_count;
+  logic [$clog2(FaultGapWords)-1:0] fault_gap;
+  logic                             link_fault;
+  logic [ $clog2(SettleCycles)-1:0] settle;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      fault_in[h] = ctrl[4*h] && (data[32*h+:8] == XgmiiSequence) && (ctrl[4*h+1+:3] == '0) &&
+          (data[32*h+8+:16] == '0) &&
+          ((data[32*h+24+:8] == LocalFault) || (data[32*h+24+:8] == RemoteFault));
+    end
+    fault_sets = fault_count + 3'(fault_in[0]) + 3'(fault_in[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_count <= '0;
+      fault_gap   <= '0;
+      link_fault  <= 1'b0;
+      settle      <= '0;
+      link_up     <= 1'b0;
+    end else begin
+      if (fault_in != '0) begin
+        fault_gap   <= '0;
+        fault_count <= (fault_sets > 3'(FaultSets)) ? 3'(FaultSets) : fault_sets;
+        if (fault_sets >= 3'(FaultSets)) begin
+          link_fault <= 1'b1;
+        end
+      end else if (fault_gap == '1) begin
+        fault_count <= '0;
+        link_fault  <= 1'b0;
+      end else begin
+        fault_gap <= fault_gap + 1'b1;
+      end
+
+      // The receive side counts as up a few cycles after its reset, so that
+      // even a one-cycle reset is long enough to cross to the transmit side
+      if (settle != '1) begin
+        settle <= settle + 1'b1;
+      end
+      link_up <= (settle == '1) && !link_fault;
+    end
+  end
+
   // Reassembly state
   logic                    in_fragment;
   logic                    assembling;
@@ -180,6 +235,9 @@ module bf_mac_merge_rx
   logic       [      63:0] pending;
   logic       [FrameW-1:0] frame_bytes;
   logic       [    LenW:0] frame_limit;
+  logic       [FrameW-1:0] cut_point;
+  logic                    runt_event;
+  logic                    tail_sop;
   cap_t                    frame_cap;
   logic       [       1:0] tail_count;
   logic       [      63:0] tail_first;
@@ -272,6 +330,14 @@ module bf_mac_merge_rx
       ((smd_start && assembling) || (smd_cont && !cont_ok));
   assign body_bad = !term_ok || error_in || !(fcs_ok || mcrc_ok);
 
+  // An oversize frame is cut where the receive MAC cuts an express frame of
+  // the same length: after the last full word within the limit, once four
+  // more frame bytes are known
+  logic cut;
+
+  assign cut = in_fragment && !start_word && !(word_end && body_bad) &&
+      (frame_bytes + FrameW'(emit) >= cut_point + FrameW'(FcsBytes));
+
   always_comb begin
     write_req = 1'b0;
     write_word = '{
@@ -286,7 +352,7 @@ module bf_mac_merge_rx
     };
     if (tail_count != '0) begin
       write_req = 1'b1;
-      write_word.sop = 1'b0;
+      write_word.sop = tail_sop;
       write_word.eop = tail_count == 2'd1;
       write_word.data = (tail_count == 2'd1) ? tail_last : tail_first;
       write_word.nbytes = (tail_count == 2'd1) ? tail_nbytes : 4'd8;
@@ -296,6 +362,13 @@ module bf_mac_merge_rx
       write_word.eop = 1'b1;
       write_word.status = '{truncated: 1'b1, default: 1'b0};
       write_word.merge.discarded = 1'b1;
+    end else if (cut && writing && pending_valid) begin
+      // Pending is the last word to deliver, or the one before it
+      write_req = 1'b1;
+      if (frame_bytes >= cut_point) begin
+        write_word.eop = 1'b1;
+        write_word.status = '{oversize: 1'b1, default: 1'b0};
+      end
     end else if (in_fragment && writing && pending_valid) begin
       if (body_end && body_bad) begin
         // A broken fragment closes the frame as truncated
@@ -319,7 +392,7 @@ module bf_mac_merge_rx
   always_comb begin
     fifo_valid = write_req && fifo_active;
     fifo_data  = write_word;
-    if (!write_req && events != '0) begin
+    if (!write_req && (events != '0 || runt_event)) begin
       fifo_valid = fifo_active;
       fifo_data = '{
           merge: events,
@@ -327,7 +400,7 @@ module bf_mac_merge_rx
           sop: 1'b0,
           eop: 1'b0,
           nbytes: '0,
-          status: '0,
+          status: '{runt: runt_event, default: 1'b0},
           cap: '0,
           data: '0
       };
@@ -363,6 +436,9 @@ module bf_mac_merge_rx
       frame_bytes    <= '0;
       frame_cap      <= '0;
       frame_limit    <= '0;
+      cut_point      <= '0;
+      runt_event     <= 1'b0;
+      tail_sop       <= 1'b0;
       tail_count     <= '0;
       tail_first     <= '0;
       tail_last      <= '0;
@@ -380,6 +456,10 @@ module bf_mac_merge_rx
 
       if (tail_count != '0) begin
         tail_count <= tail_count - 1'b1;
+        tail_sop   <= 1'b0;
+      end
+      if (!write_req || !fifo_active) begin
+        runt_event <= 1'b0;
       end
 
       // A word lost to a full FIFO ends the writing, and the core side
@@ -413,6 +493,7 @@ module bf_mac_merge_rx
           frame_bytes    <= '0;
           frame_cap      <= start_cap;
           frame_limit    <= max_frame_len;
+          cut_point      <= FrameW'({max_frame_len[LenW:3], 3'b000});
         end else if (smd_cont) begin
           // Each failed frame counts once, so the rest of one is ignored
           if (cont_ok) begin
@@ -450,7 +531,20 @@ module bf_mac_merge_rx
           stage_count <= 3'(packed_count);
         end
 
-        if (word_end) begin
+        // The rest of a cut frame is ignored like that of a discarded one
+        if (cut) begin
+          in_fragment <= 1'b0;
+          assembling  <= 1'b0;
+          discarding  <= 1'b1;
+          writing     <= 1'b0;
+          if (writing && frame_bytes < cut_point) begin
+            tail_count  <= 2'd1;
+            tail_sop    <= 1'b0;
+            tail_last   <= packed_bytes[63:0];
+            tail_nbytes <= 4'd8;
+            tail_status <= '{oversize: 1'b1, default: 1'b0};
+          end
+        end else if (word_end) begin
           in_fragment <= 1'b0;
           if (body_bad) begin
             assembly_error <= 1'b1;
@@ -459,19 +553,24 @@ module bf_mac_merge_rx
           end else if (mcrc_ok) begin
             split <= 1'b1;
           end else begin
-            assembly_ok <= split;
+            assembly_ok <= split && !end_status.oversize;
             assembling  <= 1'b0;
-            // Up to two more words after the pending one
+            // Up to two more words after the pending one. A frame with no
+            // word written yet starts in them, and one with no byte at all
+            // is reported as a runt.
             if (writing) begin
+              tail_sop <= !pending_valid;
               if (packed_count > 4'd8) begin
                 tail_count  <= 2'd2;
                 tail_first  <= packed_bytes[63:0];
                 tail_last   <= {8'd0, packed_bytes[119:64]};
                 tail_nbytes <= packed_count - 4'd8;
               end else if (packed_count != '0) begin
-                tail_count  <= pending_valid ? 2'd1 : 2'd0;
+                tail_count  <= 2'd1;
                 tail_last   <= packed_bytes[63:0];
                 tail_nbytes <= packed_count;
+              end else if (!pending_valid) begin
+                runt_event <= 1'b1;
               end
               tail_status <= end_status;
             end
