@@ -253,3 +253,12 @@ top level.
      - A receive reset and a link fault (fault ordered sets) restart
        verification, as IEEE 802.3br does on a link failure.
      - ``unit-mac_verify_restart``
+   * - 30
+     - A core reset is asserted just before a transmit clock edge, inside the
+       synchronizer's metastability window. The last byte of the frame on
+       the wire reaches XGMII 26.2 ns after the assertion, past the 25.6 ns
+       of the Interface document, which left out that window.
+     - low
+     - The Interface document gives five transmit clock cycles (32 ns), as
+       for ``hold``.
+     - ``unit-mac_tx_core_reset`` (seeds 1 to 4 and 8)

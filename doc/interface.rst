@@ -192,8 +192,10 @@ dequeued before the FIFO handshake ends.
        A frame that a port is sending, or starts, in the first two transmit
        clock cycles (12.8 ns) after the reset is asserted is ended like an
        underrun, with an error character and a stomped FCS. It holds at least
-       one data word, and none of its bytes reaches XGMII later than four
-       transmit clock cycles (25.6 ns) after the assertion.
+       one data word, and none of its bytes reaches XGMII later than five
+       transmit clock cycles (32 ns) after the assertion. The fifth cycle
+       covers a first transmit edge inside the synchronizer's
+       metastability window, as for ``hold``.
      - An initialization sweep clears the table valid bits. Until it ends,
        every received frame is dropped (``CNT_DROP_INIT``) and a table command
        is refused with SLVERR. The init status register shows the sweep.

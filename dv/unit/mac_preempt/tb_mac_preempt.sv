@@ -1107,10 +1107,11 @@ module tb_mac_preempt;
     if (dut_count[int'(CNT_TX_UNDERRUN)] != 0) fail("underrun");
 
     // Verify status changes: verified from reset, three resets that verify
-    // again, one that fails, then verification disabled
+    // again, one that fails, a receive reset that restarts verification,
+    // then verification disabled
     begin
       int status_want[$];
-      status_want = {1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 3, 0};
+      status_want = {1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 3, 1, 0};
       if (status_seen != status_want) begin
         string seen_text;
         seen_text = "";

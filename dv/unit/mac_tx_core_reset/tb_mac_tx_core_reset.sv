@@ -13,10 +13,11 @@ module tb_mac_tx_core_reset;
   localparam int VerifyTime = 1;
 
   // A pre-reset byte may still reach the wire while the reset crosses the
-  // two-stage synchronizer into the transmit domain (two cycles), plus one
-  // for the lane 4 shifter. The monitor sees each word one cycle after it
-  // was placed on XGMII, which makes four.
-  localparam real TxSyncBound = 4 * 6.4;
+  // two-stage synchronizer into the transmit domain (two cycles, three when
+  // the first edge falls inside its metastability window), plus one for the
+  // lane 4 shifter. The monitor sees each word one cycle after it was placed
+  // on XGMII, which makes five.
+  localparam real TxSyncBound = 5 * 6.4;
   localparam real TxStartBound = 3 * 6.4;
 
   `include "bf_unit_tb.svh"
