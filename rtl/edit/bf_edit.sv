@@ -12,66 +12,26 @@ module bf_edit
           bf_cnt_if.src cnt
 );
 
-  typedef struct packed {
-    logic sop;
-    logic eop;
-    logic [63:0] data;
-    logic [3:0] nbytes;
-    eg_meta_t meta;
-    host_rec_t host_rec;
-    logic stomp;
-  } eg_word_t;
-
   logic [NumPorts-1:0][NumClasses-1:0][2:0] remap;
 
   for (genvar c = 0; c < NumEgCtx; c++) begin : g_ctx
     localparam bit Host = (c == HostCtx);
     localparam int Port = Host ? 0 : c / 2;
 
-    // The MAC's ready passes both realigners within the cycle, so a skid
-    // buffer registers it here before it goes back to the buffer reader.
-    eg_word_t eg_word;
-    logic ctx_valid;
-    logic ctx_ready;
-    eg_word_t ctx_word;
-
-    assign eg_word = '{
-            sop: eg[c].sop,
-            eop: eg[c].eop,
-            data: eg[c].data,
-            nbytes: eg[c].nbytes,
-            meta: eg[c].meta,
-            host_rec: eg[c].host_rec,
-            stomp: eg[c].stomp
-        };
-
-    bf_skid #(
-        .WIDTH($bits(eg_word_t))
-    ) u_skid (
-        .clk      (clk),
-        .rst      (rst),
-        .in_valid (eg[c].valid),
-        .in_ready (eg[c].ready),
-        .in_data  (eg_word),
-        .out_valid(ctx_valid),
-        .out_ready(ctx_ready),
-        .out_data (ctx_word)
-    );
-
     bf_edit_ctx #(
         .PASS_THROUGH(Host)
     ) u_ctx (
         .clk           (clk),
         .rst           (rst),
-        .in_valid      (ctx_valid),
-        .in_ready      (ctx_ready),
-        .in_sop        (ctx_word.sop),
-        .in_eop        (ctx_word.eop),
-        .in_data       (ctx_word.data),
-        .in_nbytes     (ctx_word.nbytes),
-        .in_meta       (ctx_word.meta),
-        .in_host_rec   (ctx_word.host_rec),
-        .in_stomp      (ctx_word.stomp),
+        .in_valid      (eg[c].valid),
+        .in_ready      (eg[c].ready),
+        .in_sop        (eg[c].sop),
+        .in_eop        (eg[c].eop),
+        .in_data       (eg[c].data),
+        .in_nbytes     (eg[c].nbytes),
+        .in_meta       (eg[c].meta),
+        .in_host_rec   (eg[c].host_rec),
+        .in_stomp      (eg[c].stomp),
         .remap         (remap[Port]),
         .rtag_ethertype(cfg.global_cfg.rtag_ethertype),
         .out_valid     (tx[c].valid),

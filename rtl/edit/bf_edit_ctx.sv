@@ -17,10 +17,7 @@ module bf_edit_ctx
     input  logic                            in_eop,
     input  logic      [          63:0]      in_data,
     input  logic      [           3:0]      in_nbytes,
-    // The received PCP is not needed, the remap table gives the new one
-    /* verilator lint_off UNUSEDSIGNAL */
     input  eg_meta_t                        in_meta,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  host_rec_t                       in_host_rec,
     input  logic                            in_stomp,
     input  logic      [NumClasses-1:0][2:0] remap,
@@ -37,6 +34,65 @@ module bf_edit_ctx
     output logic      [          15:0]      out_ts_tag,
     output host_rec_t                       out_host_rec
 );
+
+  // Input skid buffer. The realigners pass out_ready and the splice decision
+  // to their input ready within the cycle, so in_ready must come from a
+  // register here, at the edge of the context.
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    logic [63:0] data;
+    logic [3:0] nbytes;
+    eg_meta_t meta;
+    host_rec_t host_rec;
+    logic stomp;
+  } in_word_t;
+
+  in_word_t in_word;
+  // The received PCP is not needed, the remap table gives the new one
+  /* verilator lint_off UNUSEDSIGNAL */
+  in_word_t word;
+  eg_meta_t word_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic word_valid;
+  logic word_ready;
+  logic word_sop;
+  logic word_eop;
+  logic [63:0] word_data;
+  logic [3:0] word_nbytes;
+  host_rec_t word_host_rec;
+  logic word_stomp;
+
+  assign in_word = '{
+          sop: in_sop,
+          eop: in_eop,
+          data: in_data,
+          nbytes: in_nbytes,
+          meta: in_meta,
+          host_rec: in_host_rec,
+          stomp: in_stomp
+      };
+
+  bf_skid #(
+      .WIDTH($bits(in_word_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_word),
+      .out_valid(word_valid),
+      .out_ready(word_ready),
+      .out_data (word)
+  );
+
+  assign word_sop      = word.sop;
+  assign word_eop      = word.eop;
+  assign word_data     = word.data;
+  assign word_nbytes   = word.nbytes;
+  assign word_meta     = word.meta;
+  assign word_host_rec = word.host_rec;
+  assign word_stomp    = word.stomp;
 
   localparam int VlanBytes = 4;
   localparam int RtagBytes = 6;
@@ -68,16 +124,16 @@ module bf_edit_ctx
   logic strip_ok;
   vlan_side_t vlan_side;
 
-  assign tag_in = !PASS_THROUGH && in_meta.vlan_valid;
-  assign tag_out = !PASS_THROUGH && !in_meta.untag;
-  assign pcp = remap[in_meta.prio];
-  assign tci = {pcp, in_meta.yellow, in_meta.vid};
+  assign tag_in = !PASS_THROUGH && word_meta.vlan_valid;
+  assign tag_out = !PASS_THROUGH && !word_meta.untag;
+  assign pcp = remap[word_meta.prio];
+  assign tci = {pcp, word_meta.yellow, word_meta.vid};
 
   // l2_len is the offset of the L3 header, so a received R-TAG ends two bytes
   // before it, in front of the final EtherType. An R-TAG placed in front of
   // the end of a received VLAN tag is not stripped.
-  assign strip_at = in_meta.l2_len - 6'd8;
-  assign strip_ok = in_meta.l2_len >= (tag_in ? 6'd24 : 6'd20);
+  assign strip_at = word_meta.l2_len - 6'd8;
+  assign strip_ok = word_meta.l2_len >= (tag_in ? 6'd24 : 6'd20);
 
   always_comb begin
     vlan_splice = SPLICE_NONE;
@@ -89,9 +145,9 @@ module bf_edit_ctx
 
     rtag_splice = SPLICE_NONE;
     rtag_at     = tag_out ? 6'd16 : 6'd12;
-    if (!PASS_THROUGH && in_meta.rtag_op == RTAG_INSERT) begin
+    if (!PASS_THROUGH && word_meta.rtag_op == RTAG_INSERT) begin
       rtag_splice = SPLICE_INSERT;
-    end else if (!PASS_THROUGH && in_meta.rtag_op == RTAG_STRIP && strip_ok) begin
+    end else if (!PASS_THROUGH && word_meta.rtag_op == RTAG_STRIP && strip_ok) begin
       rtag_splice = SPLICE_REMOVE;
       case (vlan_splice)
         SPLICE_INSERT: rtag_at = strip_at + 6'd4;
@@ -104,12 +160,12 @@ module bf_edit_ctx
   assign vlan_side = '{
           rtag_splice: rtag_splice,
           rtag_at: rtag_at,
-          seq: in_meta.seq,
+          seq: word_meta.seq,
           frame: '{
-              ct: in_meta.ct,
-              ts_request: in_meta.ts_request,
-              ts_tag: in_meta.ts_tag,
-              host_rec: in_host_rec
+              ct: word_meta.ct,
+              ts_request: word_meta.ts_request,
+              ts_tag: word_meta.ts_tag,
+              host_rec: word_host_rec
           }
       };
 
@@ -124,8 +180,8 @@ module bf_edit_ctx
       word_seen   <= '0;
       rewrite     <= 1'b0;
       rewrite_tci <= '0;
-    end else if (in_valid && in_ready) begin
-      if (in_sop) begin
+    end else if (word_valid && word_ready) begin
+      if (word_sop) begin
         word_seen   <= 2'd1;
         rewrite     <= tag_in && tag_out;
         rewrite_tci <= tci;
@@ -138,9 +194,9 @@ module bf_edit_ctx
   // Bytes 14 and 15 are lanes 6 and 7 of the second word. The received DEI
   // stays set, and a yellow frame sets it.
   always_comb begin
-    rewritten = in_data;
-    if (!in_sop && word_seen == 2'd1 && rewrite) begin
-      rewritten[55:48] = {rewrite_tci[15:13], rewrite_tci[12] | in_data[52], rewrite_tci[11:8]};
+    rewritten = word_data;
+    if (!word_sop && word_seen == 2'd1 && rewrite) begin
+      rewritten[55:48] = {rewrite_tci[15:13], rewrite_tci[12] | word_data[52], rewrite_tci[11:8]};
       rewritten[63:56] = rewrite_tci[7:0];
     end
   end
@@ -163,13 +219,13 @@ module bf_edit_ctx
   ) u_vlan (
       .clk         (clk),
       .rst         (rst),
-      .in_valid    (in_valid),
-      .in_ready    (in_ready),
-      .in_sop      (in_sop),
-      .in_eop      (in_eop),
+      .in_valid    (word_valid),
+      .in_ready    (word_ready),
+      .in_sop      (word_sop),
+      .in_eop      (word_eop),
       .in_data     (rewritten),
-      .in_nbytes   (in_nbytes),
-      .in_stomp    (in_stomp),
+      .in_nbytes   (word_nbytes),
+      .in_stomp    (word_stomp),
       .in_splice   (vlan_splice),
       .in_splice_at(VlanAt),
       .in_insert   ({tci[7:0], tci[15:8], 8'h00, 8'h81}),
