@@ -29,11 +29,11 @@ module bf_skid_chk #(
   end
 
   a_idle_in_reset :
-  assert property (@(posedge clk) rst |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) rst |=> !in_ready && !out_valid)
   else $error("bf_skid: transfer offered during reset");
 
   a_ready_is_empty :
-  assert property (@(posedge clk) disable iff (rst) in_ready == !full)
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> in_ready == !full)
   else $error("bf_skid: in_ready %0b while full %0b", in_ready, full);
 
   a_held_word :
@@ -45,8 +45,8 @@ module bf_skid_chk #(
   else $error("bf_skid: held word lost or changed");
 
   a_pass_through :
-  assert property (@(posedge clk) disable iff (rst) !full |-> out_valid == in_valid &&
-      (!in_valid || out_data == in_data))
+  assert property (@(posedge clk) disable iff (rst) !full |-> out_valid == (in_valid && in_ready) &&
+      (!out_valid || out_data == in_data))
   else $error("bf_skid: word not passed through while empty");
 
   a_stall_holds :

@@ -1,7 +1,7 @@
 // Skid buffer with a registered ready. A word passes straight through while
 // the buffer is empty, and a word offered while the output stalls is kept in
-// the spare register. The output ready therefore never reaches the input
-// ready in the same cycle.
+// the spare register. The input ready is a flop of its own, so neither the
+// output ready nor the reset reaches it in the same cycle.
 module bf_skid #(
     parameter int WIDTH = 64
 ) (
@@ -16,19 +16,23 @@ module bf_skid #(
 );
 
   logic full;
+  logic full_next;
+  logic ready;
   logic [WIDTH-1:0] spare;
 
-  assign in_ready  = !rst && !full;
-  assign out_valid = !rst && (full || in_valid);
+  assign in_ready  = ready;
+  assign out_valid = full || (in_valid && ready);
   assign out_data  = full ? spare : in_data;
+  assign full_next = full ? !out_ready : in_valid && ready && !out_ready;
 
+  // Ready stays low for the first cycle after reset
   always_ff @(posedge clk) begin
     if (rst) begin
-      full <= 1'b0;
-    end else if (full) begin
-      full <= !out_ready;
-    end else if (in_valid && !out_ready) begin
-      full <= 1'b1;
+      full  <= 1'b0;
+      ready <= 1'b0;
+    end else begin
+      full  <= full_next;
+      ready <= !full_next;
     end
   end
 
