@@ -240,3 +240,16 @@ top level.
        frame ends good on the wire.
      - ``unit-buf_path`` (14 cuts uncounted before the fix),
        ``top-err_no_cell``
+   * - 27
+     - ``bf_sched_port`` laid out alone fails setup by 829.6 ps, because
+       ``may_start`` is combinational from the gate states, ``held_rest``,
+       the length copy bit, the class contexts and the idle slopes, all
+       inputs of the block.
+     - medium
+     - The gate states, ``held_rest`` and the length copy bit are applied
+       in ``bf_sched_select``, and the shaped flag is registered, so every
+       output of ``bf_sched_port`` comes from a register. A gate edge still
+       reaches the pick in the cycle in which the engine shows it.
+     - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
+       ``top-sched_uc3_gates``, ``top-cut_through_latency``, layout of
+       ``bf_sched_port`` in ``make pnr``

@@ -298,19 +298,27 @@ of that cycle was made before the request was counted. The request
 (``deq_valid``, ``deq_class``, ``deq_preemptable``) is combinational from
 registered inputs, so ``bf_qm`` pops in the same cycle.
 
-The may-start mask has one bit per class and is ANDed with ``head_valid``
-before the pick. A bit is set when the gate is open, the guard band test
-passed, the shaper allows the class and the head's eligibility time has
-been reached. A new head must also have had its length copy for three
-cycles, because the guard band bytes are formed from it in two register
-stages. After a pop, the next head of the same class therefore waits at
+The may-start mask of ``bf_sched_port`` has one bit per class. A bit is
+set when the guard band test passed, the shaper allows the class, the
+head's eligibility time has been reached and the head has had its length
+copy for the two cycles before. The selector ANDs the mask with
+``head_valid``, the gate states, its own length copy bit of this cycle and
+``held_rest`` before the pick. A new head therefore waits three cycles
+after its length copy is taken, because the guard band bytes are formed
+from it in two register stages. After a pop, the next head of the same class therefore waits at
 least three cycles, even when its reader is idle again sooner, and a lower
 class may go first in that time.
 
 Every term of the mask is a register, so the mask is a few gates deep and
-the selection starts early in its cycle. The gate states come straight from
-the engine's output register, so a gate edge reaches the selection in the
-cycle in which the engine shows it. The eligibility compare is made one
+the selection starts early in its cycle. The terms that arrive from other
+modules in the same cycle (gate states, ``held_rest`` and the length copy
+bit) are applied in ``bf_sched_select`` and not in ``bf_sched_port``, so
+``bf_sched_port`` has no path from an input to an output and can be laid
+out alone. The gate states come straight from the engine's output
+register, so a gate edge reaches the selection in the cycle in which the
+engine shows it. The shaper term uses a registered copy of whether the
+class is shaped, so a write of an idle slope to or from zero reaches the
+mask one cycle after the credit. The eligibility compare is made one
 cycle ahead, on a registered copy of the tick, because the tick arrives late
 from the time unit. The tick counts every core cycle, so the copy in cycle t
 is the tick of cycle t+1 less 2, and a head is eligible in cycle t+1 when
@@ -329,9 +337,9 @@ t+1, because a new head waits the three cycles above.
      - eligibility for cycle t, the fit test, the length copy stages, the
        credit and the charge pending bits are registered
    * - t
-     - the mask is the AND of those registers with the gate states and
-       ``held_rest``, each context picks its highest class, and the port
-       makes its request
+     - the selector ANDs the mask with the heads, the gate states, the
+       length copy bits and ``held_rest``, each context picks its highest
+       class, and the port makes its request
    * - t, in parallel
      - the next backlog is formed for every class as if it were selected,
        and for no request
@@ -446,20 +454,21 @@ The bound checker of each selector (``sched_chk.f``) asserts that a request
 names a class with a head that may start, that the reader of the context is
 idle, that a context never requests in two cycles in a row, that a class is
 requested on its own context, that no higher class of that context was
-waiting, and that the host never uses the preemptable context.
+waiting, that no class is requested behind a closed gate or before its
+length copy, that no preemptable request is made while ``held_rest`` is
+set, and that the host never uses the preemptable context.
 
 The checker of each gate list engine asserts that no arm comes while a
 change is pending, that a read answer follows a request, and that the gate
 states change only two cycles after a shown list change or a configuration
 change. The checker of its executor asserts that the change queue has no
 holes, is never pushed when full and holds its changes in time order. The
-checker of each port's selection terms asserts that no class may start
-behind a closed gate, that a shaped class is not selected while the charge
-of its last frame is outstanding, that the backlog sum equals its express
-and preemptable parts, and that no overrun is counted unless the PHC
-advanced by more than 3.2 ns in some cycle after the class was last
-selected or that selection met its guard band test exactly, and that no
-preemptable class may start while ``held_rest`` is set.
+checker of each port's selection terms asserts that a shaped class is not
+selected while the charge of its last frame is outstanding, that the
+backlog sum equals its express and preemptable parts, and that no overrun
+is counted unless the PHC advanced by more than 3.2 ns in some cycle after
+the class was last selected or that selection met its guard band test
+exactly.
 
 The overrun rule is the promise of the Interface document (Scheduling
 rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
@@ -588,12 +597,13 @@ Not built yet
 
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.
-* The request is still combinational from three unit inputs: ``head_valid``
-  (a register in ``bf_qm``), ``reader_idle`` (a register in ``bf_buf``) and
-  ``held_rest`` (a synchronizer register in ``bf_mac``). The whole path from
-  those registers through the selection into ``bf_qm`` is short, but timing
-  unit by unit (Synthesis and timing, section Flow) gives a path from a
-  unit input to a unit output no budget, so these paths fail there. Taking
-  them out needs a registered copy of each input, which costs a cycle of
-  reader turnaround and of ``held_rest``, or the next idle state from the
-  reader.
+* The request of ``bf_sched`` is still combinational from three unit
+  inputs: ``head_valid`` (a register in ``bf_qm``), ``reader_idle`` (a
+  register in ``bf_buf``) and ``held_rest`` (a synchronizer register in
+  ``bf_mac``). The whole path from those registers through the selection
+  into ``bf_qm`` is short, but timing unit by unit (Synthesis and timing,
+  section Flow) gives a path from a unit input to a unit output no budget,
+  so these paths fail there. Taking them out needs a registered copy of
+  each input, which costs a cycle of reader turnaround and of
+  ``held_rest``, or the next idle state from the reader. The layout block
+  ``bf_sched_port`` has no such path.

@@ -7,6 +7,9 @@ bind bf_sched_select bf_sched_select_chk #(
     .rst                (rst),
     .head_valid         (head_valid),
     .may_start          (may_start),
+    .gates              (gates),
+    .held_rest          (held_rest),
+    .length_tracked     (length_tracked),
     .preemptable_classes(preemptable_classes),
     .reader_idle        (reader_idle),
     .deq_valid          (deq_valid),
@@ -44,9 +47,7 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .clk                (clk),
     .rst                (rst),
     .overrun            (overrun),
-    .shaped             (shaped),
-    .may_start          (may_start),
-    .gates              (gates),
+    .shaped             (shaped_held),
     .deq_valid          (deq_valid),
     .deq_class          (deq_class),
     .charge_blocked     (charge_blocked),
@@ -57,7 +58,6 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .backlog_express    (backlog_express),
     .backlog_preemptable(backlog_preemptable),
     .preemptable_classes(preemptable_classes),
-    .held_rest          (held_rest),
     .guard              (guard),
     .horizon_held       (horizon_held)
 );

@@ -6,8 +6,6 @@ module bf_sched_port_chk
     input logic                      rst,
     input logic   [  NumClasses-1:0] overrun,
     input logic   [  NumClasses-1:0] shaped,
-    input logic   [  NumClasses-1:0] may_start,
-    input logic   [  NumClasses-1:0] gates,
     input logic                      deq_valid,
     input class_t                    deq_class,
     input logic   [  NumClasses-1:0] charge_blocked,
@@ -18,7 +16,6 @@ module bf_sched_port_chk
     input logic   [            15:0] backlog_express,
     input logic   [            15:0] backlog_preemptable,
     input logic   [  NumClasses-1:0] preemptable_classes,
-    input logic                      held_rest,
     input logic   [            11:0] guard              [NumClasses],
     input logic   [GateHorizonW-1:0] horizon_held       [NumClasses]
 );
@@ -100,15 +97,6 @@ module bf_sched_port_chk
   assert property (@(posedge clk) disable iff (rst)
                    {1'b0, backlog_all} == {1'b0, backlog_express} + {1'b0, backlog_preemptable})
   else $error("bf_sched_port: backlog sum differs from its two parts");
-
-  a_start_gate_open :
-  assert property (@(posedge clk) disable iff (rst) (may_start & ~gates) == '0)
-  else $error("bf_sched_port: a class may start behind a closed gate");
-
-  a_held_rest_stops_preemptable :
-  assert property (@(posedge clk) disable iff (rst)
-                   held_rest |-> (may_start & preemptable_classes) == '0)
-  else $error("bf_sched_port: a preemptable class may start while the MAC holds a cut rest");
 
   a_charge_before_next :
   assert property (@(posedge clk) disable iff (rst)

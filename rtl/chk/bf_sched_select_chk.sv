@@ -8,6 +8,9 @@ module bf_sched_select_chk
     input logic                    rst,
     input logic   [NumClasses-1:0] head_valid,
     input logic   [NumClasses-1:0] may_start,
+    input logic   [NumClasses-1:0] gates,
+    input logic                    held_rest,
+    input logic   [NumClasses-1:0] length_tracked,
     input logic   [NumClasses-1:0] preemptable_classes,
     input logic   [           1:0] reader_idle,
     input logic                    deq_valid,
@@ -16,6 +19,11 @@ module bf_sched_select_chk
 );
 
   logic [1:0] issued_last;
+  logic [NumClasses-1:0] allowed;
+
+  assign allowed = HOST ? head_valid & may_start :
+      head_valid & may_start & gates & length_tracked &
+      ~(preemptable_classes & {NumClasses{held_rest}});
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -45,10 +53,24 @@ module bf_sched_select_chk
 
   a_no_higher_class :
   assert property (@(posedge clk) disable iff (rst)
-                   deq_valid |-> ((head_valid & may_start &
+                   deq_valid |-> ((allowed &
                                    (deq_preemptable ? preemptable_classes : ~preemptable_classes)) >>
                                   deq_class) <= 1)
   else $error("bf_sched_select: class %0d picked over a higher one", deq_class);
+
+  a_gate_open :
+  assert property (@(posedge clk) disable iff (rst) deq_valid |-> gates[deq_class])
+  else $error("bf_sched_select: class %0d requested behind a closed gate", deq_class);
+
+  a_held_rest_stops_preemptable :
+  assert property (@(posedge clk) disable iff (rst) held_rest |-> !(deq_valid && deq_preemptable))
+  else $error("bf_sched_select: preemptable request while the MAC holds a cut rest");
+
+  if (!HOST) begin : g_port
+    a_length_tracked :
+    assert property (@(posedge clk) disable iff (rst) deq_valid |-> length_tracked[deq_class])
+    else $error("bf_sched_select: class %0d requested before its length copy", deq_class);
+  end
 
   if (HOST) begin : g_host
     a_host_express :

@@ -203,6 +203,8 @@ module bf_sched
     len_t head_len[NumClasses];
     logic [NumClasses-1:0] express_class;
     logic preempt_active;
+    logic [NumClasses-1:0] dest_gates;
+    logic held_rest;
     // The host destination selects without these
     /* verilator lint_off UNUSEDSIGNAL */
     entry_t head_entry[NumClasses];
@@ -224,9 +226,13 @@ module bf_sched
       assign express_class  = '1;
       assign preempt_active = 1'b0;
       assign may_start      = '1;
+      assign dest_gates     = '1;
+      assign held_rest      = 1'b0;
     end else begin : g_port
       assign express_class  = cfg.port_cfg[d].express_class;
       assign preempt_active = pstate.state[d].preempt_active;
+      assign dest_gates     = gate_states[d];
+      assign held_rest      = pstate.state[d].held_rest;
 
       bf_sched_port u_port (
           .clk                (clk),
@@ -239,7 +245,6 @@ module bf_sched
           .preemptable_classes(preemptable_classes),
           .gates              (gate_states[d]),
           .hold               (hold[d]),
-          .held_rest          (pstate.state[d].held_rest),
           .horizon            (horizon[d]),
           .max_frame_len      (cfg.port_cfg[d].max_frame_len),
           .add_frag_size      (cfg.port_cfg[d].add_frag_size),
@@ -269,6 +274,8 @@ module bf_sched
         .express_class      (express_class),
         .preempt_active     (preempt_active),
         .may_start          (may_start),
+        .gates              (dest_gates),
+        .held_rest          (held_rest),
         .eof_valid          (eof.valid),
         .eof_head           (eof.eof.head),
         .eof_len            (eof.eof.len),

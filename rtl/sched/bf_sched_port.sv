@@ -1,8 +1,8 @@
-// Selection terms of one port: which class heads may start in this cycle.
-// A head may start when its gate is open, it fits the guard band before the
-// gate's horizon behind the bytes already selected, its shaper has credit and
-// its eligibility time has come. Credits, the backlog counters and the
-// per-class overrun counters are kept here too.
+// Selection terms of one port, all registered: which class heads fit the
+// guard band before the gate's horizon behind the bytes already selected,
+// have shaper credit and have reached their eligibility time. Credits, the
+// backlog counters and the per-class overrun counters are kept here too. The
+// gate states and held_rest are applied in bf_sched_select.
 module bf_sched_port
   import bf_pkg::*;
   import bf_sched_pkg::*;
@@ -17,7 +17,6 @@ module bf_sched_port
     input  logic   [  NumClasses-1:0]              preemptable_classes,
     input  logic   [  NumClasses-1:0]              gates,
     input  logic                                   hold,
-    input  logic                                   held_rest,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
     input  logic   [             1:0]              add_frag_size,
@@ -373,14 +372,23 @@ module bf_sched_port
     end
   end
 
-  // May start
-  // Every term is a register, and the gates are the engine's own state of
-  // this cycle, so a gate edge reaches the selection in its own cycle.
+  // May start, from registers only. The gate states, held_rest and the
+  // length copy of this cycle are applied in bf_sched_select, so that no
+  // input of this unit reaches its output in the same cycle.
+  logic [NumClasses-1:0] shaped_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shaped_held <= '0;
+    end else begin
+      shaped_held <= shaped;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      may_start[c] = gates[c] && fits[c] && length_tracked[c] && tracked_1[c] && tracked_2[c] &&
-          (!shaped[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && eligible[c] &&
-          !(preemptable_classes[c] && held_rest);
+      may_start[c] = fits[c] && tracked_1[c] && tracked_2[c] &&
+          (!shaped_held[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && eligible[c];
     end
   end
 

@@ -18,6 +18,8 @@ module bf_sched_select
     input  logic   [NumClasses-1:0] express_class,
     input  logic                    preempt_active,
     input  logic   [NumClasses-1:0] may_start,
+    input  logic   [NumClasses-1:0] gates,
+    input  logic                    held_rest,
     input  logic                    eof_valid,
     input  cell_t                   eof_head,
     input  len_t                    eof_len,
@@ -36,6 +38,8 @@ module bf_sched_select
   // Classes of each context, from a copy of the preemption state that is
   // taken over only while both contexts are idle and have not requested in
   // the two cycles before, so no frame in flight changes its context
+  logic [NumClasses-1:0] tracked;
+  logic [NumClasses-1:0] open_classes;
   logic [NumClasses-1:0] candidates;
   logic [NumClasses-1:0] context_classes[2];
   logic [1:0] context_ready;
@@ -74,7 +78,11 @@ module bf_sched_select
   end
 
   assign preemptable_classes = active_used ? ~express_used : '0;
-  assign candidates = head_valid & may_start;
+  // The gate states and held_rest of this cycle join the registered terms
+  // here, so a gate edge reaches the pick in the cycle the engine shows it
+  assign open_classes = HOST ? '1 : gates & tracked &
+      ~(preemptable_classes & {NumClasses{held_rest}});
+  assign candidates = head_valid & may_start & open_classes;
   assign context_classes[Express] = candidates & ~preemptable_classes;
   assign context_classes[Preemptable] = candidates & preemptable_classes;
 
@@ -116,7 +124,6 @@ module bf_sched_select
 
   // Length copy of each head. A copy is taken when a head appears, and an
   // end of frame fills in a length that was unknown at enqueue.
-  logic [NumClasses-1:0] tracked;
   cell_t tracked_cell[NumClasses];
 
   assign length_tracked = tracked;
