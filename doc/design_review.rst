@@ -253,3 +253,13 @@ top level.
      - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
        ``top-sched_uc3_gates``, ``top-cut_through_latency``, layout of
        ``bf_sched_port`` in ``make pnr``
+   * - 28
+     - ``make synth`` fails setup by 234.6 ps from ``regs.addr`` of
+       ``bf_sched`` to ``port_cfg`` (33 levels at the slow corner), through
+       the address decode, the write check and the idle slope sum.
+     - low
+     - The register window registers its address decode, write enable,
+       data and strobes before the check and the write, so it answers a
+       cycle later.
+     - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
+       ``make synth``

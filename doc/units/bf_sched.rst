@@ -447,6 +447,16 @@ ATS scheduler table is cleared after a core reset, and ``init_busy`` is
 held while it is. A change error of any
 port sets ``IRQ_STATUS`` bit 3 through ``irq``.
 
+A request is decoded into registers (port, register, block and list
+matches, write enable, data and strobes) in the cycle after ``req`` rises,
+and it is checked and carried out in the cycle after that, so ``ack``
+comes two cycles after ``req`` (later for list reads). Without that stage
+the path from ``regs.addr`` through the port's configuration, the merged
+data and the idle slope sum to ``port_cfg`` was 33 levels deep and failed
+at the slow corner. The arm pulse and a list write leave with ``ack``, so
+the cycle in which the arm is acknowledged stays the one that fixes
+``T0``.
+
 Checkers
 --------
 

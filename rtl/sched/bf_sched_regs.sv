@@ -63,36 +63,61 @@ module bf_sched_regs
   localparam logic [31:0] ClassBReset = 32'd250_000;
   localparam logic [31:0] CycleReset = 32'd1_000_000;
 
-  // Decode
+  // Decode, registered ahead of the access so that the write check starts
+  // from flops rather than from the request
   logic read_wait;
   logic read_word;
   logic access;
-  logic [15:0] offset;
+  logic request;
+  logic [15:0] request_offset;
+  logic request_we;
+  logic [31:0] request_wdata;
+  logic [3:0] request_wstrb;
   port_t port;
   logic [7:0] register;
   class_t reg_class;
   logic in_port_block;
   logic in_list;
+  logic in_class_a;
+  logic in_class_b;
   logic list_oper;
   logic [ListIndexW-1:0] list_index;
   logic list_word;
   logic [31:0] merged;
   logic [31:0] current;
 
-  assign access = regs.req && !regs.ack && !read_wait;
-  assign offset = regs.addr[15:0];
-  assign in_list = offset[15] && (32'(offset[10:3]) < GCL_ENTRIES);
-  assign port = offset[15] ? offset[14:12] : offset[10:8];
-  assign in_port_block = offset[15:11] == '0;
-  assign register = offset[7:0];
-  assign reg_class = register[4:2];
-  assign list_oper = offset[11];
-  assign list_index = offset[10:3];
-  assign list_word = offset[2];
+  assign request = regs.req && !regs.ack && !read_wait && !access;
+  assign request_offset = regs.addr[15:0];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      access <= 1'b0;
+    end else begin
+      access <= request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request) begin
+      request_we <= regs.we;
+      request_wdata <= regs.wdata;
+      request_wstrb <= regs.wstrb;
+      in_list <= request_offset[15] && (32'(request_offset[10:3]) < GCL_ENTRIES);
+      port <= request_offset[15] ? request_offset[14:12] : request_offset[10:8];
+      in_port_block <= request_offset[15:11] == '0;
+      in_class_a <= request_offset == OffClassA;
+      in_class_b <= request_offset == OffClassB;
+      register <= request_offset[7:0];
+      reg_class <= request_offset[4:2];
+      list_oper <= request_offset[11];
+      list_index <= request_offset[10:3];
+      list_word <= request_offset[2];
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = regs.wstrb[b] ? regs.wdata[8*b+:8] : current[8*b+:8];
+      merged[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] : current[8*b+:8];
     end
   end
 
@@ -229,12 +254,12 @@ module bf_sched_regs
           end
         end
       endcase
-    end else if (offset == OffClassA) begin
+    end else if (in_class_a) begin
       hit = 1'b1;
       current = class_a_interval;
       writable = 1'b1;
       write_ok = 1'b1;
-    end else if (offset == OffClassB) begin
+    end else if (in_class_b) begin
       hit = 1'b1;
       current = class_b_interval;
       writable = 1'b1;
@@ -246,8 +271,8 @@ module bf_sched_regs
   logic do_read;
   logic list_read_start;
 
-  assign do_write = access && regs.we && hit && writable && write_ok;
-  assign do_read = access && !regs.we && hit;
+  assign do_write = access && request_we && hit && writable && write_ok;
+  assign do_read = access && !request_we && hit;
   assign list_read_start = do_read && in_list;
 
   // Configuration registers
@@ -290,7 +315,7 @@ module bf_sched_regs
             end
           end
         endcase
-      end else if (offset == OffClassA) begin
+      end else if (in_class_a) begin
         class_a_interval <= merged;
       end else begin
         class_b_interval <= merged;
@@ -377,7 +402,7 @@ module bf_sched_regs
         list_read[port] <= 1'b1;
       end else if (access) begin
         regs.ack   <= 1'b1;
-        regs.err   <= regs.we ? !(hit && writable && write_ok) : !hit;
+        regs.err   <= request_we ? !(hit && writable && write_ok) : !hit;
         regs.rdata <= do_read ? current : '0;
         if (do_read && capture) begin
           high_capture <= capture_value;

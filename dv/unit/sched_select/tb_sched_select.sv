@@ -121,6 +121,7 @@ module tb_sched_select;
   int idle_blocked;
   int settled_takeovers;
   int resets;
+  int reset_read_wait;
   int popped[NumDest];
   int both_ready;
 
@@ -244,6 +245,9 @@ module tb_sched_select;
         regs.we   = 1'b0;
         regs.addr = SchedBase | 20'h0700;
         resets++;
+        reset_read_wait = 0;
+      end else if (regs.req && !regs.ack && reset_read_wait < 4) begin
+        reset_read_wait++;
       end else if (regs.req) begin
         regs.req = 1'b0;
         if (!regs.ack || regs.err || regs.rdata != 32'hFAC688) begin
