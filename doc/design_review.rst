@@ -263,3 +263,15 @@ top level.
        cycle later.
      - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
        ``make synth``
+   * - 29
+     - A transmit reset of a port without a gate list discards a copy every
+       few cycles, each adding up to 1,542 bytes to the guard band backlog,
+       and the 16-bit counters wrap past 65,535 bytes. A gate list set up
+       later then sees a wrong backlog.
+     - medium
+     - A copy selected while ``tx_active`` is low adds nothing to the
+       backlog, and ``bf_buf`` registers ``tx_active`` so that its reader
+       discards exactly those copies. The backlog adds saturate, and the
+       checker asserts that they never reach saturation.
+     - ``unit-sched_port`` (transmit reset case, which failed on the
+       selection model before the fix), ``unit-buf_path``

@@ -177,11 +177,16 @@ dequeued before the FIFO handshake ends.
        port p until the transmit domain is out of reset and its FIFOs have
        completed their reset handshake. A copy counts also when its frame
        has ended bad or ends bad later. Selection of port p goes on by the
-       Scheduling rules meanwhile, and a discarded copy adds to ``B`` and
-       is charged to its shaper like a sent one, so gates, guard band and
-       shapers pace the discards as they pace transmission. Without an
-       operational list or a shaper, copies are discarded as fast as the
-       contexts select.
+       Scheduling rules meanwhile, and a discarded copy is charged to its
+       shaper like a sent one, so gates and shapers pace the discards as
+       they pace transmission. Bytes that never reach the wire never count
+       in the guard band backlog ``B``, so a copy that is discarded when it
+       is dequeued (the last group above) adds nothing to ``B``, neither
+       its wire bytes nor the 24 bytes of a cut. The frame cut on the wire and
+       the frames in or being written to the transmit FIFOs were counted
+       when they were selected, before the reset, and their bytes are
+       taken off at 4 a cycle as usual. Without an operational list or a
+       shaper, copies are discarded as fast as the contexts select.
      - Transmission resumes with the next queued frame, which starts with a
        full preamble.
    * - core reset
@@ -1547,8 +1552,10 @@ whole, as an express frame, and its test has no ``P``.
 express part and a preemptable part. Each selection adds the frame's full
 wire bytes ``S + 24`` (preamble, FCS and a 12-byte gap), or ``M + 20`` for
 an unknown length, to the part of its context in the cycle after the
-selection. Every cycle takes 4 bytes off, from the express part first and
-what is left of the 4 from the preemptable part, each down to zero. The
+selection. A copy discarded at dequeue by a transmit reset adds nothing
+(Clocks and resets). Every cycle takes 4 bytes off, from the express part
+first and what is left of the 4 from the preemptable part, each down to
+zero. The
 preemptable part loses nothing in a cycle in which ``hold`` is asserted or
 was asserted in one of the 8 cycles before, because the rest of a frame cut
 by hold waits in the MAC until hold has fallen and that change has reached

@@ -387,6 +387,20 @@ its remainder in the MAC. If the count ran on, a preemptable frame selected
 after the release would pass its test although it goes on the wire only
 behind that remainder.
 
+A request in a cycle in which the port's ``tx_active`` (``bf_pstate_if``)
+is low counts as no request for the backlog: it adds neither its wire
+bytes nor a cut. The reader of its context takes the copy a cycle later
+and discards it, because its frame never reaches the wire. ``bf_buf``
+registers ``tx_active`` for its readers, so the reader judges the copy by
+the same cycle's value as the scheduler, and a copy is either counted and
+sent or discarded and not counted, also at the edges of a reset. Copies
+selected before the reset keep their bytes in the backlog, which drains at
+4 a cycle. Without this rule, a port without a gate list discarded a copy
+every few cycles while in reset, each adding up to 1,542 bytes, and the
+16-bit counters wrapped within about 200 cycles. The counters also
+saturate at 65,535 rather than wrap, and the checker asserts that they
+never reach that value.
+
 For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
 port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
 gets ``76 + 64 x addFragSize``, a shorter one ``S + 12``, and an unknown
@@ -475,7 +489,8 @@ change. The checker of its executor asserts that the change queue has no
 holes, is never pushed when full and holds its changes in time order. The
 checker of each port's selection terms asserts that a shaped class is not
 selected while the charge of its last frame is outstanding, that the
-backlog sum equals its express and preemptable parts, and that no overrun
+backlog sum equals its express and preemptable parts, that no part of the
+backlog reaches its saturation value, and that no overrun
 is counted unless the PHC advanced by more than 3.2 ns in some cycle after
 the class was last selected or that selection met its guard band test
 exactly.
@@ -541,8 +556,8 @@ Tests
        the past and the future, two shaped classes, a reader model with
        ``copy_end`` and discarded copies, two changes of the preemption
        state, ``addFragSize`` 1, 3 and 2 while preemption is active, and a
-       random ``held_rest`` from the MAC. The run counts 75 cuts by express
-       requests and 3,353 cycles in which a preemptable head waited for a
+       random ``held_rest`` from the MAC. The run counts 73 cuts by express
+       requests and 4,749 cycles in which a preemptable head waited for a
        held rest, and fails below 20 and 100. Port 0 runs a two-entry list
        (all open, then a set that closes
        classes 4, 6 and 7, opens class 5 and is random below class 4, with
@@ -566,6 +581,12 @@ Tests
        600 ns window that follows but in the next one, and not before
        ``held_rest``, which the testbench keeps up 200 ns into that window,
        has fallen. ``hold`` is compared with the model in every cycle.
+       A transmit reset case keeps ``tx_active`` low from 100 ns before a
+       cycle of a list with a 4,000 ns window to 2,200 ns into it, while
+       class 0 frames of 1,500 bytes wait. Every selection is checked
+       against the model, in which the discarded copies add nothing to
+       ``B``, and the run fails below 30 discards or when no frame is
+       selected in the 100 ns after the reset.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
@@ -598,6 +619,13 @@ Limits of the tests:
   ``sched_port`` checks the express guard band bytes against the rule, and
   the wait that the rule covers is argued from the cut rule of the MAC, not
   measured.
+* Copies of a frame that has ended bad are discarded at dequeue by the
+  reader but count in the backlog, because the scheduler does not know the
+  outcome when it selects them. A long run of such copies of long frames,
+  for example cut-through frames that queued behind a closed gate and then
+  ended bad, can add about 1,500 bytes every few cycles and bring the
+  backlog to saturation, which the checker reports. No test makes this
+  happen.
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.

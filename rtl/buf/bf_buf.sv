@@ -470,8 +470,21 @@ module bf_buf
       assign take[ctx] = egress[Dest].out_valid;
       assign tx_active[ctx] = 1'b1;
     end else begin : g_port
+      logic tx_active_held;
+
+      // A copy is taken in the cycle after its selection, and the scheduler
+      // counted its bytes by tx_active of the selection cycle, so the reader
+      // judges it by that same value
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          tx_active_held <= 1'b0;
+        end else begin
+          tx_active_held <= pstate.state[Dest].tx_active;
+        end
+      end
+
       assign take[ctx] = egress[Dest].out_valid && egress[Dest].out_preemptable == 1'(Lane);
-      assign tx_active[ctx] = pstate.state[Dest].tx_active;
+      assign tx_active[ctx] = tx_active_held;
     end
     assign take_entry[ctx] = egress[Dest].out_entry;
     assign take_host[ctx]  = egress[Dest].out_host;

@@ -245,6 +245,7 @@ module bf_sched
           .preemptable_classes(preemptable_classes),
           .gates              (gate_states[d]),
           .hold               (hold[d]),
+          .tx_active          (pstate.state[d].tx_active),
           .horizon            (horizon[d]),
           .max_frame_len      (cfg.port_cfg[d].max_frame_len),
           .add_frag_size      (cfg.port_cfg[d].add_frag_size),

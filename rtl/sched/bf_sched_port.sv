@@ -17,6 +17,7 @@ module bf_sched_port
     input  logic   [  NumClasses-1:0]              preemptable_classes,
     input  logic   [  NumClasses-1:0]              gates,
     input  logic                                   hold,
+    input  logic                                   tx_active,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
     input  logic   [             1:0]              add_frag_size,
@@ -44,6 +45,13 @@ module bf_sched_port
 
   function automatic logic [BacklogW-1:0] drain(input logic [BacklogW-1:0] value);
     return (value > DrainPerCycle) ? value - DrainPerCycle : '0;
+  endfunction
+
+  function automatic logic [BacklogW-1:0] add_saturated(input logic [BacklogW-1:0] value,
+                                                        input logic [BacklogW-1:0] bytes);
+    logic [BacklogW:0] sum;
+    sum = {1'b0, value} + {1'b0, bytes};
+    return sum[BacklogW] ? '1 : sum[BacklogW-1:0];
   endfunction
 
   // Bytes sent after the edits, as bf_edit applies them
@@ -180,23 +188,34 @@ module bf_sched_port
   logic [BacklogW-1:0] selected_all[NumClasses];
   logic [BacklogW-1:0] selected_part[NumClasses];
 
+  // The adds saturate rather than wrap. The checker asserts that the
+  // backlog never reaches the saturation value.
   always_comb begin
     drained_all = backlog_all - BacklogW'(express_taken + preemptable_taken);
     drained_express = backlog_express - BacklogW'(express_taken);
     drained_preemptable = backlog_preemptable - BacklogW'(preemptable_taken);
-    idle_all = drained_all + (cut_idle ? CutBytes : '0);
-    idle_preemptable = drained_preemptable + (cut_idle ? CutBytes : '0);
-    express_cut_preemptable = drained_preemptable + (cut_express ? CutBytes : '0);
+    idle_all = add_saturated(drained_all, cut_idle ? CutBytes : '0);
+    idle_preemptable = add_saturated(drained_preemptable, cut_idle ? CutBytes : '0);
+    express_cut_preemptable = add_saturated(drained_preemptable, cut_express ? CutBytes : '0);
     for (int c = 0; c < NumClasses; c++) begin
       if (preemptable_classes[c]) begin
-        selected_all[c]  = drained_all + (cut_idle ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
-        selected_part[c] = idle_preemptable + BacklogW'(wire_bytes[c]);
+        selected_all[c] = add_saturated(
+            drained_all, cut_idle ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
+        selected_part[c] = add_saturated(idle_preemptable, BacklogW'(wire_bytes[c]));
       end else begin
-        selected_all[c]  = drained_all + (cut_express ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
-        selected_part[c] = drained_express + BacklogW'(wire_bytes[c]);
+        selected_all[c] = add_saturated(
+            drained_all, cut_express ? wire_cut_bytes[c] : BacklogW'(wire_bytes[c]));
+        selected_part[c] = add_saturated(drained_express, BacklogW'(wire_bytes[c]));
       end
     end
   end
+
+  // A copy selected while the transmit side is down is discarded by its
+  // reader and never reaches the wire, so it adds nothing to the backlog.
+  // The reader judges it by the same cycle's tx_active.
+  logic counted;
+
+  assign counted = deq_valid && tx_active;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -207,7 +226,7 @@ module bf_sched_port
       backlog_express_used <= '0;
       hold_recent <= '0;
     end else begin
-      if (!deq_valid) begin
+      if (!counted) begin
         backlog_all <= idle_all;
         backlog_express <= drained_express;
         backlog_preemptable <= idle_preemptable;

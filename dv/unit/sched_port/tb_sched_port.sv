@@ -343,6 +343,7 @@ module tb_sched_port;
   int hold_cuts;
   int express_cuts;
   int held_waits;
+  int discards;
   int add_frag_size;
   int picked_class;
   longint unsigned picked_at;
@@ -596,7 +597,8 @@ module tb_sched_port;
     // A rise of hold and an express selection each cut the preemptable
     // frame on the wire, and one cycle adds the 24 bytes of a cut once
     if (preemptable_before != 0 && ((hold_now && !hold_recent[0]) ||
-                                    (chosen >= 0 && context_of == 0 && backlog_express_before == 0))) begin
+                                    (chosen >= 0 && context_of == 0 && backlog_express_before == 0 &&
+                                     pstate.state[0].tx_active))) begin
       backlog_preemptable += 24;
       if (hold_now && !hold_recent[0]) hold_cuts++;
       else express_cuts++;
@@ -610,8 +612,13 @@ module tb_sched_port;
       picked_at = t;
       selections++;
       if (context_of == 1) preemptable_picks++;
-      if (context_of == 0) backlog_express += wire_bytes(queue[chosen][0]);
-      else backlog_preemptable += wire_bytes(queue[chosen][0]);
+      if (!pstate.state[0].tx_active) begin
+        discards++;
+      end else if (context_of == 0) begin
+        backlog_express += wire_bytes(queue[chosen][0]);
+      end else begin
+        backlog_preemptable += wire_bytes(queue[chosen][0]);
+      end
       if (!queue[chosen][0].known && slope[chosen] != 0) begin
         charge_pending[context_of] = 1;
         charge_class[context_of]   = chosen;
@@ -800,6 +807,73 @@ module tb_sched_port;
     end
   endtask
 
+  // Transmit reset of port 0. Entry 0 releases hold and opens every class
+  // for 4,000 ns, and entry 1 closes them for 1,000 ns. Class 0 frames of
+  // 1,500 bytes wait throughout. The transmit side is down from 100 ns
+  // before a cycle to 2,200 ns into it, and the copies selected meanwhile
+  // are discarded and add nothing to the backlog. The frame selected after the reset then needs only
+  // 0.8 x 1,512 ns of the 1,800 ns left in the window. Had the discards
+  // counted, the backlog would hold tens of kilobytes and wrap.
+  task automatic tx_reset_case();
+    longint unsigned base;
+    longint unsigned cycle_at;
+    int discards_before;
+
+    preempt_active = 0;
+    express_class = '1;
+    pstate.state[0].preempt_active = 1'b0;
+    cfg.port_cfg[0].express_class = '1;
+    cqf_send = 0;
+    beat_in.valid = 1'b0;
+    repeat (10) @(negedge clk);
+    beats_sent.delete();
+    beats_cycle.delete();
+    settle(200);
+    base = time_base.phc_ns + 64'd20_000;
+    program_list(0, 8'hFF, 8'h00, 4000, 1000, base, 2'd2, 2'd0);
+    while (time_base.phc_ns < base + 64'd4500) settle(1);
+
+    backlog_express = 0;
+    backlog_preemptable = 0;
+    backlog_all_before = 0;
+    backlog_express_before = 0;
+    hold_recent = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c]  = 0;
+      sending[c] = 0;
+    end
+    charge_pending = '{0, 0};
+    tracked = '{default: '0};
+    issued_last = '0;
+    issued_before = 0;
+    active_used = 0;
+    express_used = '1;
+    tolerant_until = 0;
+    picked_class = -1;
+    cqf_send = 1;
+
+    for (int k = 0; k < 400; k++) queue[0].push_back(plain_frame(1500));
+    cycle_at = base + 64'd5000;
+    discards_before = discards;
+    model_until(cycle_at - 64'd100);
+    pstate.state[0].tx_active = 1'b0;
+    model_until(cycle_at + 64'd2200);
+    pstate.state[0].tx_active = 1'b1;
+    picked_class = -1;
+    model_until(cycle_at + 64'd2300);
+    $display("transmit reset case: %0d copies discarded, class %0d selected %0d ns into the cycle",
+             discards - discards_before, picked_class, picked_at - cycle_at);
+    if (discards - discards_before < 30) fail("transmit reset case: too few discards");
+    if (picked_class != 0) fail("transmit reset case: no selection after the reset");
+    model_until(cycle_at + 64'd12_000);
+    for (int c = 0; c < NumClasses; c++) queue[c].delete();
+    head_valid = '0;
+    settle(4);
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the transmit reset case");
+    end
+  endtask
+
   // Test
 
   initial begin
@@ -829,6 +903,7 @@ module tb_sched_port;
       cfg.port_cfg[p].max_frame_len = (LenW + 1)'(MaxFrame);
       cfg.port_cfg[p].express_class = '1;
       pstate.state[p] = '0;
+      pstate.state[p].tx_active = 1'b1;
       list_start[p%2] = '1;
     end
     head_valid = '0;
@@ -854,6 +929,7 @@ module tb_sched_port;
     hold_cuts = 0;
     express_cuts = 0;
     held_waits = 0;
+    discards = 0;
     add_frag_size = 0;
     held_left = 0;
     held_from_ns = '1;
@@ -982,6 +1058,9 @@ module tb_sched_port;
 
     // Hold and the rest of a cut frame
     hold_case();
+
+    // Discards under a transmit reset
+    tx_reset_case();
 
     // A step while a change is pending counts an error and raises irq
     program_list(0, 8'hFF, 8'h0F, 3000, 1000, time_base.phc_ns + 64'd100_000);
