@@ -271,7 +271,8 @@ top level.
      - medium
      - A copy selected while ``tx_active`` is low adds nothing to the
        backlog, and ``bf_buf`` registers ``tx_active`` so that its reader
-       discards exactly those copies. The backlog adds saturate, and the
-       checker asserts that they never reach saturation.
+       discards exactly those copies. The backlog adds saturate instead
+       of wrapping. Copies of unknown length still count ``M + 20`` bytes
+       each and saturate the backlog under short cut-through frames.
      - ``unit-sched_port`` (transmit reset case, which failed on the
        selection model before the fix), ``unit-buf_path``

@@ -188,8 +188,8 @@ module bf_sched_port
   logic [BacklogW-1:0] selected_all[NumClasses];
   logic [BacklogW-1:0] selected_part[NumClasses];
 
-  // The adds saturate rather than wrap. The checker asserts that the
-  // backlog never reaches the saturation value.
+  // The adds saturate rather than wrap, because a wrapped backlog would let
+  // a frame pass its guard band test
   always_comb begin
     drained_all = backlog_all - BacklogW'(express_taken + preemptable_taken);
     drained_express = backlog_express - BacklogW'(express_taken);
