@@ -639,6 +639,15 @@ Limits of the tests:
 Not built yet
 -------------
 
+* Before a cycle end that will be extended to a pending change time
+  ``C``, the horizon of a gate that entry 0 keeps open is the change the
+  planner placed past that end (entry 1 of a cycle that never starts),
+  not ``C`` as the Interface document gives it, until the end is reached
+  and the queue is flushed. The test is more careful than the rules there,
+  and ``make top-sched_uc3_gates`` fails on it at port 7. The executor
+  needs a registered flag for a queued cycle end at or after
+  ``max(C - extension, T0)`` that makes the change after it ``C``.
+
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.
 * The request of ``bf_sched`` is still combinational from three unit
