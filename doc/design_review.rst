@@ -262,3 +262,39 @@ top level.
      - The Interface document gives five transmit clock cycles (32 ns), as
        for ``hold``.
      - ``unit-mac_tx_core_reset`` (seeds 1 to 4 and 8)
+   * - 31
+     - ``bf_sched_port`` laid out alone fails setup by 829.6 ps, because
+       ``may_start`` is combinational from the gate states, ``held_rest``,
+       the length copy bit, the class contexts and the idle slopes, all
+       inputs of the block.
+     - medium
+     - The gate states, ``held_rest`` and the length copy bit are applied
+       in ``bf_sched_select``, and the shaped flag is registered, so every
+       output of ``bf_sched_port`` comes from a register. A gate edge still
+       reaches the pick in the cycle in which the engine shows it.
+     - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
+       ``top-sched_uc3_gates``, ``top-cut_through_latency``, layout of
+       ``bf_sched_port`` in ``make pnr``
+   * - 32
+     - ``make synth`` fails setup by 234.6 ps from ``regs.addr`` of
+       ``bf_sched`` to ``port_cfg`` (33 levels at the slow corner), through
+       the address decode, the write check and the idle slope sum.
+     - low
+     - The register window registers its address decode, write enable,
+       data and strobes before the check and the write, so it answers a
+       cycle later.
+     - ``unit-sched_port``, ``unit-sched_select``, ``unit-sched_gate``,
+       ``make synth``
+   * - 33
+     - A transmit reset of a port without a gate list discards a copy every
+       few cycles, each adding up to 1,542 bytes to the guard band backlog,
+       and the 16-bit counters wrap past 65,535 bytes. A gate list set up
+       later then sees a wrong backlog.
+     - medium
+     - A copy selected while ``tx_active`` is low adds nothing to the
+       backlog, and ``bf_buf`` registers ``tx_active`` so that its reader
+       discards exactly those copies. The backlog adds saturate instead
+       of wrapping. Copies of unknown length still count ``M + 20`` bytes
+       each and saturate the backlog under short cut-through frames.
+     - ``unit-sched_port`` (transmit reset case, which failed on the
+       selection model before the fix), ``unit-buf_path``

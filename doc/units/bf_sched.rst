@@ -298,19 +298,27 @@ of that cycle was made before the request was counted. The request
 (``deq_valid``, ``deq_class``, ``deq_preemptable``) is combinational from
 registered inputs, so ``bf_qm`` pops in the same cycle.
 
-The may-start mask has one bit per class and is ANDed with ``head_valid``
-before the pick. A bit is set when the gate is open, the guard band test
-passed, the shaper allows the class and the head's eligibility time has
-been reached. A new head must also have had its length copy for three
-cycles, because the guard band bytes are formed from it in two register
-stages. After a pop, the next head of the same class therefore waits at
+The may-start mask of ``bf_sched_port`` has one bit per class. A bit is
+set when the guard band test passed, the shaper allows the class, the
+head's eligibility time has been reached and the head has had its length
+copy for the two cycles before. The selector ANDs the mask with
+``head_valid``, the gate states, its own length copy bit of this cycle and
+``held_rest`` before the pick. A new head therefore waits three cycles
+after its length copy is taken, because the guard band bytes are formed
+from it in two register stages. After a pop, the next head of the same class therefore waits at
 least three cycles, even when its reader is idle again sooner, and a lower
 class may go first in that time.
 
 Every term of the mask is a register, so the mask is a few gates deep and
-the selection starts early in its cycle. The gate states come straight from
-the engine's output register, so a gate edge reaches the selection in the
-cycle in which the engine shows it. The eligibility compare is made one
+the selection starts early in its cycle. The terms that arrive from other
+modules in the same cycle (gate states, ``held_rest`` and the length copy
+bit) are applied in ``bf_sched_select`` and not in ``bf_sched_port``, so
+``bf_sched_port`` has no path from an input to an output and can be laid
+out alone. The gate states come straight from the engine's output
+register, so a gate edge reaches the selection in the cycle in which the
+engine shows it. The shaper term uses a registered copy of whether the
+class is shaped, so a write of an idle slope to or from zero reaches the
+mask one cycle after the credit. The eligibility compare is made one
 cycle ahead, on a registered copy of the tick, because the tick arrives late
 from the time unit. The tick counts every core cycle, so the copy in cycle t
 is the tick of cycle t+1 less 2, and a head is eligible in cycle t+1 when
@@ -329,9 +337,9 @@ t+1, because a new head waits the three cycles above.
      - eligibility for cycle t, the fit test, the length copy stages, the
        credit and the charge pending bits are registered
    * - t
-     - the mask is the AND of those registers with the gate states and
-       ``held_rest``, each context picks its highest class, and the port
-       makes its request
+     - the selector ANDs the mask with the heads, the gate states, the
+       length copy bits and ``held_rest``, each context picks its highest
+       class, and the port makes its request
    * - t, in parallel
      - the next backlog is formed for every class as if it were selected,
        and for no request
@@ -378,6 +386,25 @@ The preemptable part stops during hold because a frame cut by hold keeps
 its remainder in the MAC. If the count ran on, a preemptable frame selected
 after the release would pass its test although it goes on the wire only
 behind that remainder.
+
+A request in a cycle in which the port's ``tx_active`` (``bf_pstate_if``)
+is low counts as no request for the backlog: it adds neither its wire
+bytes nor a cut. The reader of its context takes the copy a cycle later
+and discards it, because its frame never reaches the wire. ``bf_buf``
+registers ``tx_active`` for its readers, so the reader judges the copy by
+the same cycle's value as the scheduler, and a copy is either counted and
+sent or discarded and not counted, also at the edges of a reset. Copies
+selected before the reset keep their bytes in the backlog, which drains at
+4 a cycle. Without this rule, a port without a gate list discarded a copy
+every few cycles while in reset, each adding up to 1,542 bytes, and the
+16-bit counters wrapped within about 200 cycles. The counters also
+saturate at 65,535 rather than wrap, because a wrapped backlog would let a
+frame pass its test. Saturation does happen in normal traffic: a copy of
+unknown length adds ``M + 20`` bytes and is never corrected, so a run of
+short cut-through frames raises the backlog by about 1,450 bytes per frame
+(``make top-cut_through_latency`` reaches 65,535 at port 1). For a
+horizon of more than 52 µs a saturated backlog is smaller than ``B`` of
+the rules, and a frame can pass a test that the rules fail.
 
 For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
 port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
@@ -439,6 +466,16 @@ ATS scheduler table is cleared after a core reset, and ``init_busy`` is
 held while it is. A change error of any
 port sets ``IRQ_STATUS`` bit 3 through ``irq``.
 
+A request is decoded into registers (port, register, block and list
+matches, write enable, data and strobes) in the cycle after ``req`` rises,
+and it is checked and carried out in the cycle after that, so ``ack``
+comes two cycles after ``req`` (later for list reads). Without that stage
+the path from ``regs.addr`` through the port's configuration, the merged
+data and the idle slope sum to ``port_cfg`` was 33 levels deep and failed
+at the slow corner. The arm pulse and a list write leave with ``ack``, so
+the cycle in which the arm is acknowledged stays the one that fixes
+``T0``.
+
 Checkers
 --------
 
@@ -446,20 +483,21 @@ The bound checker of each selector (``sched_chk.f``) asserts that a request
 names a class with a head that may start, that the reader of the context is
 idle, that a context never requests in two cycles in a row, that a class is
 requested on its own context, that no higher class of that context was
-waiting, and that the host never uses the preemptable context.
+waiting, that no class is requested behind a closed gate or before its
+length copy, that no preemptable request is made while ``held_rest`` is
+set, and that the host never uses the preemptable context.
 
 The checker of each gate list engine asserts that no arm comes while a
 change is pending, that a read answer follows a request, and that the gate
 states change only two cycles after a shown list change or a configuration
 change. The checker of its executor asserts that the change queue has no
 holes, is never pushed when full and holds its changes in time order. The
-checker of each port's selection terms asserts that no class may start
-behind a closed gate, that a shaped class is not selected while the charge
-of its last frame is outstanding, that the backlog sum equals its express
-and preemptable parts, and that no overrun is counted unless the PHC
-advanced by more than 3.2 ns in some cycle after the class was last
-selected or that selection met its guard band test exactly, and that no
-preemptable class may start while ``held_rest`` is set.
+checker of each port's selection terms asserts that a shaped class is not
+selected while the charge of its last frame is outstanding, that the
+backlog sum equals its express and preemptable parts, and that no overrun
+is counted unless the PHC advanced by more than 3.2 ns in some cycle after
+the class was last selected or that selection met its guard band test
+exactly.
 
 The overrun rule is the promise of the Interface document (Scheduling
 rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
@@ -522,8 +560,8 @@ Tests
        the past and the future, two shaped classes, a reader model with
        ``copy_end`` and discarded copies, two changes of the preemption
        state, ``addFragSize`` 1, 3 and 2 while preemption is active, and a
-       random ``held_rest`` from the MAC. The run counts 75 cuts by express
-       requests and 3,353 cycles in which a preemptable head waited for a
+       random ``held_rest`` from the MAC. The run counts 73 cuts by express
+       requests and 4,749 cycles in which a preemptable head waited for a
        held rest, and fails below 20 and 100. Port 0 runs a two-entry list
        (all open, then a set that closes
        classes 4, 6 and 7, opens class 5 and is random below class 4, with
@@ -547,6 +585,12 @@ Tests
        600 ns window that follows but in the next one, and not before
        ``held_rest``, which the testbench keeps up 200 ns into that window,
        has fallen. ``hold`` is compared with the model in every cycle.
+       A transmit reset case keeps ``tx_active`` low from 100 ns before a
+       cycle of a list with a 4,000 ns window to 2,200 ns into it, while
+       class 0 frames of 1,500 bytes wait. Every selection is checked
+       against the model, in which the discarded copies add nothing to
+       ``B``, and the run fails below 30 discards or when no frame is
+       selected in the 100 ns after the reset.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
@@ -579,6 +623,15 @@ Limits of the tests:
   ``sched_port`` checks the express guard band bytes against the rule, and
   the wait that the rule covers is argued from the cut rule of the MAC, not
   measured.
+* Copies of a frame that has ended bad are discarded at dequeue by the
+  reader but count in the backlog, because the scheduler does not know the
+  outcome when it selects them. A long run of such copies of long frames,
+  for example cut-through frames that queued behind a closed gate and then
+  ended bad, can add about 1,500 bytes every few cycles. No test makes this
+  happen.
+* The checker covers backlog saturation but does not assert against it,
+  because copies of unknown length saturate it in normal cut-through
+  traffic (above).
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.
@@ -586,14 +639,24 @@ Limits of the tests:
 Not built yet
 -------------
 
+* Before a cycle end that will be extended to a pending change time
+  ``C``, the horizon of a gate that entry 0 keeps open is the change the
+  planner placed past that end (entry 1 of a cycle that never starts),
+  not ``C`` as the Interface document gives it, until the end is reached
+  and the queue is flushed. The test is more careful than the rules there,
+  and ``make top-sched_uc3_gates`` fails on it at port 7. The executor
+  needs a registered flag for a queued cycle end at or after
+  ``max(C - extension, T0)`` that makes the change after it ``C``.
+
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.
-* The request is still combinational from three unit inputs: ``head_valid``
-  (a register in ``bf_qm``), ``reader_idle`` (a register in ``bf_buf``) and
-  ``held_rest`` (a synchronizer register in ``bf_mac``). The whole path from
-  those registers through the selection into ``bf_qm`` is short, but timing
-  unit by unit (Synthesis and timing, section Flow) gives a path from a
-  unit input to a unit output no budget, so these paths fail there. Taking
-  them out needs a registered copy of each input, which costs a cycle of
-  reader turnaround and of ``held_rest``, or the next idle state from the
-  reader.
+* The request of ``bf_sched`` is still combinational from three unit
+  inputs: ``head_valid`` (a register in ``bf_qm``), ``reader_idle`` (a
+  register in ``bf_buf``) and ``held_rest`` (a synchronizer register in
+  ``bf_mac``). The whole path from those registers through the selection
+  into ``bf_qm`` is short, but timing unit by unit (Synthesis and timing,
+  section Flow) gives a path from a unit input to a unit output no budget,
+  so these paths fail there. Taking them out needs a registered copy of
+  each input, which costs a cycle of reader turnaround and of
+  ``held_rest``, or the next idle state from the reader. The layout block
+  ``bf_sched_port`` has no such path.
