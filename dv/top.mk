@@ -9,13 +9,16 @@ SCHED_VFLAGS :=
 STREAM_TESTS :=
 TIME_TESTS :=
 PREEMPT_TESTS :=
+ERROR_TESTS :=
 -include dv/tests/review.mk
 -include dv/tests/pipeline.mk
 -include dv/tests/sched.mk
 -include dv/tests/stream.mk
 -include dv/tests/time.mk
 -include dv/tests/preempt.mk
-TOP_TESTS += $(REVIEW_TESTS) $(PIPELINE_TESTS) $(SCHED_TESTS) $(STREAM_TESTS) $(TIME_TESTS) $(PREEMPT_TESTS)
+-include dv/tests/error.mk
+TOP_TESTS += $(REVIEW_TESTS) $(PIPELINE_TESTS) $(SCHED_TESTS) $(STREAM_TESTS) $(TIME_TESTS) $(PREEMPT_TESTS) \
+             $(ERROR_TESTS)
 
 # An instrumented build (COVERAGE=1) has its own folder, so that switching
 # does not rebuild the other

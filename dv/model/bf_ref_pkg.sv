@@ -527,6 +527,12 @@ package bf_ref_pkg;
       return 0;
     endfunction
 
+    // Whether copies of a frame may start before it has ended. A frame
+    // received on a preemptable context (SMD-S) is stored and forwarded.
+    function automatic bit cut_through_candidate(bf_frame frame, int ingress);
+      return ingress < HostPort && ports[ingress].ct_enable && frame.sfd == Sfd;
+    endfunction
+
     // Forwards one received frame and returns its copies. The frame's
     // start and end times are its XGMII times at the ingress port.
     function automatic drop_e forward(bf_frame frame, int ingress, ref bf_ref_copy copies[$]);
@@ -564,7 +570,7 @@ package bf_ref_pkg;
       // A bad frame on a cut-through port may already have started on its
       // cut-through egress ports, which then end it with a stomped FCS
       bad = reason == DROP_FCS || reason == DROP_XGMII_ERROR || reason == DROP_OVERSIZE;
-      if (reason == DROP_NONE || (bad && ports[ingress].ct_enable)) begin
+      if (reason == DROP_NONE || (bad && cut_through_candidate(frame, ingress))) begin
         entry = vlans.exists(vid) ? vlans[vid] : null;
         if (entry == null || !entry.valid || !entry.members[ingress]) begin
           if (reason == DROP_NONE) reason = DROP_VLAN;
@@ -574,7 +580,7 @@ package bf_ref_pkg;
 
       // Stream identification and filter
       handle = -1;
-      if (reason == DROP_NONE || (bad && ports[ingress].ct_enable)) begin
+      if (reason == DROP_NONE || (bad && cut_through_candidate(frame, ingress))) begin
         handle = identify(frame, ingress, 12'(vid));
       end
       if (handle >= 0 && reason == DROP_NONE) begin

@@ -1,0 +1,322 @@
+// Error paths at the top level: receive sides that pause or stop mid-frame,
+// and a transmit reset under a deep backlog
+
+localparam int CounterRxAssemblyErrors = 21;
+
+// Receive pauses. Port 0 has a merge sublayer partner, port 2 takes every
+// copy, and both have cut-through on.
+localparam int PauseIngress = 0;
+localparam int PauseEgress = 2;
+localparam bit [2:0] PausePreemptablePcp = 3'd0;
+localparam bit [2:0] PauseExpressPcp = 3'd7;
+localparam real PauseHoldPs = 6_000_000.0;
+localparam real PauseResetAtPs = 700_000.0;
+localparam int PauseResetCycles = 4;
+
+function automatic bf_frame pause_frame(int length, int index, bit [2:0] pcp, bit preemptable);
+  bf_frame frame = build_frame(station(PauseEgress), station(PauseIngress), length, 100, pcp,
+                               16'h8100, index);
+  frame.preemptable = preemptable;
+  return frame;
+endfunction
+
+function automatic int error_result(int egress, int marker, int from = 0);
+  for (int i = from; i < scoreboard.results.size(); i++) begin
+    if (scoreboard.results[i].seen.port == egress &&
+        frame_marker(scoreboard.results[i].copy.original) == marker)
+      return i;
+  end
+  return -1;
+endfunction
+
+task automatic wait_partner_fragment();
+  for (int waited = 0; waited < 100_000 && !mm_tx_in_fragment[PauseIngress]; waited++) begin
+    @(posedge clk_core);
+  end
+  if (!mm_tx_in_fragment[PauseIngress]) begin
+    tb_error("the partner of port 0 never started its preemptable frame");
+  end
+endtask
+
+task automatic test_err_rx_pause();
+  bf_frame frame;
+  bf_frame long_frame;
+  real release_ps;
+  int first_result;
+  int found;
+  int marker = 1;
+  int express_cut_through = 0;
+  int preemptable_copies = 0;
+  int fragmented = 0;
+  int held = 0;
+  longint unsigned underruns;
+  watchdog_cycles = 3_000_000;
+  foreach (mm_enable[l]) mm_clear(l);
+  mm_enable[PauseIngress] = 1;
+  setup_basic(1, 8'b0000_0101);
+  learn_stations();
+  mm_verify_time_ps[PauseIngress] = 5_000_000.0;
+  mm_verify_request[PauseIngress] = 1;
+  for (int i = 0; i < 400 && mm_verify_status[PauseIngress] != 2; i++) repeat (64) @(posedge clk_core);
+  check_count("partner's verification of port 0 (2 is succeeded)", mm_verify_status[PauseIngress], 2);
+
+  // Express frames alone, which cut through
+  for (int i = 0; i < 4; i++) send(PauseIngress, pause_frame(1200, marker++, PauseExpressPcp, 0));
+  wait_sent_and_received();
+
+  // Preemptable frames preempted by express frames, once or twice
+  for (int k = 0; k < 6; k++) begin
+    frame = pause_frame(600 + 180 * k, marker++, PausePreemptablePcp, 1);
+    frame.cut_after.push_back(128 + 64 * k);
+    if (k % 2 == 1) frame.cut_after.push_back(128 + 64 * k + 400);
+    send(PauseIngress, frame);
+    wait_partner_fragment();
+    for (int e = 0; e < 2; e++) send(PauseIngress, pause_frame(1518 - 100 * e, marker++, PauseExpressPcp, 0));
+    wait_sent_and_received();
+  end
+
+  // Slow continuations: the partner holds the rest of the frame
+  for (int k = 0; k < 3; k++) begin
+    frame = pause_frame(1400 - 200 * k, marker++, PausePreemptablePcp, 1);
+    frame.cut_after.push_back(320);
+    send(PauseIngress, frame);
+    wait_partner_fragment();
+    mm_hold[PauseIngress] = 1;
+    while ($realtime < frame.start_ps + PauseHoldPs || frame.start_ps == 0.0) @(posedge clk_core);
+    mm_hold[PauseIngress] = 0;
+    held++;
+    wait_sent_and_received();
+  end
+
+  // A preemptable frame whose last fragment ends with a bad FCS, with an
+  // express frame between its fragments. No copy may leave.
+  frame = pause_frame(900, marker++, PausePreemptablePcp, 1);
+  frame.data[700] ^= 8'h01;
+  frame.cut_after.push_back(256);
+  send(PauseIngress, frame);
+  wait_partner_fragment();
+  send(PauseIngress, pause_frame(1000, marker++, PauseExpressPcp, 0));
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+  expect_counter("CNT_RX_ASSEMBLY_ERR of port 0", CounterRxAssemblyErrors, PauseIngress, 1);
+
+  // A cut-through express frame whose receive side stops in a receive
+  // reset, then a frame that must pass whole
+  first_result = scoreboard.results.size();
+  long_frame = pause_frame(1518, marker++, PauseExpressPcp, 0);
+  release_ps = $realtime + 1_000_000.0;
+  long_frame.release_ps = release_ps;
+  send(PauseIngress, long_frame);
+  frame = pause_frame(300, marker++, PauseExpressPcp, 0);
+  frame.release_ps = release_ps + 4_000_000.0;
+  send(PauseIngress, frame);
+  while ($realtime < release_ps + PauseResetAtPs) @(posedge clk_core);
+  reset_rx(PauseIngress, PauseResetCycles);
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+  found = error_result(PauseEgress, frame_marker(long_frame), first_result);
+  if (found < 0) begin
+    tb_error("cover: the copy of the frame cut by the receive reset never started on port 2");
+  end else begin
+    bf_match cut = scoreboard.results[found];
+    tb_note($sformatf("err_rx_pause: copy cut by the receive reset started %.1f ns, reset %.1f ns, %0d bytes, error character %0b, stomped %0b",
+                      cut.seen.start_ps / 1000.0, rx_reset_start_ps[PauseIngress] / 1000.0,
+                      cut.seen.data.size(), cut.seen.xgmii_error, cut.seen.fcs_stomped()));
+    if (cut.seen.start_ps >= rx_reset_start_ps[PauseIngress]) begin
+      tb_error("cover: the copy of the frame cut by the receive reset started after the reset");
+    end
+    if (cut.seen.xgmii_error) begin
+      tb_error("the copy cut by a receive reset ended with an error character, not a filler byte and a stomped FCS");
+    end else if (!cut.seen.fcs_stomped()) begin
+      tb_error("the copy cut by a receive reset does not end with a stomped FCS");
+    end
+  end
+  if (error_result(PauseEgress, frame_marker(frame), first_result) < 0) begin
+    tb_error("the frame after the receive reset did not leave port 2");
+  end
+
+  // Store-and-forward of every preemptable frame, cut-through of express ones
+  foreach (scoreboard.results[i]) begin
+    bf_match result = scoreboard.results[i];
+    if (result.copy.ingress != PauseIngress || result.seen.port != PauseEgress) continue;
+    if (result.seen.xgmii_error) begin
+      tb_error($sformatf("port 2 ended the copy of frame %0d with an error character",
+                         frame_marker(result.copy.original)));
+    end
+    if (result.copy.original.sfd == Sfd) begin
+      if (result.residence_ps < 0.0) express_cut_through++;
+      continue;
+    end
+    preemptable_copies++;
+    if (result.copy.original.fragments > 1) fragmented++;
+    if (result.residence_ps <= 0.0) begin
+      tb_error($sformatf("copy of preemptable frame %0d started on port 2 %.1f ns before its last fragment ended",
+                         frame_marker(result.copy.original), -result.residence_ps / 1000.0));
+    end
+  end
+  read_counter(CounterTxUnderrun, PauseEgress, underruns);
+  tb_note($sformatf("err_rx_pause: %0d express copies cut through, %0d preemptable copies stored and forwarded (%0d fragmented, %0d held by the partner), CNT_TX_UNDERRUN of port 2 %0d",
+                    express_cut_through, preemptable_copies, fragmented, held, underruns));
+  if (express_cut_through == 0) tb_error("cover: no express copy from port 0 started before its frame ended");
+  check_count("preemptable copies on port 2", preemptable_copies, 9);
+  check_count("preemptable copies that arrived in fragments", fragmented, 9);
+  check_count("CNT_TX_UNDERRUN of port 2", int'(underruns), 0);
+  check_end_counters();
+endtask
+
+// Transmit reset under a deep backlog. Port 3 has no gate list and a shaped
+// class 5. Ports 0 to 2 overload its class 0, a transmit reset discards the
+// queue, and then port 4 sends class 5 frames. The shaped class is compared
+// with a model that starts from an empty backlog at the end of the reset,
+// because discarded bytes never reach the wire.
+localparam int BacklogEgress = 3;
+localparam int BacklogSources = 3;
+localparam int BacklogFrames = 32;
+localparam int BacklogLength = 1518;
+localparam int BacklogResetCycles = 800;
+localparam int BacklogBytesMin = 65_536;
+localparam int ShapedClass = 5;
+localparam int ShapedSlope = 13_107;
+localparam int ShapedIngress = 4;
+localparam int ShapedLength = 1000;
+localparam int ShapedBurst = 12;
+localparam real ShapedStartPs = 2_000_000.0;
+localparam real ShapedBurstPs = 12_000_000.0;
+
+task automatic test_err_tx_reset_backlog();
+  bf_port_sched port_model;
+  bf_frame frame;
+  bit [31:0] value;
+  int queued;
+  real reset_end_ps;
+  real emptied_ps = -1.0;
+  real first_ps = -1.0;
+  real last_ps = 0.0;
+  real model_first_ps = -1.0;
+  real model_last_ps = 0.0;
+  real bits = 0.0;
+  real measured;
+  real predicted;
+  int shaped_seen = 0;
+  watchdog_cycles = 2_000_000;
+  sched_setup();
+  raise_thresholds(BacklogEgress);
+  reg_write(RegQmSharedSize, ThresholdLimit);
+  reg_write(sched_reg(BacklogEgress, SchedIdleSlope + 4 * ShapedClass), ShapedSlope);
+  port_model = sched_ports[BacklogEgress];
+  port_model.cbs[ShapedClass].enabled = 1;
+  port_model.cbs[ShapedClass].idle_slope = real'(ShapedSlope) / SlopeFullRate * LineRateBps;
+
+  // Three ports into one build the backlog
+  for (int i = 0; i < BacklogFrames; i++) begin
+    for (int s = 0; s < BacklogSources; s++) begin
+      send(s, build_frame(station(BacklogEgress), station(s), BacklogLength, 100, 0, 16'h8100,
+                          BacklogSources * i + s));
+    end
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  reg_read(qm_address(RegQmEntriesUsed, BacklogEgress), value);
+  queued = int'(value);
+
+  // Reset until the queue is gone
+  fork
+    reset_tx(BacklogEgress, BacklogResetCycles);
+  join_none
+  while (!tx_reset_active[BacklogEgress]) @(posedge clk_core);
+  while (tx_reset_active[BacklogEgress]) begin
+    reg_read(qm_address(RegQmEntriesUsed, BacklogEgress), value);
+    if (value == 0 && emptied_ps < 0.0) emptied_ps = $realtime;
+  end
+  reset_end_ps = tx_reset_end_ps[BacklogEgress];
+  tb_note($sformatf("err_tx_reset_backlog: %0d copies (%0d bytes) queued at the reset, queue empty at %.1f ns, reset %.1f to %.1f ns",
+                    queued, queued * BacklogLength, emptied_ps / 1000.0,
+                    tx_reset_start_ps[BacklogEgress] / 1000.0, reset_end_ps / 1000.0));
+  if (queued * BacklogLength < BacklogBytesMin + 2 * BacklogLength) begin
+    tb_error($sformatf("cover: only %0d bytes queued for port 3 before its reset", queued * BacklogLength));
+  end
+  if (emptied_ps < 0.0) tb_error("port 3 still had copies queued when its transmit reset ended");
+
+  // Shaped traffic: one frame, then a burst while that frame's credit
+  // would still rise if the discards counted as sent
+  frame = build_frame(station(BacklogEgress), station(ShapedIngress), ShapedLength, 100,
+                      3'(ShapedClass), 16'h8100, 1000);
+  frame.release_ps = reset_end_ps + ShapedStartPs;
+  send(ShapedIngress, frame);
+  for (int k = 0; k < ShapedBurst; k++) begin
+    frame = build_frame(station(BacklogEgress), station(ShapedIngress), ShapedLength, 100,
+                        3'(ShapedClass), 16'h8100, 1001 + k);
+    if (k == 0) frame.release_ps = reset_end_ps + ShapedStartPs + ShapedBurstPs;
+    send(ShapedIngress, frame);
+  end
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  // Starts from the end of the reset against the model
+  port_model.items.delete();
+  port_model.gates = u_gate_monitor.record[BacklogEgress];
+  foreach (scoreboard.results[i]) begin
+    bf_match found = scoreboard.results[i];
+    bf_sched_item item;
+    if (found.copy.egress != BacklogEgress || found.copy.ingress_start_ps <= reset_end_ps) continue;
+    item = new;
+    item.copy = found.copy;
+    item.traffic_class = found.copy.traffic_class;
+    item.length = found.copy.frame.data.size();
+    item.seen_start_ps = found.seen.start_ps;
+    item.seen_end_ps = found.seen.end_ps;
+    port_model.items.push_back(item);
+  end
+  port_model.predict_and_check(sched_latency, "err_tx_reset_backlog");
+  port_model.dump($sformatf("%s/%s_sched_port%0d.txt", build_dir, test_name, BacklogEgress));
+  foreach (port_model.items[k]) begin
+    bf_sched_item item = port_model.items[k];
+    if (item.traffic_class != ShapedClass) continue;
+    shaped_seen++;
+    if (item.copy.original.data.size() != ShapedLength || frame_marker(item.copy.original) == 1000) continue;
+    if (first_ps < 0.0 || item.seen_start_ps < first_ps) first_ps = item.seen_start_ps;
+    if (item.seen_start_ps > last_ps) last_ps = item.seen_start_ps;
+    if (model_first_ps < 0.0 || item.predicted_ps[0] < model_first_ps) model_first_ps = item.predicted_ps[0];
+    if (item.predicted_ps[0] > model_last_ps) model_last_ps = item.predicted_ps[0];
+    bits += real'(item.length + PreambleBytes + GapBytes) * 8.0;
+  end
+  check_count("class 5 frames on port 3 after the reset", shaped_seen, ShapedBurst + 1);
+  if (last_ps > first_ps && model_last_ps > model_first_ps) begin
+    // The last frame's bits end the interval
+    bits -= real'(ShapedLength + PreambleBytes + GapBytes) * 8.0;
+    measured = bits / ((last_ps - first_ps) * 1.0e-12);
+    predicted = bits / ((model_last_ps - model_first_ps) * 1.0e-12);
+    tb_note($sformatf("err_tx_reset_backlog: burst of class 5 at %.3f Gb/s, model %.3f Gb/s, %0d starts compared, %0d left open, worst miss %.1f ns",
+                      measured / 1.0e9, predicted / 1.0e9, port_model.checked, port_model.undecided,
+                      port_model.worst_ps / 1000.0));
+    if (measured > predicted * 1.02 || measured < predicted * 0.98) begin
+      tb_error($sformatf("err_tx_reset_backlog: class 5 sent its burst at %.3f Gb/s, the model at %.3f Gb/s",
+                         measured / 1.0e9, predicted / 1.0e9));
+    end
+  end else begin
+    tb_error("err_tx_reset_backlog: no burst of class 5 to measure");
+  end
+  if (port_model.checked < ShapedBurst) begin
+    tb_error($sformatf("err_tx_reset_backlog: only %0d of %0d start times compared with the model",
+                       port_model.checked, shaped_seen));
+  end
+
+  // Discards, and the credit once idle
+  scoreboard.finish();
+  check_tx_reset_drops(BacklogEgress);
+  counter_not_predicted(CounterDropTxReset, BacklogEgress,
+                        "the test compares it with the copies its transmit reset cost");
+  begin
+    bf_cbs_class shaper = port_model.cbs[ShapedClass];
+    shaper.advance($realtime, 0, port_model.gates.open_at(ShapedClass, $realtime));
+    for (int waited = 0; waited < 1000 && shaper.credit < 0.0; waited++) begin
+      repeat (64) @(posedge clk_core);
+      shaper.advance($realtime, 0, port_model.gates.open_at(ShapedClass, $realtime));
+    end
+    sched_credit_expected[BacklogEgress][ShapedClass] = int'(shaper.credit * 65536.0);
+  end
+  check_end_counters();
+endtask
+
+
+`BF_TEST(err_rx_pause)
+`BF_TEST(err_tx_reset_backlog)
