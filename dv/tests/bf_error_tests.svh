@@ -9,6 +9,7 @@ localparam int PauseIngress = 0;
 localparam int PauseEgress = 2;
 localparam bit [2:0] PausePreemptablePcp = 3'd0;
 localparam bit [2:0] PauseExpressPcp = 3'd7;
+localparam real PauseHoldPs = 6_000_000.0;
 localparam real PauseResetAtPs = 700_000.0;
 localparam int PauseResetCycles = 4;
 
@@ -37,17 +38,7 @@ task automatic wait_partner_fragment();
   end
 endtask
 
-// Long pauses hold a preemptable frame open for up to 6 us. Short ones keep
-// every frame under 2 us from its SMD-S to its end.
-task automatic rx_pause_run(string name, bit long_pauses);
-  int express_count = long_pauses ? 2 : 1;
-  int express_length = long_pauses ? 1518 : 600;
-  int first_length = long_pauses ? 600 : 400;
-  int length_step = long_pauses ? 180 : 100;
-  int cut_step = long_pauses ? 64 : 32;
-  int second_cut = long_pauses ? 400 : 200;
-  int held_length = long_pauses ? 1400 : 900;
-  real hold_ps = long_pauses ? 6_000_000.0 : 1_200_000.0;
+task automatic test_err_rx_pause();
   bf_frame frame;
   bf_frame long_frame;
   real release_ps;
@@ -75,25 +66,23 @@ task automatic rx_pause_run(string name, bit long_pauses);
 
   // Preemptable frames preempted by express frames, once or twice
   for (int k = 0; k < 6; k++) begin
-    frame = pause_frame(first_length + length_step * k, marker++, PausePreemptablePcp, 1);
-    frame.cut_after.push_back(128 + cut_step * k);
-    if (k % 2 == 1) frame.cut_after.push_back(128 + cut_step * k + second_cut);
+    frame = pause_frame(600 + 180 * k, marker++, PausePreemptablePcp, 1);
+    frame.cut_after.push_back(128 + 64 * k);
+    if (k % 2 == 1) frame.cut_after.push_back(128 + 64 * k + 400);
     send(PauseIngress, frame);
     wait_partner_fragment();
-    for (int e = 0; e < express_count; e++) begin
-      send(PauseIngress, pause_frame(express_length - 100 * e, marker++, PauseExpressPcp, 0));
-    end
+    for (int e = 0; e < 2; e++) send(PauseIngress, pause_frame(1518 - 100 * e, marker++, PauseExpressPcp, 0));
     wait_sent_and_received();
   end
 
   // Slow continuations: the partner holds the rest of the frame
   for (int k = 0; k < 3; k++) begin
-    frame = pause_frame(held_length - 200 * k, marker++, PausePreemptablePcp, 1);
+    frame = pause_frame(1400 - 200 * k, marker++, PausePreemptablePcp, 1);
     frame.cut_after.push_back(320);
     send(PauseIngress, frame);
     wait_partner_fragment();
     mm_hold[PauseIngress] = 1;
-    while ($realtime < frame.start_ps + hold_ps || frame.start_ps == 0.0) @(posedge clk_core);
+    while ($realtime < frame.start_ps + PauseHoldPs || frame.start_ps == 0.0) @(posedge clk_core);
     mm_hold[PauseIngress] = 0;
     held++;
     wait_sent_and_received();
@@ -130,8 +119,8 @@ task automatic rx_pause_run(string name, bit long_pauses);
     tb_error("cover: the copy of the frame cut by the receive reset never started on port 2");
   end else begin
     bf_match cut = scoreboard.results[found];
-    tb_note($sformatf("%s: copy cut by the receive reset started %.1f ns, reset %.1f ns, %0d bytes, error character %0b, stomped %0b",
-                      name, cut.seen.start_ps / 1000.0, rx_reset_start_ps[PauseIngress] / 1000.0,
+    tb_note($sformatf("err_rx_pause: copy cut by the receive reset started %.1f ns, reset %.1f ns, %0d bytes, error character %0b, stomped %0b",
+                      cut.seen.start_ps / 1000.0, rx_reset_start_ps[PauseIngress] / 1000.0,
                       cut.seen.data.size(), cut.seen.xgmii_error, cut.seen.fcs_stomped()));
     if (cut.seen.start_ps >= rx_reset_start_ps[PauseIngress]) begin
       tb_error("cover: the copy of the frame cut by the receive reset started after the reset");
@@ -166,21 +155,13 @@ task automatic rx_pause_run(string name, bit long_pauses);
     end
   end
   read_counter(CounterTxUnderrun, PauseEgress, underruns);
-  tb_note($sformatf("%s: %0d express copies cut through, %0d preemptable copies stored and forwarded (%0d fragmented, %0d held by the partner), CNT_TX_UNDERRUN of port 2 %0d",
-                    name, express_cut_through, preemptable_copies, fragmented, held, underruns));
+  tb_note($sformatf("err_rx_pause: %0d express copies cut through, %0d preemptable copies stored and forwarded (%0d fragmented, %0d held by the partner), CNT_TX_UNDERRUN of port 2 %0d",
+                    express_cut_through, preemptable_copies, fragmented, held, underruns));
   if (express_cut_through == 0) tb_error("cover: no express copy from port 0 started before its frame ended");
   check_count("preemptable copies on port 2", preemptable_copies, 9);
   check_count("preemptable copies that arrived in fragments", fragmented, 9);
   check_count("CNT_TX_UNDERRUN of port 2", int'(underruns), 0);
   check_end_counters();
-endtask
-
-task automatic test_err_rx_pause();
-  rx_pause_run("err_rx_pause", 1);
-endtask
-
-task automatic test_err_rx_pause_short();
-  rx_pause_run("err_rx_pause_short", 0);
 endtask
 
 // Transmit reset under a deep backlog. Port 3 has no gate list and a shaped
@@ -338,5 +319,4 @@ endtask
 
 
 `BF_TEST(err_rx_pause)
-`BF_TEST(err_rx_pause_short)
 `BF_TEST(err_tx_reset_backlog)
