@@ -240,3 +240,14 @@ top level.
        frame ends good on the wire.
      - ``unit-buf_path`` (14 cuts uncounted before the fix),
        ``top-err_no_cell``
+   * - 27
+     - ``make synth`` at full size times the IP five-tuple key hash of
+       stream identification from the beat register to the hash register
+       through 78 levels, 1,724.2 ps short of the core clock. The byte loop
+       of the CRC-32 synthesized into a chain of one step per key bit.
+     - high
+     - Each hash bit is one XOR tree over a constant mask of key bits plus a
+       constant, with the masks computed at elaboration. The MAC key hashes
+       are built the same way. No stage or cycle is added.
+     - ``unit-parse_sid`` (all 32 bits of both hashes against zlib),
+       ``top-pipe_stream_id``, ``top-pipe_stream_1024``

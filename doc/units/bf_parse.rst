@@ -144,6 +144,12 @@ The lookup keys, the entry layouts and the hashes are given in the Interface
 document, section Table access. A handle leaves as ``sid_valid`` and ``sid``
 and counts ``CNT_STREAM_MATCH`` (index = handle).
 
+A CRC-32 is affine in the key bits, so we form each hash bit as one XOR tree
+over a constant mask of the key bits, plus a constant. The masks are computed
+at elaboration from the byte loop in ``bf_parse_pkg``. A tree over at most 320
+key bits is nine XOR levels deep, where the byte loop itself synthesized into
+a chain of one step per key bit.
+
 Two ways that are half full do not always find a place for every key of a
 random set, so we made the ways twice as deep as the 1,024 handles need and
 put eight register entries next to each table for the keys that still find
@@ -192,7 +198,10 @@ Verification
        the old handle and every frame after it the new one. In each round the
        write waits until the first race frame has left the pipeline, and the
        last race frame waits until the write has left, so both outcomes occur
-       whatever order the simulator runs the testbench's processes in.
+       whatever order the simulator runs the testbench's processes in. It
+       also checks all 32 bits of both key hashes against zlib for the zero
+       key, every key with one bit set and 50 random keys. The first two
+       groups fix an affine hash completely.
 
 Both tests passed at the time of writing. The bound checkers (record queue,
 arbiter share and spacing, read slots, capture-mapping alignment) run in

@@ -4,8 +4,12 @@ package bf_parse_pkg;
 
   localparam int MacKeyBytes = 9;
   localparam int IpKeyBytes = 40;
+  localparam int MacKeyBits = MacKeyBytes * 8;
+  localparam int IpKeyBits = IpKeyBytes * 8;
   localparam int StashIndexW = 3;
   localparam int NumMgmtSrc = 3;
+
+  typedef logic [31:0][IpKeyBits-1:0] hash_masks_t;
 
   typedef enum logic {
     SID_KEY_DMAC = 1'b0,
@@ -95,7 +99,7 @@ package bf_parse_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CRC-32 as in Ethernet and zlib, over bytes in order from the top of the
-  // vector. The loops unroll into XOR trees.
+  // vector
   function automatic logic [31:0] crc32_byte(logic [31:0] crc_in, logic [7:0] value);
     logic [31:0] crc;
     crc = crc_in ^ {24'h0, value};
@@ -105,26 +109,57 @@ package bf_parse_pkg;
     return crc;
   endfunction
 
-  function automatic logic [31:0] mac_key_crc(sid_mac_key_t key);
-    logic [MacKeyBytes*8-1:0] bytes;
+  function automatic logic [31:0] crc32_bytes(logic [31:0] crc_in, logic [IpKeyBits-1:0] bytes,
+                                              int count);
     logic [31:0] crc;
-    bytes = {7'h0, key.kind, key.mac, 4'h0, key.vid};
-    crc   = 32'hFFFF_FFFF;
-    for (int i = MacKeyBytes - 1; i >= 0; i--) begin
+    crc = crc_in;
+    for (int i = count - 1; i >= 0; i--) begin
       crc = crc32_byte(crc, bytes[i*8+:8]);
     end
-    return ~crc;
+    return crc;
+  endfunction
+
+  // The key hashes are the CRC-32 of the key bytes, which is affine in the
+  // key bits. The byte loop runs only at elaboration, to find the key bits
+  // that reach each hash bit. Each hash bit is then one XOR tree over its
+  // mask, because the loop itself synthesizes into a chain of one step per
+  // key bit, far too deep for one cycle.
+  function automatic hash_masks_t crc32_masks(int count);
+    hash_masks_t masks;
+    logic [31:0] column;
+    for (int i = 0; i < IpKeyBits; i++) begin
+      column = i < count * 8 ? crc32_bytes(32'h0, IpKeyBits'(1) << i, count) : '0;
+      for (int j = 0; j < 32; j++) begin
+        masks[j][i] = column[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam hash_masks_t MacHashMasks = crc32_masks(MacKeyBytes);
+  localparam hash_masks_t IpHashMasks = crc32_masks(IpKeyBytes);
+  localparam logic [31:0] MacHashBase = ~crc32_bytes(32'hFFFF_FFFF, '0, MacKeyBytes);
+  localparam logic [31:0] IpHashBase = ~crc32_bytes(32'hFFFF_FFFF, '0, IpKeyBytes);
+
+  function automatic logic [31:0] hash_of(logic [IpKeyBits-1:0] bytes, hash_masks_t masks,
+                                          logic [31:0] base);
+    logic [31:0] hash;
+    for (int j = 0; j < 32; j++) begin
+      hash[j] = base[j] ^ (^(bytes & masks[j]));
+    end
+    return hash;
+  endfunction
+
+  function automatic logic [31:0] mac_key_crc(sid_mac_key_t key);
+    logic [MacKeyBits-1:0] bytes;
+    bytes = {7'h0, key.kind, key.mac, 4'h0, key.vid};
+    return hash_of(IpKeyBits'(bytes), MacHashMasks, MacHashBase);
   endfunction
 
   function automatic logic [31:0] ip_key_crc(sid_ip_key_t key);
-    logic [IpKeyBytes*8-1:0] bytes;
-    logic [31:0] crc;
+    logic [IpKeyBits-1:0] bytes;
     bytes = {6'h0, key.kind, key.src, key.dst, key.proto, key.sport, key.dport, 4'h0, key.vid};
-    crc   = 32'hFFFF_FFFF;
-    for (int i = IpKeyBytes - 1; i >= 0; i--) begin
-      crc = crc32_byte(crc, bytes[i*8+:8]);
-    end
-    return ~crc;
+    return hash_of(bytes, IpHashMasks, IpHashBase);
   endfunction
 
 endpackage

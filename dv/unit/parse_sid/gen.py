@@ -109,6 +109,35 @@ class Table:
         return None
 
 
+MAC_FIELDS = (2, 48, 12)
+IP_FIELDS = (2, 128, 128, 8, 16, 16, 12)
+
+
+def key_vectors(widths, rng, randoms):
+    """The zero key, every key with a single bit set and some random keys.
+
+    The hash is affine in the key bits, so the first two groups alone fix it.
+    The kind field is 1 bit wide in a MAC key, which the width 2 covers.
+    """
+    keys = [tuple(0 for _ in widths)]
+    for field, width in enumerate(widths):
+        for bit in range(width):
+            keys.append(tuple(1 << bit if f == field else 0 for f in range(len(widths))))
+    for _ in range(randoms):
+        keys.append(tuple(rng.randrange(1 << w) for w in widths))
+    return keys
+
+
+def hash_lines(rng):
+    lines = []
+    for key in key_vectors(MAC_FIELDS, rng, 50):
+        key = (key[0] & 1,) + key[1:]
+        lines.append("M %x %x %x %08x" % (key + (zlib.crc32(mac_key_bytes(key)),)))
+    for key in key_vectors(IP_FIELDS, rng, 50):
+        lines.append("I %x %x %x %x %x %x %x %08x" % (key + (zlib.crc32(ip_key_bytes(key)),)))
+    return lines
+
+
 def build_frame(f):
     out = f["dmac"].to_bytes(6, "big") + f["smac"].to_bytes(6, "big")
     for t, vid in enumerate(f["tags"]):
@@ -344,6 +373,8 @@ def main():
     lines.append("END")
     with open(out_dir + "/vectors.txt", "w") as fh:
         fh.write("\n".join(lines) + "\n")
+    with open(out_dir + "/hashes.txt", "w") as fh:
+        fh.write("\n".join(hash_lines(rng)) + "\nEND\n")
     sys.stderr.write("parse_sid: %d MAC keys, %d IP keys, %d in stash, %d race frames\n" %
                      (len(mac_keys), len(ip_keys), stash_used, races))
 

@@ -393,6 +393,59 @@ module tb_parse_sid;
     end
   endtask
 
+  // Key hashes of the package against zlib, all 32 bits
+  int hashes_checked = 0;
+
+  initial begin
+    int fd;
+    string tag;
+    fd = $fopen("hashes.txt", "r");
+    if (fd == 0) fail("no hashes.txt");
+    forever begin
+      logic [31:0] expected;
+      logic [31:0] actual;
+      logic [1:0] kind;
+      logic [127:0] src;
+      logic [127:0] dst;
+      logic [47:0] mac;
+      logic [7:0] proto;
+      logic [15:0] sport;
+      logic [15:0] dport;
+      vid_t vid;
+      if ($fscanf(fd, "%s", tag) != 1) fail("hash file ends without END");
+      if (tag == "END") break;
+      if (tag == "M") begin
+        bf_parse_pkg::sid_mac_key_t key;
+        if ($fscanf(fd, "%h %h %h %h", kind, mac, vid, expected) != 4) fail("bad M line");
+        key = '{kind: bf_parse_pkg::sid_mac_kind_e'(kind[0]), mac: mac, vid: vid};
+        actual = bf_parse_pkg::mac_key_crc(key);
+      end else if (tag == "I") begin
+        bf_parse_pkg::sid_ip_key_t key;
+        if ($fscanf(fd, "%h %h %h %h %h %h %h %h", kind, src, dst, proto, sport, dport, vid,
+                    expected) != 8)
+          fail("bad I line");
+        key = '{
+            kind: ip_kind_e'(kind),
+            src: src,
+            dst: dst,
+            proto: proto,
+            sport: sport,
+            dport: dport,
+            vid: vid
+        };
+        actual = bf_parse_pkg::ip_key_crc(key);
+      end else begin
+        fail({"bad hash tag ", tag});
+      end
+      if (actual !== expected)
+        fail($sformatf("%s key hash %08x, zlib gives %08x (line %0d)", tag, actual, expected,
+                       hashes_checked + 1));
+      hashes_checked++;
+    end
+    $fclose(fd);
+    if (hashes_checked < 61 + 310) fail("too few hash vectors");
+  end
+
   // Vector player
   initial begin
     int fd;
@@ -552,6 +605,7 @@ module tb_parse_sid;
     if (others_checked < 50) fail("too few beats of other tables");
     if (race_old == 0 || race_new == 0)
       fail($sformatf("race not exercised (%0d old, %0d new)", race_old, race_new));
+    $display("checked %0d key hashes against zlib", hashes_checked);
     $display(
         "checked %0d frames (%0d hits), %0d commands, %0d passed through, race %0d old %0d new (%0d old and %0d new between lead and trail)",
         frames_checked, hits, cmds_checked, others_checked, race_old, race_new, race_free_old,
