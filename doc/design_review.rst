@@ -251,3 +251,11 @@ top level.
        are built the same way. No stage or cycle is added.
      - ``unit-parse_sid`` (all 32 bits of both hashes against zlib),
        ``top-pipe_stream_id``, ``top-pipe_stream_1024``
+   * - 28
+     - ``make synth`` times the buffer's high-water mark from a context's
+       ``rx.nbytes`` through the cell take, the sum of the seventeen takes
+       and the compare, 33 levels and 204.4 ps short.
+     - medium
+     - The compare uses the registered ``CELLS_IN_USE``, so ``HIGH_WATER``
+       follows it one cycle later.
+     - ``unit-buf_path`` (exhaustion shows a full buffer), ``top-err_no_cell``

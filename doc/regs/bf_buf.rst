@@ -25,7 +25,8 @@
      - RW
      - 0
      - Highest value of ``CELLS_IN_USE`` since reset or the last write. A
-       write of any value sets it to the current ``CELLS_IN_USE``.
+       write of any value sets it to the current ``CELLS_IN_USE``. It follows
+       ``CELLS_IN_USE`` one cycle later.
    * - 0x000C
      - ``CELLS``
      - RO

@@ -186,7 +186,9 @@ Cell accounting
 
 ``CELLS_IN_USE`` rises by one for every cell a context takes into a frame (at
 ``sop`` and at each new cell) and falls by the cell count when a free's status
-arrives. Pre-allocated cells count as free. The high-water mark follows it.
+arrives. Pre-allocated cells count as free. The high-water mark compares the
+registered count and follows it one cycle later, because the sum of the
+seventeen takes and the compare do not fit in one cycle.
 
 Buffer stage
 ------------

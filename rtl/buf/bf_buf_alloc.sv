@@ -295,10 +295,10 @@ module bf_buf_alloc
       cells_high_water <= '0;
     end else begin
       cells_in_use <= in_use_next;
-      if (high_water_clear) begin
-        cells_high_water <= in_use_next;
-      end else if (in_use_next > cells_high_water) begin
-        cells_high_water <= in_use_next;
+      // The high-water mark compares the registered count and lags it by one
+      // cycle, because the sum of the takes and the compare do not fit one cycle
+      if (high_water_clear || cells_in_use > cells_high_water) begin
+        cells_high_water <= cells_in_use;
       end
     end
   end
