@@ -259,3 +259,11 @@ top level.
      - The compare uses the registered ``CELLS_IN_USE``, so ``HIGH_WATER``
        follows it one cycle later.
      - ``unit-buf_path`` (exhaustion shows a full buffer), ``top-err_no_cell``
+   * - 29
+     - With bf_buf timed alone, ``free_in.ready`` depends on ``beat_in``
+       through the stage's status read, which holds the free front. The
+       input-to-output path has no budget and fails by 938.1 ps.
+     - medium
+     - Frees enter through a skid buffer, whose ``ready`` is a register.
+       A free passes it without delay while the free front takes it.
+     - ``unit-buf_path``, ``top-line_rate``, ``top-congestion``

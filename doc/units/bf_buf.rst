@@ -170,9 +170,14 @@ write port is idle, and is spliced onto the end of the list that is not popped
 in that cycle, or the shorter one. The splice writes the old tail's link to the
 frame's head. A splice onto an empty list only sets head and tail.
 
-The queue cannot overflow. ``free_in.ready`` is high only while the queue has
-an entry for the held free and for every status read in flight (up to two),
-so a status result always finds room (asserted as ``a_splice_room``). The queue drains
+Frees enter through a skid buffer (``bf_skid``), so ``free_in.ready`` is a
+register and the stage's status read, which holds the free front, does not
+reach ``bf_qm`` in the same cycle. The skid buffer passes a free on at once
+while the free front takes it, and costs no cycle then.
+
+The queue cannot overflow. The free front takes a free only while the queue
+has an entry for the held free and for every status read in flight (up to
+two), so a status result always finds room (asserted as ``a_splice_room``). The queue drains
 one splice per idle link write cycle. Only a non-head cell write uses that
 port, and the spare slot never writes, so at least one splice leaves per
 revolution, plus one for every head cell written in it. Every frame writes one

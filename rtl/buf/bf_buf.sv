@@ -295,6 +295,25 @@ module bf_buf
     end
   end
 
+  // Frees pass a skid buffer, so that free_in.ready is a flop and the stage's
+  // status read, which holds the free front, does not reach bf_qm
+  logic  free_valid;
+  logic  free_ready;
+  cell_t free_head;
+
+  bf_skid #(
+      .WIDTH(CellW)
+  ) u_free_skid (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(free_in.valid),
+      .in_ready(free_in.ready),
+      .in_data(free_in.head),
+      .out_valid(free_valid),
+      .out_ready(free_ready),
+      .out_data(free_head)
+  );
+
   // Allocator
   bf_buf_alloc #(
       .CELLS(CELLS)
@@ -308,9 +327,9 @@ module bf_buf
       .chain_we(chain_we),
       .chain_addr(write_prev[write_ctx]),
       .chain_data(write_addr[write_ctx]),
-      .free_valid(free_in.valid),
-      .free_head(free_in.head),
-      .free_ready(free_in.ready),
+      .free_valid(free_valid),
+      .free_head(free_head),
+      .free_ready(free_ready),
       .status_re(alloc_status_re),
       .status_raddr(alloc_status_raddr),
       .status_grant(!stage_status_re),
