@@ -267,3 +267,12 @@ top level.
      - Frees enter through a skid buffer, whose ``ready`` is a register.
        A free passes it without delay while the free front takes it.
      - ``unit-buf_path``, ``top-line_rate``, ``top-congestion``
+   * - 30
+     - With bf_buf timed alone, ``head_valid`` depends on the parser's
+       ``rec_room`` in the same cycle and fails by 91.2 ps.
+     - low
+     - The writer registers ``rec_room`` and refuses a frame whose ``sop``
+       follows another frame's ``sop`` by one cycle, which the parser's
+       room does not cover.
+     - ``unit-buf_path`` (refused runt), ``top-smoke``,
+       ``top-cut_through_latency``

@@ -88,6 +88,16 @@ last, the status gets ``truncated`` and ``good`` low, and the rest of the frame
 is discarded up to its ``eop``. The same happens past ``MaxFrameLenLimit``
 bytes, which keeps every length within ``len_t``.
 
+The writer registers ``rec_room``, so that no path runs from the parser's
+queue to ``head_valid`` in one cycle. A frame gets its head when ``rec_room``
+was high in the cycle before ``sop`` and no frame of the context started in
+that cycle. This is safe because the parser's ``room`` already counts a record
+still owed by the frame before and one for a frame starting now. One cycle
+later the queue holds at most the first of these in addition, and only a frame
+that started in between can owe a further record. For example, a one-word
+frame at cycle 10 followed by a ``sop`` at cycle 11 refuses the second frame,
+even with room.
+
 Staging depth
 ~~~~~~~~~~~~~
 

@@ -83,7 +83,9 @@ for the arbitration jitter. The bound rests on the frame spacing. A flood of
 runts (frames of a few bytes) on several ports can exceed the pipeline rate.
 The queue's ``room`` then goes low, and the buffer writer refuses the next
 frame of that context at its start, whole, and counts it in
-``CNT_DROP_NO_CELL``, so no record is lost and no head cell leaks. The checker
+``CNT_DROP_NO_CELL``, so no record is lost and no head cell leaks. ``room``
+is computed from registers only. The writer registers it and applies it one
+cycle later, as described in the bf_buf unit document. The checker
 asserts that no record is ever pushed into a full queue, and the high-water
 mark registers show the deepest level seen.
 

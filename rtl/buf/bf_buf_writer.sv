@@ -119,6 +119,9 @@ module bf_buf_writer
   logic starved;
   cell_t last_written;
 
+  logic record_room_q;
+  logic started_q;
+  logic room_ok;
   logic word;
   logic start_ok;
   logic continue_ok;
@@ -151,9 +154,25 @@ module bf_buf_writer
         !record[slot].oversize && record[slot].len > record[slot].sdu_limit;
   end
 
+  // Record room, registered so that no path runs from the parser's queue to
+  // head_valid. The parser's room covers the frame before and one starting
+  // now, so it holds one cycle later too unless a frame started in between.
+  // The parser's queue is empty after the shared reset.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      record_room_q <= 1'b1;
+      started_q <= 1'b0;
+    end else begin
+      record_room_q <= record_room;
+      started_q <= rx_valid && rx_sop && start_ok;
+    end
+  end
+
+  assign room_ok = record_room_q && !started_q;
+
   assign head = pre_cell[0];
   assign start_ok = pre_count != '0 && entry_count != (StageW + 1)'(StageCells) &&
-      record_count != (FrameSlotW + 1)'(FrameSlots) && record_room;
+      record_count != (FrameSlotW + 1)'(FrameSlots) && room_ok;
   assign head_valid = start_ok;
   assign alloc_request = pre_count != 2'd2;
   assign alloc_urgent = pre_count == 2'd0;

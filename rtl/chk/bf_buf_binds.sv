@@ -51,7 +51,7 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .in_frame(in_frame),
     .discarding(discarding),
     .pre_count(pre_count),
-    .record_room(record_room),
+    .record_room(room_ok),
     .start_ok(start_ok),
     .word(word),
     .open_violation(open_violation),
