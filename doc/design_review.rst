@@ -276,3 +276,12 @@ top level.
        room does not cover.
      - ``unit-buf_path`` (refused runt), ``top-smoke``,
        ``top-cut_through_latency``
+   * - 31
+     - With bf_parse timed alone, the ``ready`` of every management source
+       depends on the configuration (``init_done``) and on the ``valid`` of
+       all three sources through the arbiter, and fails by 389.0 ps.
+     - medium
+     - Each management source enters through a skid buffer, and the host
+       source is closed by a registered copy of the initialization hold.
+     - ``unit-parse_sid`` (no host command taken before ``init_done``),
+       ``top-pipe_table_race``, ``top-reset_core``

@@ -108,6 +108,14 @@ While the own table sweep runs or ``init_done`` is low, records still go
 through but leave with ``drop`` = ``DROP_INIT`` and no lookup, and
 ``mgmt_host`` is not accepted. ``mgmt_fdb`` and ``mgmt_frer`` are.
 
+Each management source enters through a skid buffer (``bf_skid``), so its
+``ready`` is a register and neither its ``valid`` nor the configuration
+reaches it through the arbiter. A beat taken while the arbiter is busy waits
+in the skid buffer, and the source may offer its next beat, which waits for
+``ready``. The host source is closed by a registered copy of the
+initialization hold, so ``mgmt_host.ready`` rises one cycle after the hold
+ends.
+
 Stream identification
 ---------------------
 

@@ -81,13 +81,50 @@ module bf_parse
   mgmt_t grant_mgmt_beat;
   logic grant_init_drop;
 
-  assign mgmt_valid = {mgmt_frer.valid, mgmt_fdb.valid, mgmt_host.valid};
-  assign mgmt[0] = mgmt_host.mgmt;
-  assign mgmt[1] = mgmt_fdb.mgmt;
-  assign mgmt[2] = mgmt_frer.mgmt;
-  assign mgmt_host.ready = mgmt_ready[0];
-  assign mgmt_fdb.ready = mgmt_ready[1];
-  assign mgmt_frer.ready = mgmt_ready[2];
+  // Management sources pass skid buffers, so that their ready signals are
+  // flops and neither their valid nor the configuration reaches them through
+  // the arbiter. The host stays closed during initialization by a registered
+  // hold, which only falls once after each reset.
+  logic [NumMgmtSrc-1:0] source_valid;
+  logic [NumMgmtSrc-1:0] source_ready;
+  logic [NumMgmtSrc-1:0] skid_ready;
+  logic [NumMgmtSrc-1:0] closed;
+  mgmt_t source[NumMgmtSrc];
+  logic init_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      init_hold_q <= 1'b1;
+    end else begin
+      init_hold_q <= init_hold;
+    end
+  end
+
+  assign closed = NumMgmtSrc'(init_hold_q);
+  assign source_valid = {mgmt_frer.valid, mgmt_fdb.valid, mgmt_host.valid};
+  assign source[0] = mgmt_host.mgmt;
+  assign source[1] = mgmt_fdb.mgmt;
+  assign source[2] = mgmt_frer.mgmt;
+  assign source_ready = skid_ready & ~closed;
+  assign mgmt_host.ready = source_ready[0];
+  assign mgmt_fdb.ready = source_ready[1];
+  assign mgmt_frer.ready = source_ready[2];
+
+  for (genvar m = 0; m < NumMgmtSrc; m++) begin : g_mgmt
+    bf_skid #(
+        .WIDTH($bits(mgmt_t))
+    ) u_skid (
+        .clk      (clk),
+        .rst      (rst),
+        .in_valid (source_valid[m] && !closed[m]),
+        .in_ready (skid_ready[m]),
+        .in_data  (source[m]),
+        .out_valid(mgmt_valid[m]),
+        .out_ready(mgmt_ready[m]),
+        .out_data (mgmt[m])
+    );
+  end
+
   assign init_hold = sid_init_busy || !cfg.global_cfg.init_done;
 
   bf_parse_arb u_arb (
