@@ -298,3 +298,48 @@ top level.
        each and saturate the backlog under short cut-through frames.
      - ``unit-sched_port`` (transmit reset case, which failed on the
        selection model before the fix), ``unit-buf_path``
+   * - 34
+     - ``make synth`` at full size times the IP five-tuple key hash of
+       stream identification from the beat register to the hash register
+       through 78 levels, 1,724.2 ps short of the core clock. The byte loop
+       of the CRC-32 synthesized into a chain of one step per key bit.
+     - high
+     - Each hash bit is one XOR tree over a constant mask of key bits plus a
+       constant, with the masks computed at elaboration. The MAC key hashes
+       are built the same way. No stage or cycle is added.
+     - ``unit-parse_sid`` (all 32 bits of both hashes against zlib),
+       ``top-pipe_stream_id``, ``top-pipe_stream_1024``
+   * - 35
+     - ``make synth`` times the buffer's high-water mark from a context's
+       ``rx.nbytes`` through the cell take, the sum of the seventeen takes
+       and the compare, 33 levels and 204.4 ps short.
+     - medium
+     - The compare uses the registered ``CELLS_IN_USE``, so ``HIGH_WATER``
+       follows it one cycle later.
+     - ``unit-buf_path`` (exhaustion shows a full buffer), ``top-err_no_cell``
+   * - 36
+     - With bf_buf timed alone, ``free_in.ready`` depends on ``beat_in``
+       through the stage's status read, which holds the free front. The
+       input-to-output path has no budget and fails by 938.1 ps.
+     - medium
+     - Frees enter through a skid buffer, whose ``ready`` is a register.
+       A free passes it without delay while the free front takes it.
+     - ``unit-buf_path``, ``top-line_rate``, ``top-congestion``
+   * - 37
+     - With bf_buf timed alone, ``head_valid`` depends on the parser's
+       ``rec_room`` in the same cycle and fails by 91.2 ps.
+     - low
+     - The writer registers ``rec_room`` and refuses a frame whose ``sop``
+       follows another frame's ``sop`` by one cycle, which the parser's
+       room does not cover.
+     - ``unit-buf_path`` (refused runt), ``top-smoke``,
+       ``top-cut_through_latency``
+   * - 38
+     - With bf_parse timed alone, the ``ready`` of every management source
+       depends on the configuration (``init_done``) and on the ``valid`` of
+       all three sources through the arbiter, and fails by 389.0 ps.
+     - medium
+     - Each management source enters through a skid buffer, and the host
+       source is closed by a registered copy of the initialization hold.
+     - ``unit-parse_sid`` (no host command taken before ``init_done``),
+       ``top-pipe_table_race``, ``top-reset_core``

@@ -88,6 +88,16 @@ last, the status gets ``truncated`` and ``good`` low, and the rest of the frame
 is discarded up to its ``eop``. The same happens past ``MaxFrameLenLimit``
 bytes, which keeps every length within ``len_t``.
 
+The writer registers ``rec_room``, so that no path runs from the parser's
+queue to ``head_valid`` in one cycle. A frame gets its head when ``rec_room``
+was high in the cycle before ``sop`` and no frame of the context started in
+that cycle. This is safe because the parser's ``room`` already counts a record
+still owed by the frame before and one for a frame starting now. One cycle
+later the queue holds at most the first of these in addition, and only a frame
+that started in between can owe a further record. For example, a one-word
+frame at cycle 10 followed by a ``sop`` at cycle 11 refuses the second frame,
+even with room.
+
 Staging depth
 ~~~~~~~~~~~~~
 
@@ -170,9 +180,14 @@ write port is idle, and is spliced onto the end of the list that is not popped
 in that cycle, or the shorter one. The splice writes the old tail's link to the
 frame's head. A splice onto an empty list only sets head and tail.
 
-The queue cannot overflow. ``free_in.ready`` is high only while the queue has
-an entry for the held free and for every status read in flight (up to two),
-so a status result always finds room (asserted as ``a_splice_room``). The queue drains
+Frees enter through a skid buffer (``bf_skid``), so ``free_in.ready`` is a
+register and the stage's status read, which holds the free front, does not
+reach ``bf_qm`` in the same cycle. The skid buffer passes a free on at once
+while the free front takes it, and costs no cycle then.
+
+The queue cannot overflow. The free front takes a free only while the queue
+has an entry for the held free and for every status read in flight (up to
+two), so a status result always finds room (asserted as ``a_splice_room``). The queue drains
 one splice per idle link write cycle. Only a non-head cell write uses that
 port, and the spare slot never writes, so at least one splice leaves per
 revolution, plus one for every head cell written in it. Every frame writes one
@@ -186,7 +201,9 @@ Cell accounting
 
 ``CELLS_IN_USE`` rises by one for every cell a context takes into a frame (at
 ``sop`` and at each new cell) and falls by the cell count when a free's status
-arrives. Pre-allocated cells count as free. The high-water mark follows it.
+arrives. Pre-allocated cells count as free. The high-water mark compares the
+registered count and follows it one cycle later, because the sum of the
+seventeen takes and the compare do not fit in one cycle.
 
 Buffer stage
 ------------

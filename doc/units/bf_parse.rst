@@ -83,7 +83,9 @@ for the arbitration jitter. The bound rests on the frame spacing. A flood of
 runts (frames of a few bytes) on several ports can exceed the pipeline rate.
 The queue's ``room`` then goes low, and the buffer writer refuses the next
 frame of that context at its start, whole, and counts it in
-``CNT_DROP_NO_CELL``, so no record is lost and no head cell leaks. The checker
+``CNT_DROP_NO_CELL``, so no record is lost and no head cell leaks. ``room``
+is computed from registers only. The writer registers it and applies it one
+cycle later, as described in the bf_buf unit document. The checker
 asserts that no record is ever pushed into a full queue, and the high-water
 mark registers show the deepest level seen.
 
@@ -105,6 +107,14 @@ cycles apart.
 While the own table sweep runs or ``init_done`` is low, records still go
 through but leave with ``drop`` = ``DROP_INIT`` and no lookup, and
 ``mgmt_host`` is not accepted. ``mgmt_fdb`` and ``mgmt_frer`` are.
+
+Each management source enters through a skid buffer (``bf_skid``), so its
+``ready`` is a register and neither its ``valid`` nor the configuration
+reaches it through the arbiter. A beat taken while the arbiter is busy waits
+in the skid buffer, and the source may offer its next beat, which waits for
+``ready``. The host source is closed by a registered copy of the
+initialization hold, so ``mgmt_host.ready`` rises one cycle after the hold
+ends.
 
 Stream identification
 ---------------------
@@ -143,6 +153,12 @@ compared in the same cycle, with the same result.
 The lookup keys, the entry layouts and the hashes are given in the Interface
 document, section Table access. A handle leaves as ``sid_valid`` and ``sid``
 and counts ``CNT_STREAM_MATCH`` (index = handle).
+
+A CRC-32 is affine in the key bits, so we form each hash bit as one XOR tree
+over a constant mask of the key bits, plus a constant. The masks are computed
+at elaboration from the byte loop in ``bf_parse_pkg``. A tree over at most 320
+key bits is nine XOR levels deep, where the byte loop itself synthesized into
+a chain of one step per key bit.
 
 Two ways that are half full do not always find a place for every key of a
 random set, so we made the ways twice as deep as the 1,024 handles need and
@@ -192,7 +208,10 @@ Verification
        the old handle and every frame after it the new one. In each round the
        write waits until the first race frame has left the pipeline, and the
        last race frame waits until the write has left, so both outcomes occur
-       whatever order the simulator runs the testbench's processes in.
+       whatever order the simulator runs the testbench's processes in. It
+       also checks all 32 bits of both key hashes against zlib for the zero
+       key, every key with one bit set and 50 random keys. The first two
+       groups fix an affine hash completely.
 
 Both tests passed at the time of writing. The bound checkers (record queue,
 arbiter share and spacing, read slots, capture-mapping alignment) run in
