@@ -276,3 +276,15 @@ top level.
        each and saturate the backlog under short cut-through frames.
      - ``unit-sched_port`` (transmit reset case, which failed on the
        selection model before the fix), ``unit-buf_path``
+   * - 30
+     - Before a cycle end that is extended to a pending change time ``C``,
+       the horizon of a gate that entry 0 keeps open is entry 1 of a cycle
+       that never starts instead of ``C``. A 1,518-byte frame that fits
+       before ``C`` is held back past the cycle end, and later frames of
+       other classes go first.
+     - medium
+     - The executor flags the first two queued changes whose time is at or
+       after ``max(C - extension, T0)``. While a change is pending, a
+       flagged cycle end that keeps the gate open gives the horizon ``C``.
+     - ``unit-sched_gate`` (directed extended cycle end, which failed
+       before the fix), ``unit-sched_port``, ``unit-sched_select``

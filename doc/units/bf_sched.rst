@@ -164,6 +164,16 @@ the planner waits. The planner plans past a cycle end ahead of time, so
 that the guard band always knows two changes, and the flush takes those
 changes back.
 
+The horizon must not use those changes either. The first two queued changes
+therefore carry a flag for a time at or after the bound, compared in two
+stages like the differences below and shifted with the queue. While a
+change is pending and the next change is a cycle end with that flag, a gate
+that entry 0 keeps open gets ``C`` as its horizon, and one that entry 0
+closes gets the cycle end. For example, with a cycle end at 139,764 ns
+extended to ``C`` = 143,192 ns and entry 0 open for 74 ns, a gate open in
+the last entry and in entry 0 has its horizon at 143,192 ns, not at
+139,838 ns.
+
 A phase step or a set (``step``, in the cycle in which the look-ahead shows
 the new time base) marks the compare stages that saw the new time, so no
 hit from them is used. The engine flushes the queue, holds its states and
@@ -536,14 +546,20 @@ Tests
      - ``make unit-sched_gate``
      - ``bf_gate_engine`` at 16 entries against a timeline model of the
        testbench, written from Scheduling rules with plain division. About
-       556,000 cycles with 54 configuration changes of every kind (base time
+       593,000 cycles with 56 configuration changes of every kind (base time
        in the past, in the future, on a cycle end, within the extension, and
-       2^40 ns back with a power-of-two cycle time), 25 phase steps forward
+       2^40 ns back with a power-of-two cycle time), 27 phase steps forward
        and back (12 while a change is pending, each counted as a change
-       error), 18 restarts, extended and cut cycles, and rate trims of up to
+       error), 20 restarts, extended and cut cycles, and rate trims of up to
        5 %. In every cycle the gate states, the history, the entry start
        tick and the change time are compared exactly, and the horizon is checked to be no later than
        the model's and, away from arms, steps and changes, equal to it.
+       A directed list keeps gate 3 open in its last entry and in entry 0
+       (74 ns) across a cycle end that is extended by 1,000 ns, as at port 7
+       of ``top-sched_uc3_gates``, and the run fails if no horizon of an
+       open gate before an extended end was compared. The model takes ``C``
+       as the change after such an end. The design gave entry 1 of the
+       cycle that never starts before the fix and failed there.
        ``hold`` is compared in every cycle without advance, and on a
        directed list with a 300 ns hold and a 500 ns release advance, also
        across a step, after which entry 0 must raise it at the restart
@@ -638,15 +654,6 @@ Limits of the tests:
 
 Not built yet
 -------------
-
-* Before a cycle end that will be extended to a pending change time
-  ``C``, the horizon of a gate that entry 0 keeps open is the change the
-  planner placed past that end (entry 1 of a cycle that never starts),
-  not ``C`` as the Interface document gives it, until the end is reached
-  and the queue is flushed. The test is more careful than the rules there,
-  and ``make top-sched_uc3_gates`` fails on it at port 7. The executor
-  needs a registered flag for a queued cycle end at or after
-  ``max(C - extension, T0)`` that makes the change after it ``C``.
 
 * The scheduler sends no counter events except ``CNT_ATS_DISCARD``. Its
   other counters live in its own window.

@@ -409,9 +409,33 @@ module bf_gate_executor
     end
   end
 
+  // Queued times at or after the extension bound, in the same two stages
+  // as the differences. A cycle end there is extended while the change
+  // waits, so the planner's entries behind it never show and the change
+  // after it is C. Only the first two can be the next change.
+  order_t queue_bound_order[Depth];
+  logic [Depth-2:0] queue_beyond;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < Depth; k++) begin
+      if (pop) begin
+        if (k < Depth - 1) begin
+          queue_bound_order[k] <= order_first(queue[k+1].at, extend_bound);
+          queue_beyond[k] <= order_ge(queue_bound_order[k+1]);
+        end
+      end else begin
+        queue_bound_order[k] <= order_first(queue[k].at, extend_bound);
+        if (k < Depth - 1) begin
+          queue_beyond[k] <= order_ge(queue_bound_order[k]);
+        end
+      end
+    end
+  end
+
   // A change shown in this cycle's hit is no longer ahead
   logic [GATES-1:0] next_closes;
   logic next_known;
+  logic next_extended;
   logic after_known;
   logic [GateHorizonW-1:0] next_left;
   logic [GateHorizonW-1:0] after_left;
@@ -432,6 +456,9 @@ module bf_gate_executor
     end
   end
 
+  assign next_extended = pop ? queue[1].boundary && queue_beyond[1] :
+      queue[0].boundary && queue_beyond[0];
+
   always_comb begin
     for (int g = 0; g < GATES; g++) begin
       if (!running && !pending && !arm) begin
@@ -445,6 +472,9 @@ module bf_gate_executor
           horizon[g] = '0;
         end else if (next_known && next_closes[g]) begin
           horizon[g] = next_left;
+        end else if (next_known && pending && next_extended) begin
+          // Cut to the change time below
+          horizon[g] = HorizonMax;
         end else if (next_known && after_known) begin
           horizon[g] = after_left;
         end else begin

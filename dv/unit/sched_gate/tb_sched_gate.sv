@@ -208,6 +208,7 @@ module tb_sched_gate;
   int restarts;
   int change_target;
   int cut_target;
+  int extended_open_checks;
   longint unsigned horizon_seen[2][Gates];
   bit horizon_seen_valid[2];
 
@@ -264,17 +265,31 @@ module tb_sched_gate;
   endtask
 
   // Next two list changes after the time t, for the horizon. A cycle end
-  // counts, also one that is then extended.
+  // counts, also one that is then extended. Nothing is shown after an
+  // extended end until C, so C is the change after it.
   task automatic next_changes(input longint unsigned t, output longint unsigned at[2],
-                              output bit [Gates-1:0] states[2]);
+                              output bit [Gates-1:0] states[2], output bit extended_first);
     longint unsigned start;
     longint unsigned finish;
     longint unsigned entry_start;
     int found;
-    found  = 0;
-    start  = m_holding ? m_end : m_start;
+    found = 0;
+    extended_first = 0;
+    start = m_holding ? m_end : m_start;
     finish = m_holding ? m_end + model_oper_cycle : m_end;
     while (found < 2) begin
+      if (start > t && m_pending && start >= m_bound && start < m_change) begin
+        extended_first = found == 0;
+        at[found] = start;
+        states[found] = oper_list[0].states;
+        found++;
+        if (found < 2) begin
+          at[found] = m_change;
+          states[found] = armed_list[0].states;
+          found++;
+        end
+        break;
+      end
       entry_start = start;
       for (int i = 0; i < oper_count && found < 2; i++) begin
         if (entry_start >= finish) break;
@@ -386,17 +401,20 @@ module tb_sched_gate;
     bit [Gates-1:0] states[2];
     longint unsigned expected;
     longint unsigned limit;
+    bit extended_first;
     for (int g = 0; g < Gates; g++) begin
+      extended_first = 0;
       if (!m_running && !m_pending) begin
         expected = HorizonMax;
       end else if (!m_running || m_extended) begin
         expected = left_of(m_change, t);
       end else begin
-        next_changes(t, at, states);
+        next_changes(t, at, states, extended_first);
         limit = states[0][g] ? at[1] : at[0];
         if (m_pending && m_change < limit) limit = m_change;
         expected = left_of(limit, t);
       end
+      if (settle >= SettleCycles && extended_first && states[0][g]) extended_open_checks++;
       if (horizon_seen[0][g] > expected) begin
         $display("cycle %0d gate %0d horizon %0d expected at most %0d (t %0d)", cycle, g,
                  horizon_seen[0][g], expected, t);
@@ -645,6 +663,7 @@ module tb_sched_gate;
     m_errors = 0;
     dut_errors = 0;
     extensions = 0;
+    extended_open_checks = 0;
     cut_cycles = 0;
     restarts = 0;
     wait_cycles(5);
@@ -686,6 +705,39 @@ module tb_sched_gate;
       wait_change(200_000);
       wait_cycles(4000);
       if (cut_cycles != cut_target) fail("directed change did not cut a cycle short");
+    end
+
+    // A cycle end extended to C, where the last entry, entry 0 and entry 1
+    // keep gate 3 open and entry 0 closes gate 0. Before that end the
+    // horizon of gate 3 is C and that of gate 0 the end itself, although
+    // the planner has already queued entry 1 of a cycle that never starts.
+    begin
+      longint unsigned cycle_end;
+      int checks_before;
+      admin_list[0] = '{states: 8'h2e, operation: GATE_OP_SET, interval: 74};
+      admin_list[1] = '{states: 8'h39, operation: GATE_OP_SET, interval: 103};
+      admin_list[2] = '{states: 8'h56, operation: GATE_OP_SET, interval: 500};
+      admin_list[3] = '{states: 8'hbe, operation: GATE_OP_SET, interval: 1323};
+      program_and_arm(4, 2000, phc_ns + 9000, 1500);
+      wait_change(200_000);
+      wait_cycles(1000);
+
+      checks_before = extended_open_checks;
+      cycle_end = next_start(model_oper_base, model_oper_cycle, phc_ns + 12_000);
+      for (int i = 0; i < 3; i++) begin
+        admin_list[i] = '{states: 8'(8'h81 << i), operation: GATE_OP_SET, interval: 300};
+      end
+      program_and_arm(3, 900, cycle_end + 1000, 0);
+      if (m_bound > cycle_end || m_change != cycle_end + 1000) begin
+        fail("directed extension has no extended cycle end");
+      end
+      wait_change(200_000);
+      wait_cycles(1000);
+      if (extended_open_checks == checks_before) begin
+        fail("directed extension never checked an open gate before the extended end");
+      end
+      $display("%0d horizon checks of an open gate before an extended cycle end",
+               extended_open_checks - checks_before);
     end
 
     // Changes of every kind, with rate trims and steps between them. The
@@ -845,6 +897,8 @@ module tb_sched_gate;
              checked_cycles, changes_done, steps_seen, steps_pending, restarts);
     $display("%0d change errors", m_errors);
     $display("%0d extended cycles, %0d cycles cut short by a change", extensions, cut_cycles);
+    $display("%0d horizon checks of an open gate before an extended cycle end in all",
+             extended_open_checks);
     if (steps_pending == 0 || restarts == 0 || extensions == 0 || cut_cycles == 0) begin
       fail("a case of the plan was never reached");
     end
