@@ -343,3 +343,15 @@ top level.
        source is closed by a registered copy of the initialization hold.
      - ``unit-parse_sid`` (no host command taken before ``init_done``),
        ``top-pipe_table_race``, ``top-reset_core``
+   * - 39
+     - Before a cycle end that is extended to a pending change time ``C``,
+       the horizon of a gate that entry 0 keeps open is entry 1 of a cycle
+       that never starts instead of ``C``. A 1,518-byte frame that fits
+       before ``C`` is held back past the cycle end, and later frames of
+       other classes go first.
+     - medium
+     - The executor flags the first two queued changes whose time is at or
+       after ``max(C - extension, T0)``. While a change is pending, a
+       flagged cycle end that keeps the gate open gives the horizon ``C``.
+     - ``unit-sched_gate`` (directed extended cycle end, which failed
+       before the fix), ``unit-sched_port``, ``unit-sched_select``
