@@ -355,3 +355,14 @@ top level.
        flagged cycle end that keeps the gate open gives the horizon ``C``.
      - ``unit-sched_gate`` (directed extended cycle end, which failed
        before the fix), ``unit-sched_port``, ``unit-sched_select``
+   * - 40
+     - ``bf_edit_ctx`` laid out alone fails setup by 237.4 ps at WC from
+       ``in_meta`` to ``in_ready``, because the realigners pass the splice
+       decision and ``out_ready`` to their input ready within the cycle and
+       the skid buffer sat outside the context.
+     - medium
+     - The skid buffer moves into ``bf_edit_ctx``, and ``bf_skid`` takes
+       its input ready from a flop, so neither the reset nor the output
+       ready reaches it in the same cycle.
+     - ``unit-edit``, ``unit-mac_host``, ``unit-mac_top``, layout of
+       ``bf_edit_ctx`` in ``make pnr``
