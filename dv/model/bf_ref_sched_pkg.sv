@@ -95,20 +95,30 @@ package bf_ref_sched_pkg;
     return frame_bytes - first_cut_bytes(add_frag_size) >= FinalMinFrameBytes;
   endfunction
 
+  // Longest preemptable mPacket that cannot be cut, with preamble, mCRC or
+  // FCS and gap (P of the guard band test)
+  function automatic int uncut_mpacket_bytes(int add_frag_size);
+    return PreambleBytes + first_cut_bytes(add_frag_size) + FinalMinFrameBytes - 1 + MCrcBytes + GapBytes;
+  endfunction
+
   // Bytes W of the guard band test for a frame of the given length with
   // FCS. A preemptable frame that can be cut needs room for its first
   // fragment with mCRC and preamble. One that cannot, or one of unknown
-  // length, needs room for the longest frame that cannot be cut.
+  // length, needs room for the longest frame that cannot be cut. An
+  // express frame on a port that has a preemptable class also waits for
+  // the longest preemptable mPacket that cannot be cut.
   function automatic int guard_band_bytes(int length, bit known, bit preemptable, int add_frag_size,
-                                          int max_frame);
+                                          int max_frame, bit behind_preemptable = 0);
     int longest_whole = first_cut_bytes(add_frag_size) + FinalMinFrameBytes - 1;
     if (preemptable) begin
       if (!known) return longest_whole + 4 + PreambleBytes;
       if (splittable(length - 4, add_frag_size)) begin
         return first_cut_bytes(add_frag_size) + MCrcBytes + PreambleBytes;
       end
+      return length + PreambleBytes;
     end
-    return (known ? length : max_frame) + PreambleBytes;
+    return (known ? length : max_frame) + PreambleBytes +
+        (behind_preemptable ? uncut_mpacket_bytes(add_frag_size) : 0);
   endfunction
 
   // Cut points in frame bytes from the start of the frame
@@ -155,36 +165,41 @@ package bf_ref_sched_pkg;
 
   // The two parts of B of a port in the cycle before at_ps, for one
   // preemptable and one express selection (a time below zero is none).
-  // Each part gets its wire bytes in the cycle after the selection. A cycle
-  // takes 4 bytes, off the express part first. The preemptable part loses
-  // nothing while hold is set or in the 8 cycles after it fell, and gains
-  // 24 bytes at a rise of hold.
+  // A selection adds its wire bytes to the part of the next cycle. Each
+  // cycle takes 4 bytes, off the express part first. The preemptable part
+  // loses nothing in a cycle with hold or with hold in one of the 8 before.
+  // A rise of hold, or an express selection while the express part is
+  // zero, adds 24 bytes to a preemptable part that is not zero, once when
+  // both come in one cycle.
   function automatic void backlog_parts(real preemptable_select_ps, int preemptable_bytes,
                                         real express_select_ps, int express_bytes, real at_ps,
                                         real rises[$], real falls[$], output int preemptable_part,
                                         output int express_part);
     real first_ps = preemptable_select_ps;
-    bit hold_last = 0;
+    int preemptable_cycle = -1;
+    int express_cycle = -1;
+    bit hold_before;
+    bit hold_then;
     int since_hold = 9;
     preemptable_part = 0;
     express_part = 0;
     if (express_select_ps >= 0.0 && (first_ps < 0.0 || express_select_ps < first_ps)) first_ps = express_select_ps;
     if (first_ps < 0.0) return;
-    hold_last = hold_at(first_ps, rises, falls);
+    if (preemptable_select_ps >= 0.0) begin
+      preemptable_cycle = int'($floor((preemptable_select_ps - first_ps) / CorePeriodPs + 0.5));
+    end
+    if (express_select_ps >= 0.0) begin
+      express_cycle = int'($floor((express_select_ps - first_ps) / CorePeriodPs + 0.5));
+    end
+    for (int k = 8; k >= 0; k--) if (hold_at(first_ps - real'(k) * CorePeriodPs, rises, falls)) since_hold = k;
+    hold_before = hold_at(first_ps - CorePeriodPs, rises, falls);
+    hold_then = hold_at(first_ps, rises, falls);
+
+    // Cycle n-1 gives the parts of cycle n
     for (int n = 1; first_ps + real'(n) * CorePeriodPs < at_ps - CorePeriodPs / 2.0; n++) begin
-      real now_ps = first_ps + real'(n) * CorePeriodPs;
-      bit hold_now = hold_at(now_ps, rises, falls);
       int take = 4;
-      if (preemptable_select_ps >= 0.0 && now_ps > preemptable_select_ps &&
-          now_ps - preemptable_select_ps < 1.5 * CorePeriodPs) begin
-        preemptable_part += preemptable_bytes;
-      end
-      if (express_select_ps >= 0.0 && now_ps > express_select_ps &&
-          now_ps - express_select_ps < 1.5 * CorePeriodPs) begin
-        express_part += express_bytes;
-      end
-      if (hold_now && !hold_last && preemptable_part != 0) preemptable_part += 24;
-      since_hold = hold_now ? 0 : (since_hold < 9 ? since_hold + 1 : 9);
+      bit cut = preemptable_part != 0 &&
+          (hold_then && !hold_before || n - 1 == express_cycle && express_part == 0);
       if (express_part >= take) begin
         express_part -= take;
         take = 0;
@@ -193,7 +208,12 @@ package bf_ref_sched_pkg;
         express_part = 0;
       end
       if (since_hold >= 9) preemptable_part = preemptable_part > take ? preemptable_part - take : 0;
-      hold_last = hold_now;
+      if (n - 1 == preemptable_cycle) preemptable_part += preemptable_bytes;
+      if (n - 1 == express_cycle) express_part += express_bytes;
+      if (cut) preemptable_part += 24;
+      hold_before = hold_then;
+      hold_then = hold_at(first_ps + real'(n) * CorePeriodPs, rises, falls);
+      since_hold = hold_then ? 0 : (since_hold < 9 ? since_hold + 1 : 9);
     end
   endfunction
 
@@ -730,8 +750,10 @@ package bf_ref_sched_pkg;
 
     // Bytes W of the guard band test, from the frame length with FCS
     function automatic int guard_bytes(bf_sched_item item);
-      return guard_band_bytes(item.length, item.length_known, preempt_active && item.preemptable,
-                              add_frag_size, max_frame);
+      bit preemptable = preempt_active && (item.preemptable || !express[item.traffic_class]);
+      bit behind = preempt_active && express != 8'hFF && !preemptable;
+      return guard_band_bytes(item.length, item.length_known, preemptable, add_frag_size, max_frame,
+                              behind);
     endfunction
 
     // The guard band counts the bytes ahead on the wire at 4 bytes a core
