@@ -1311,9 +1311,17 @@ task automatic test_pre_guard_hold();
   int cut_bytes;
   int express_bytes;
   int waiting_bytes;
+  int express_guard_bytes;
   int hold_cuts;
   int pinned;
   int first_fragment;
+  int stop;
+  real stop_from_ps;
+  real stop_to_ps[2];
+  real select_low_ps;
+  real select_high_ps;
+  bf_wire_frame frames[$];
+  bf_wire_frame cut_frame;
   bf_sched_item items[$];
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
@@ -1365,6 +1373,7 @@ task automatic test_pre_guard_hold();
   end
   cut_bytes = items[cut_index].length + 20;
   express_bytes = items[express_index].length + 20;
+  express_guard_bytes = guard_band_bytes(items[express_index].length, 1, 0, 0, 1522, 1);
   waiting_bytes = guard_band_bytes(items[waiting_index].length, 1, 1, 0, 1522);
 
   // Windows from the lists, hold from the model's edges
@@ -1398,6 +1407,47 @@ task automatic test_pre_guard_hold();
     return;
   end
 
+  // The preemptable context selects nothing while the MAC holds the rest of
+  // the class 0 frame, so the class 1 selection waits for the stop to end
+  wire_frames(1, frames);
+  foreach (frames[f]) begin
+    if (frames[f].start_ps.size() != 0 &&
+        frames[f].start_ps[0] > items[cut_index].seen_start_ps - 1000.0 &&
+        frames[f].start_ps[0] < items[cut_index].seen_start_ps + 1000.0) begin
+      cut_frame = frames[f];
+    end
+  end
+  if (cut_frame == null) begin
+    tb_error("pre_guard_hold: the class 0 frame is not among the preemptable mPackets of port 1");
+    return;
+  end
+  foreach (cut_frame.start_ps[i]) begin
+    tb_note($sformatf("pre_guard_hold: class 0 mPacket %0d of %0d frame bytes from byte %0d, %.1f to %.1f ns",
+                      i, cut_frame.bytes[i], cut_frame.offset[i], cut_frame.start_ps[i] / 1000.0,
+                      cut_frame.end_ps[i] / 1000.0));
+  end
+  foreach (rises[r]) begin
+    if (rises[r] > cut_open_ps && rises[r] < second_release_ps + 1000_000.0) begin
+      tb_note($sformatf("pre_guard_hold: hold rises at %.1f ns", rises[r] / 1000.0));
+    end
+  end
+  foreach (falls[f]) begin
+    if (falls[f] > cut_open_ps - 1000.0 && falls[f] < second_release_ps + 1000_000.0) begin
+      tb_note($sformatf("pre_guard_hold: hold falls at %.1f ns", falls[f] / 1000.0));
+    end
+  end
+  stop = held_rest_stop(cut_frame.end_ps, cut_frame.complete, rises, falls, stop_from_ps, stop_to_ps);
+  select_low_ps = second_release_ps;
+  select_high_ps = second_release_ps + delay_ps;
+  if (stop != 0 && stop_from_ps < select_high_ps && stop_to_ps[1] > select_low_ps) begin
+    if (stop == 1 && stop_to_ps[0] > select_low_ps) select_low_ps = stop_to_ps[0];
+    if (stop_to_ps[1] + delay_ps > select_high_ps) select_high_ps = stop_to_ps[1] + delay_ps;
+  end
+  tb_note($sformatf("pre_guard_hold: class 0 frame in %0d mPackets, stop %0d from %.1f ns, last terminate %.1f ns; class 1 selected from %.1f to %.1f ns",
+                    cut_frame.start_ps.size(), stop, stop_from_ps / 1000.0,
+                    cut_frame.end_ps[cut_frame.end_ps.size()-1] / 1000.0, select_low_ps / 1000.0,
+                    select_high_ps / 1000.0));
+
   // Decisions of the model with the class 0 selection anywhere in its
   // selection delay, at the first and the last cycle a selection may take
   begin
@@ -1406,6 +1456,7 @@ task automatic test_pre_guard_hold();
     bit first_window[2];
     bit second_window[2];
     real express_close_ps = first_release_ps;
+    real select_at[2] = '{select_low_ps, select_high_ps};
     foreach (express_alone[s]) begin
       real select_ps = cut_open_ps + real'(s) * delay_ps;
       int preemptable_part;
@@ -1413,9 +1464,9 @@ task automatic test_pre_guard_hold();
       real late_ps = real'(s) * delay_ps;
       backlog_parts(select_ps, cut_bytes, -1.0, 0, express_open_ps + late_ps, rises, falls,
                     preemptable_part, express_part);
-      express_alone[s] = guard_fits(express_part + items[express_index].length + 8, 0.0,
+      express_alone[s] = guard_fits(express_part + express_guard_bytes, 0.0,
                                     (express_close_ps - express_open_ps - late_ps) / 1000.0);
-      express_with_rest[s] = guard_fits(preemptable_part + express_part + items[express_index].length + 8,
+      express_with_rest[s] = guard_fits(preemptable_part + express_part + express_guard_bytes,
                                         0.0, (express_close_ps - express_open_ps - late_ps) / 1000.0);
       backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes,
                     first_release_ps + late_ps, rises, falls, preemptable_part, express_part);
@@ -1429,6 +1480,16 @@ task automatic test_pre_guard_hold();
                                     (closes[cut_window+2] - second_release_ps - late_ps) / 1000.0);
       tb_note($sformatf("pre_guard_hold: B at the second release %0d + %0d bytes", preemptable_part,
                         express_part));
+
+      // and again at both ends of the selection window
+      foreach (select_at[e]) begin
+        backlog_parts(select_ps, cut_bytes, express_open_ps + late_ps, express_bytes, select_at[e], rises,
+                      falls, preemptable_part, express_part);
+        if (!guard_fits(preemptable_part + express_part + waiting_bytes, 0.0,
+                        (closes[cut_window+2] - select_at[e]) / 1000.0)) begin
+          second_window[s] = 0;
+        end
+      end
     end
     if (!(express_alone[0] && express_alone[1]) || express_with_rest[0] || express_with_rest[1] ||
         first_window[0] || first_window[1] || !(second_window[0] && second_window[1])) begin
@@ -1443,16 +1504,12 @@ task automatic test_pre_guard_hold();
     real express_low = express_open_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
     real express_high = express_open_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
         express_wait_bound_ps(0) + ExpressAllowanceCycles * CorePeriodPs + sched_latency.slack_ps;
-    real waiting_low = second_release_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
-    real waiting_high = second_release_ps + sched_latency.select_to_wire_ps[1] + delay_ps +
-        PreemptableLookAheadPs + sched_latency.slack_ps;
-    real rest_end_ps = items[cut_index].seen_end_ps + real'(GapBytes) * ByteTimePs + sched_latency.slack_ps;
+    real waiting_low = select_low_ps + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps;
+    real waiting_high = select_high_ps + sched_latency.select_to_wire_ps[1] + PreemptableLookAheadPs +
+        sched_latency.slack_ps;
     real express_seen = items[express_index].seen_start_ps;
     real waiting_seen = items[waiting_index].seen_start_ps;
 
-    // The rest of the class 0 frame, which hold may have cut again at the
-    // next express opening, goes on the wire before the class 1 frame
-    if (rest_end_ps > waiting_high) waiting_high = rest_end_ps;
     tb_note($sformatf("pre_guard_hold: class 0 window at %.1f ns, express opening %.1f ns, releases %.1f and %.1f ns; express started %.1f ns, class 1 %.1f ns",
                       cut_open_ps / 1000.0, express_open_ps / 1000.0, first_release_ps / 1000.0,
                       second_release_ps / 1000.0, express_seen / 1000.0, waiting_seen / 1000.0));
@@ -1462,9 +1519,9 @@ task automatic test_pre_guard_hold();
                          express_high / 1000.0));
     end
     if (waiting_seen < waiting_low || waiting_seen > waiting_high) begin
-      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back at the release at %.1f ns and selects it at %.1f ns (start %.1f to %.1f ns)",
-                         waiting_seen / 1000.0, first_release_ps / 1000.0, second_release_ps / 1000.0,
-                         waiting_low / 1000.0, waiting_high / 1000.0));
+      tb_error($sformatf("pre_guard_hold: class 1 frame started at %.1f ns, the model keeps it back at the release at %.1f ns and selects it from %.1f to %.1f ns (start %.1f to %.1f ns)",
+                         waiting_seen / 1000.0, first_release_ps / 1000.0, select_low_ps / 1000.0,
+                         select_high_ps / 1000.0, waiting_low / 1000.0, waiting_high / 1000.0));
     end
   end
 
@@ -1592,9 +1649,18 @@ task automatic test_pre_express_guard3();
 endtask
 
 // Frame behind the held rest of a frame cut twice
+//
+// Each round sends a class 0 frame that hold cuts at two rises, so that its
+// last fragment goes at the third release with a class 1 frame waiting
+// behind it. Hold leaves 440 ns of each cycle to class 0. Within the hold
+// and latency bounds of the testbench the first two fragments carry 780 to
+// 1,193 frame bytes, and a class 1 frame of 300 bytes fits into its 376 ns
+// behind a last fragment of up to about 290 bytes while B is empty. Lengths
+// 80 bytes apart from 1,024 to 1,504 leave a last fragment of 60 to 290
+// bytes in at least one round for any delays within those bounds.
 localparam longint GuardWireCycleNs = 2000;
-localparam longint GuardWireExpressNs = 1400;
-localparam longint GuardWireClassOneNs = 160;
+localparam longint GuardWireExpressNs = 1560;
+localparam longint GuardWireClassOneNs = 376;
 localparam int GuardWireFirstCycle = 2;
 localparam int GuardWireRoundCycles = 4;
 
@@ -1603,23 +1669,27 @@ task automatic test_pre_guard_hold_wire();
   bf_frame templates[$];
   bf_gate_list list = new;
   longint change_at;
-  int lengths[$] = '{1464, 1472, 1480, 1488, 1496, 1504, 1512, 1518};
+  int lengths[$] = '{1024, 1104, 1184, 1264, 1344, 1424, 1504};
   real opens[$];
   real closes[$];
-  real express_from[$];
-  real express_to[$];
+  real express_none[$];
+  real rises[$];
+  real falls[$];
+  real delay_ps;
   bf_sched_item items[$];
   bf_wire_frame frames[$];
   int class_one_seen = 0;
   int behind_rest = 0;
   int overrun = 0;
   int cut_twice = 0;
+  int timed = 0;
   int hold_cuts;
   int pinned;
   int first_fragment;
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
   sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  delay_ps = real'(sched_latency.select_delay_cycles) * CorePeriodPs;
   load_frames("lengths.pcap", templates);
 
   list.add(8'h80, GuardWireExpressNs, OpSetHold);
@@ -1645,17 +1715,22 @@ task automatic test_pre_guard_hold_wire();
   wait_sent_and_received();
   wait_egress_quiet(2_000_000.0);
 
-  // Each class 1 frame against the window it started in
   sched_collect(1);
   items = sched_ports[1].items;
   check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size());
   class_windows(1, 1, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  rises = u_gate_monitor.hold_rise_ps[1];
+  falls = u_gate_monitor.hold_fall_ps[1];
+  wire_frames(1, frames);
   foreach (items[k]) begin
-    int window = -1;
-    int ahead = 0;
+    int window;
+    int ahead;
     int first_bytes;
-    real earliest_ps = items[k].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps;
+    real earliest_ps;
     if (items[k].traffic_class != 1) continue;
+    window = -1;
+    ahead = 0;
+    earliest_ps = items[k].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps;
     class_one_seen++;
     foreach (opens[w]) if (opens[w] <= earliest_ps) window = w;
     if (window < 0) begin
@@ -1683,16 +1758,102 @@ task automatic test_pre_guard_hold_wire();
                          name, items[k].copy.serial, opens[window] / 1000.0, closes[window] / 1000.0,
                          ahead, first_bytes));
     end
+
+    // Against the stop behind each class 0 frame cut by hold. A class 1
+    // frame that arrived after the stop began is selected after its end,
+    // and one waiting at an opening inside the stop that passes its guard
+    // band at the end is selected there.
+    foreach (items[j]) begin
+      bf_wire_frame cut_frame;
+      real stop_from_ps;
+      real stop_to_ps[2];
+      int stop;
+      int selected_window;
+      int stop_window;
+      if (items[j].traffic_class != 0) continue;
+      cut_frame = null;
+      selected_window = -1;
+      foreach (frames[f]) begin
+        if (frames[f].start_ps.size() != 0 && frames[f].start_ps[0] > items[j].seen_start_ps - 1000.0 &&
+            frames[f].start_ps[0] < items[j].seen_start_ps + 1000.0) begin
+          cut_frame = frames[f];
+        end
+      end
+      if (cut_frame == null) begin
+        tb_error($sformatf("%s: class 0 copy %0d is not among the preemptable mPackets of port 1", name,
+                           items[j].copy.serial));
+        continue;
+      end
+      stop = held_rest_stop(cut_frame.end_ps, cut_frame.complete, rises, falls, stop_from_ps, stop_to_ps);
+      if (stop != 1 || items[k].copy.ingress_end_ps < stop_from_ps) continue;
+      if (items[k].seen_start_ps < stop_to_ps[0] + sched_latency.select_to_wire_ps[0] - sched_latency.slack_ps) begin
+        tb_error($sformatf("%s: class 1 copy %0d started at %.1f ns, before it could be selected behind the last fragment of the class 0 frame (terminate %.1f ns)",
+                           name, items[k].copy.serial, items[k].seen_start_ps / 1000.0,
+                           cut_frame.end_ps[cut_frame.end_ps.size()-1] / 1000.0));
+      end
+
+      // The class 0 selection, at its opening or within the selection
+      // delay after it, gives B at the end of the stop
+      foreach (opens[w]) begin
+        if (opens[w] <= items[j].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps) begin
+          selected_window = w;
+        end
+      end
+      stop_window = -1;
+      foreach (opens[w]) if (stop_to_ps[0] >= opens[w] && stop_to_ps[1] + delay_ps < closes[w]) stop_window = w;
+      if (selected_window < 0 || stop_window < 0) continue;
+      if (items[k].copy.ingress_end_ps + sched_latency.end_to_ready_ps[1] > opens[stop_window]) continue;
+      begin
+        bit fits_both;
+        real select_at[2];
+        fits_both = 1;
+        select_at[0] = stop_to_ps[0];
+        select_at[1] = stop_to_ps[1] + delay_ps;
+        foreach (select_at[e]) begin
+          for (int late = 0; late < 2; late++) begin
+            int preemptable_part;
+            int express_part;
+            backlog_parts(opens[selected_window] + real'(late) * delay_ps, items[j].length + 20, -1.0, 0,
+                          select_at[e], rises, falls, preemptable_part, express_part);
+            if (!guard_fits(preemptable_part + express_part + first_bytes, 0.0,
+                            (closes[stop_window] - select_at[e]) / 1000.0)) begin
+              fits_both = 0;
+            end
+          end
+        end
+        if (fits_both) begin
+          real latest_ps = select_at[1] + sched_latency.select_to_wire_ps[1] + PreemptableLookAheadPs +
+              sched_latency.slack_ps;
+          timed++;
+          tb_note($sformatf("%s: class 1 copy %0d behind a last fragment of %0d bytes, started %.1f ns after its terminate (latest %.1f ns)",
+                            name, items[k].copy.serial, cut_frame.bytes[cut_frame.bytes.size()-1],
+                            (items[k].seen_start_ps - cut_frame.end_ps[cut_frame.end_ps.size()-1]) / 1000.0,
+                            (latest_ps - cut_frame.end_ps[cut_frame.end_ps.size()-1]) / 1000.0));
+          if (items[k].seen_start_ps > latest_ps) begin
+            tb_error($sformatf("%s: class 1 copy %0d started at %.1f ns, the model selects it at the end of the stop behind the class 0 frame by %.1f ns (start by %.1f ns)",
+                               name, items[k].copy.serial, items[k].seen_start_ps / 1000.0,
+                               select_at[1] / 1000.0, latest_ps / 1000.0));
+          end
+        end
+      end
+    end
   end
   check_count($sformatf("%s: class 1 copies", name), class_one_seen, lengths.size());
   if (behind_rest == 0) tb_error($sformatf("%s: cover: no class 1 frame went behind a held rest", name));
+  if (timed == 0) tb_error($sformatf("%s: cover: no class 1 frame was selected at the end of a stop", name));
 
   // Fragments against hold, and the class 0 frames cut twice
-  check_hold_cuts(name, 1, 0, express_from, express_to, hold_cuts, pinned, first_fragment);
-  wire_frames(1, frames);
-  foreach (frames[f]) cut_twice += frames[f].start_ps.size() >= 3;
-  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d over their window, %0d cuts by hold, %0d frames cut twice",
-                    name, class_one_seen, behind_rest, overrun, hold_cuts, cut_twice));
+  check_hold_cuts(name, 1, 0, express_none, express_none, hold_cuts, pinned, first_fragment);
+  foreach (frames[f]) begin
+    string sizes = "";
+    foreach (frames[f].bytes[i]) sizes = {sizes, $sformatf(" %0d", frames[f].bytes[i])};
+    tb_note($sformatf("%s: frame of %0d bytes from %.1f ns in mPackets of%s frame bytes, last terminate %.1f ns",
+                      name, frames[f].frame_bytes, frames[f].start_ps[0] / 1000.0, sizes,
+                      frames[f].end_ps[frames[f].end_ps.size()-1] / 1000.0));
+    cut_twice += frames[f].start_ps.size() >= 3;
+  end
+  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d timed from the stop, %0d over their window, %0d cuts by hold, %0d frames cut twice",
+                    name, class_one_seen, behind_rest, timed, overrun, hold_cuts, cut_twice));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
   sched_check_monitor(name);
   finish_partners(8'b0000_0010);
