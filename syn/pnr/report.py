@@ -14,6 +14,8 @@ AREA = re.compile(r"^(area|core|utilization) ([\d.]+)$")
 SLACK = re.compile(r"^slack (WC|BC) (setup|hold) (\S+) (-?[\d.]+|none) (\d+)$")
 MACRO_HOLD = re.compile(r"^macro_hold (WC|BC) (-?[\d.]+|none)$")
 VIOLATION = re.compile(r"^\s*violation type:")
+VIOLATION_DETAIL = re.compile(r"^\s*(srcs:|bbox|congestion information:|comment:)")
+ROUTER_COUNT = re.compile(r"Number of violations = (\d+)\.")
 
 
 def read(path, problems):
@@ -57,6 +59,21 @@ def block_figures(folder, block):
                problems)
     if drc is not None:
         figures["drc"] = sum(1 for line in drc if VIOLATION.match(line))
+        for line in drc:
+            if line.strip() and not VIOLATION.match(line) and not VIOLATION_DETAIL.match(line):
+                problems.append(f"unparsed line in DRC report: {line.strip()}")
+                break
+
+    # The router's own count after its last iteration, which the report must agree with
+    route_log = read(os.path.join(folder, "logs", "asap7", block, "base", "5_2_route.log"),
+                     problems)
+    if route_log is not None:
+        counts = [int(match.group(1)) for match in map(ROUTER_COUNT.search, route_log) if match]
+        if not counts:
+            problems.append("no violation count in the detailed route log")
+        elif "drc" in figures and counts[-1] != figures["drc"]:
+            problems.append(f"router counts {counts[-1]} violations, its DRC report "
+                            f"{figures['drc']:.0f}")
 
     for name in ("cells", "macros", "area", "core", "utilization", "unrouted", "drc"):
         if name not in figures and lines is not None:
