@@ -7,9 +7,16 @@ set ports        8
 set top [expr {[llength [get_ports -quiet clk_core]] == 1}]
 set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 
-# Clocks
-create_clock -name clk_core -period $core_period [get_ports [expr {$top ? "clk_core" : "clk"}]]
-set group_args [list -group [get_clocks clk_core]]
+# Clocks. A layout block of the MAC that runs on an XGMII clock is named
+# by make pnr (PNR_CLOCK=xgmii) and gets that period on its clk.
+set unit_clock clk_core
+set unit_period $core_period
+if {!$top && [info exists ::env(PNR_CLOCK)] && $::env(PNR_CLOCK) eq "xgmii"} {
+  set unit_clock xgmii_clk
+  set unit_period $xgmii_period
+}
+create_clock -name $unit_clock -period $unit_period [get_ports [expr {$top ? "clk_core" : "clk"}]]
+set group_args [list -group [get_clocks $unit_clock]]
 for {set port 0} {$xgmii && $port < $ports} {incr port} {
   create_clock -name xgmii_rx_clk_$port -period $xgmii_period [get_ports "xgmii_rx_clk\[$port\]"]
   create_clock -name xgmii_tx_clk_$port -period $xgmii_period [get_ports "xgmii_tx_clk\[$port\]"]
@@ -36,8 +43,8 @@ if {$top} {
   set_output_delay -max 1000 -clock clk_core $core_outputs
   set_output_delay -min -100 -clock clk_core $core_outputs
 } else {
-  # A path between two units gets half a core period in each
-  set budget [expr {$core_period / 2}]
+  # A path between two units gets half a period in each
+  set budget [expr {$unit_period / 2}]
   set core_inputs {}
   set core_outputs {}
   foreach port [all_inputs] {
@@ -50,10 +57,10 @@ if {$top} {
       lappend core_outputs $port
     }
   }
-  set_input_delay  -max $budget -clock clk_core $core_inputs
-  set_input_delay  -min 0 -clock clk_core $core_inputs
-  set_output_delay -max $budget -clock clk_core $core_outputs
-  set_output_delay -min 0 -clock clk_core $core_outputs
+  set_input_delay  -max $budget -clock $unit_clock $core_inputs
+  set_input_delay  -min 0 -clock $unit_clock $core_inputs
+  set_output_delay -max $budget -clock $unit_clock $core_outputs
+  set_output_delay -min 0 -clock $unit_clock $core_outputs
 }
 
 # XGMII ports, each on its own clock. The packed per-port buses are flat

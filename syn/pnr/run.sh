@@ -36,6 +36,8 @@ status=0
 for block in $blocks; do
   instance=$(echo "$table" | awk -v block="$block" '$1 == block {print $2}')
   [ -n "$instance" ] || fail "$block is not in $here/blocks.txt"
+  PNR_CLOCK=$(echo "$table" | awk -v block="$block" '$1 == block {print $3}')
+  export PNR_CLOCK=${PNR_CLOCK:-core}
   work=$PNR_DIR/$block
   results=$work/results/asap7/$block/base
   mkdir -p "$results"
