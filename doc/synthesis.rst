@@ -655,7 +655,9 @@ Flow
    a figure or a clock is missing, when a line cannot be parsed, and when a
    block has more than 40,000 cells, a violation in the router's last DRC
    report (``5_route_drc.rpt``), an unrouted net, or a negative slack or a
-   failing endpoint at either corner.
+   failing endpoint at either corner. The DRC report must also agree with
+   the violation count that the router gives for its last iteration in
+   ``5_2_route.log``.
 
 The steps of the flow are only redone when their inputs are newer. After a
 change of ``syn/pnr/config.mk`` the block folder has to be removed.
@@ -744,6 +746,9 @@ Blocks
    * - ``bf_frer``
      - ``u_frer``
      - the whole unit
+   * - ``bf_time``
+     - ``u_time``
+     - the whole unit
    * - ``bf_sched_port``
      - ``u_sched.g_dest[0].g_port.u_port``
      - the guard band, credit and start decision of each of the eight ports
@@ -751,37 +756,200 @@ Blocks
      - ``u_sched.g_engine[0].u_engine``
      - the gate list engine of each port (sequencer, planner, executor and
        list RAM)
+   * - ``bf_sched_ats``
+     - ``u_sched.u_ats``
+     - the ATS schedulers
    * - ``bf_buf_reader``
      - ``u_buf.g_reader[0].u_reader``
      - each of the 17 egress readers
    * - ``bf_buf_writer``
      - ``u_buf.g_writer[0].u_writer``
      - each of the 17 buffer writers
+   * - ``bf_buf_alloc``
+     - ``u_buf.u_alloc``
+     - the cell allocator with its link RAM
+   * - ``bf_buf_stage``
+     - ``u_buf.u_stage``
+     - the write stage in front of the cell RAM
    * - ``bf_qm_slice``
      - ``u_qm.g_slice[0].g_port.u_slice``
      - each of the eight port queue slices (the host slice differs in its
        payload width)
+   * - ``bf_qm_refcount``
+     - ``u_qm.u_refcount``
+     - the reference count pipeline
+   * - ``bf_qm_regs``
+     - ``u_qm.u_regs``
+     - the registers of ``bf_qm``
    * - ``bf_edit_ctx``
      - ``u_edit.g_ctx[0].u_ctx``
      - each of the 16 editing contexts (the host context passes words
        through)
-   * - ``bf_time``
-     - ``u_time``
-     - the whole unit
+   * - ``bf_edit_regs``
+     - ``u_edit.u_regs``
+     - the registers of ``bf_edit``
+   * - ``bf_mac_rx``
+     - ``u_mac.g_port[0].u_port.u_rx``
+     - the receive MAC of each port, on the XGMII receive clock
+   * - ``bf_mac_merge_rx``
+     - ``u_mac.g_port[0].u_port.u_merge_rx``
+     - the receive merge sublayer of each port, on the XGMII receive clock
+   * - ``bf_mac_tx``
+     - ``u_mac.g_port[0].u_port.u_tx``
+     - the transmit MAC of each port, on the XGMII transmit clock
+   * - ``bf_mac_merge_tx``
+     - ``u_mac.g_port[0].u_port.u_merge_tx``
+     - the transmit merge sublayer of each port, on the XGMII transmit clock
+   * - ``bf_parse_extract``
+     - ``u_parse.g_ctx[0].u_extract``
+     - each of the 17 header extractors
+   * - ``bf_parse_arb``
+     - ``u_parse.u_arb``
+     - the pipeline arbiter
+   * - ``bf_psfp_meter``
+     - ``u_psfp.u_meter``
+     - the meters
+   * - ``bf_fdb_learn``
+     - ``u_fdb.u_learn``
+     - learning and aging
+   * - ``bf_csr_global``
+     - ``u_csr.u_global``
+     - the global registers and interrupts
+   * - ``bf_csr_cnt_lane``
+     - ``u_csr.u_counters.g_lane[0].u_lane``
+     - each of the 25 counter lanes
 
-The rest of the bridge is not laid out. The shared logic of ``bf_buf``,
-``bf_qm``, ``bf_sched`` and ``bf_edit`` (slot wheel, allocator, cell and
-status RAMs, reference count pipeline, selection, ATS, edit registers) was
-left out for run time. For the other units
-we have no slice known to be under 40,000 cells. In the full-size
-``make synth`` the MAC port slice alone has 51,511 cells without its
-receive, merge and transmit partitions, the stream gate block of
-``bf_psfp`` 134,672 without its 32 engines, ``bf_parse`` 50,544 without its
-17 header extractors, ``bf_fdb`` 50,590 and ``bf_csr`` 174,685. The MAC has
-no table size to reduce. The others were not counted at the reduced sizes,
-where a table RAM under 4,096 bits becomes flops, so their counts need not
-drop much. Their layout needs smaller blocks cut from inside them or a
-machine that can route a larger block.
+A block of the MAC runs on an XGMII clock. Its row in ``blocks.txt`` ends in
+``xgmii``, ``run.sh`` then sets ``PNR_CLOCK=xgmii`` for the flow, and the SDC
+names the block's ``clk`` ``xgmii_clk`` with the 6,400 ps period. Its ports
+get half of that (3,200 ps) as their maximum delay and 0 as their minimum.
+
+The blocks of the MAC, ``bf_parse``, ``bf_psfp``, ``bf_fdb``, ``bf_csr`` and
+of the shared logic of the other units were chosen from Yosys gate counts of
+the elaborated reduced bridge (``build/pnr/elab``). Each instance was
+flattened, its memories mapped and its cells mapped to Yosys' own gates
+(``techmap``) without ABC. That count is only a guide to the count after
+synthesis: it is 36,330 for ``bf_time`` against 37,867 cells in the flow's
+synthesis, and 27,951 for ``bf_sched_port`` against 15,873 cells after
+routing. Every block above was cut with the steps of ``run.sh`` and has a
+single clock port ``clk``.
+
+.. list-table:: Gate counts after ``techmap`` of the new blocks
+   :header-rows: 1
+
+   * - block
+     - gates
+     - flops
+     - macros
+   * - ``bf_mac_rx``
+     - 9,517
+     - 493
+     - 0
+   * - ``bf_mac_merge_rx``
+     - 15,266
+     - 451
+     - 0
+   * - ``bf_mac_tx``
+     - 9,400
+     - 502
+     - 0
+   * - ``bf_mac_merge_tx``
+     - 2,115
+     - 730
+     - 0
+   * - ``bf_parse_extract``
+     - 13,407
+     - 3,410
+     - 0
+   * - ``bf_parse_arb``
+     - 11,159
+     - 17
+     - 0
+   * - ``bf_psfp_meter``
+     - 14,942
+     - 2,430
+     - 3
+   * - ``bf_fdb_learn``
+     - 24,317
+     - 3,914
+     - 0
+   * - ``bf_csr_global``
+     - 9,111
+     - 1,006
+     - 0
+   * - ``bf_csr_cnt_lane``
+     - 4,978
+     - 2,379
+     - 0
+   * - ``bf_buf_alloc``
+     - 3,300
+     - 556
+     - 2
+   * - ``bf_buf_stage``
+     - 4,364
+     - 2,684
+     - 0
+   * - ``bf_qm_refcount``
+     - 13,265
+     - 4,703
+     - 0
+   * - ``bf_qm_regs``
+     - 23,411
+     - 2,491
+     - 0
+   * - ``bf_sched_ats``
+     - 25,823
+     - 8,784
+     - 2
+   * - ``bf_edit_regs``
+     - 2,635
+     - 219
+     - 0
+
+Some parts of the bridge still have no block. They are larger than 40,000
+gates at the same count, have no clock or have two:
+
+.. list-table:: Parts without a layout block
+   :header-rows: 1
+
+   * - instance
+     - gates
+     - why
+   * - ``u_mac.g_port[0].u_port``
+     - 60,108
+     - too large. Its receive side (MAC, merge sublayer, two receive cores
+       and two FIFOs) comes to about 32,600 gates and its transmit side to
+       about 25,600, but neither is a single instance
+   * - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_fifo``
+     - 6,259
+     - two clocks (``wr_clk`` and ``rd_clk``), which the unit branch of the
+       SDC does not constrain. The same holds for the receive FIFOs
+   * - ``u_mac.u_cnt``
+     - 41,148
+     - too large
+   * - ``u_parse.u_sid``
+     - 42,194
+     - too large. Its four ways are 4,158 gates together, so the
+       stream identification logic itself is about 38,000
+   * - ``u_psfp.u_gates.g_gate[0].u_engine``
+     - 52,189
+     - too large (each of the two stream gates of the reduced build)
+   * - ``u_fdb``
+     - 53,790
+     - too large as a whole. ``u_fdb.u_bucket`` (7,849) and
+       ``u_fdb.u_decide`` (2,111) have no clock
+   * - ``u_csr.u_counters``
+     - 105,868
+     - too large as a whole. One of its 25 lanes is a block
+       (``bf_csr_cnt_lane``)
+   * - ``u_sched.u_regs``
+     - 118,052
+     - too large
+
+The cell RAM of ``bf_buf`` is not a block, because its tile array does not
+fit one run, and the local logic of a unit outside its instances (the
+top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut
+by instance.
 
 Results
 ~~~~~~~
