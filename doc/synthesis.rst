@@ -954,10 +954,12 @@ by instance.
 Results
 ~~~~~~~
 
-Each block was run with ``make pnr PNR_BLOCKS=<block>`` and the default
-``PNR_CORES=3`` on the shared eight-core machine, one layout at a time.
-Slacks are in ps after routing, with parasitics from OpenRCX, and cover
-every path of the block, including the port paths.
+Each block was run with ``make pnr PNR_BLOCKS=<block>`` on the shared
+eight-core machine, one layout at a time, with ``PNR_CORES`` of 3 (the first
+runs of ``bf_frer`` and ``bf_sched_port``), 4 (``bf_time`` and
+``bf_edit_ctx``) or 5 (the others). Slacks are in ps after routing, with
+parasitics from OpenRCX, and cover every path of the block, including the
+port paths. The area of the ``bf_frer`` run was not kept.
 
 .. list-table:: ``make pnr``
    :header-rows: 1
@@ -974,7 +976,31 @@ every path of the block, including the port paths.
      - DRC
      - unrouted
      - result
-   * - ``bf_sched_port``
+   * - ``bf_frer``
+     - 20,242
+     - 2
+     - 
+     - 45.8 %
+     - 461.7
+     - 30.7
+     - 1,094.1
+     - 4.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_ctx``
+     - 4,547
+     - 0
+     - 616.2
+     - 41.8 %
+     - -237.4
+     - 25.4
+     - -110.8
+     - 11.7
+     - 0
+     - 0
+     - FAIL, setup at ``in_ready``
+   * - ``bf_sched_port``, before the registered outputs
      - 15,873
      - 0
      - 1,962.7
@@ -987,22 +1013,35 @@ every path of the block, including the port paths.
      - 0
      - FAIL, setup at ``may_start``
 
-``bf_sched_port`` took 38 minutes, 26 of them in detailed routing, which
-peaked at 5.4 GB. Its only failing endpoints are the eight bits of
-``may_start``, which is combinational from the block's inputs. The worst
-path starts at ``tick[0]`` and passes 21 cells (842 ps at the slow corner)
-to ``may_start[4]``. A path from a unit input to a unit output has no time
-of its own under the SDC, and in the bridge ``u_select`` continues this one
-to the dequeue class. It has to be fixed in the RTL, for example by taking
-``may_start`` from a register.
+The macro input hold of ``bf_frer`` was 4.9 ps, at the fast corner.
 
-A first run of ``bf_edit_ctx`` came before the cut was protected and before
-the reference pins. The flow had elaborated the module alone from the
-sources, whose defaults match context 0. It routed with no DRC violation
-and no unrouted net (6,037 cells, 49.4 % utilization) and met hold at both
-corners, but failed setup at ``in_ready`` by 232.7 ps at the slow corner
-and 109.3 ps at the fast one. ``in_ready`` is combinational from
-``in_meta`` and ``out_ready`` through both realigners, a path from a unit
-input to a unit output like the one of ``bf_sched_port``.
+``bf_edit_ctx`` took 15 minutes from synthesis to the signoff report. Its
+only failing endpoint is ``in_ready``, which is still combinational from
+``in_meta`` in the netlist. The worst path starts at ``in_meta[47]`` (the
+``untag`` field), decides ``vlan_splice`` through ``tag_out`` and reaches
+``in_ready`` of the VLAN realigner ``u_vlan`` through its ``skip`` term, in
+six cells and 236 ps at the slow corner. ``skip`` reads ``plan_splice`` and
+``plan_at``, which are the incoming ``in_splice`` and ``in_splice_at`` only
+while no word is held, and ``skip`` itself needs a held word, so the path
+can never be sensitized. Synthesis keeps it all the same. Taking ``splice``
+and ``splice_at`` (the held word's own) into ``skip`` directly would remove
+it from the netlist without a change of behaviour. The skid buffer in front
+of each context in ``bf_edit`` passes its input through while it is empty,
+so it does not cut this path at the block's port either.
+
+``bf_sched_port`` took 38 minutes in its first run, 26 of them in detailed
+routing, which peaked at 5.4 GB. Its only failing endpoints were the eight
+bits of ``may_start``, which was combinational from the block's inputs. The
+worst path started at ``tick[0]`` and passed 21 cells (842 ps at the slow
+corner) to ``may_start[4]``.
+
+``bf_time`` has no result. Its first run had 43,474 cells after global
+routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
+synthesis and 2,816 tie cells from the floorplan. Detailed routing took
+14 GB and was stopped after 21 minutes in its first iteration, to give the
+slot to the other blocks. The unit splits into ``u_time.u_regs`` (12,636
+gates at the count of Blocks above), ``u_rx_map`` and ``u_tx_map`` (5,418
+gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
+``u_phc`` (3,819).
 
 The other blocks of ``syn/pnr/blocks.txt`` have no result yet.
