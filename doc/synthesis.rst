@@ -1000,6 +1000,18 @@ port paths. The area of the ``bf_frer`` run was not kept.
      - 0
      - 0
      - FAIL, setup at ``in_ready``
+   * - ``bf_sched_port``
+     - 19,801
+     - 0
+     - 2,457.0
+     - 41.9 %
+     - 149.2
+     - 28.5
+     - 937.3
+     - 11.1
+     - 0
+     - 0
+     - PASS
    * - ``bf_sched_port``, before the registered outputs
      - 15,873
      - 0
@@ -1029,11 +1041,15 @@ it from the netlist without a change of behaviour. The skid buffer in front
 of each context in ``bf_edit`` passes its input through while it is empty,
 so it does not cut this path at the block's port either.
 
-``bf_sched_port`` took 38 minutes in its first run, 26 of them in detailed
-routing, which peaked at 5.4 GB. Its only failing endpoints were the eight
-bits of ``may_start``, which was combinational from the block's inputs. The
-worst path started at ``tick[0]`` and passed 21 cells (842 ps at the slow
-corner) to ``may_start[4]``.
+``bf_sched_port`` passes since every output of the block comes from a
+register and the gate states are applied in ``bf_sched_select``. It took 38
+minutes from synthesis to the signoff report, 22 of them in detailed
+routing, which peaked at 7.3 GB. Its worst setup path at the slow corner
+runs from the input ``hold`` to the guard band backlog
+(``backlog_preemptable``). In its first run the only failing endpoints were
+the eight bits of ``may_start``, then combinational from the block's
+inputs. The worst path started at ``tick[0]`` and passed 21 cells (842 ps at
+the slow corner) to ``may_start[4]``.
 
 ``bf_time`` has no result. Its first run had 43,474 cells after global
 routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
