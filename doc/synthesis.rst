@@ -956,8 +956,8 @@ Results
 
 Each block was run with ``make pnr PNR_BLOCKS=<block>`` on the shared
 eight-core machine, one layout at a time, with ``PNR_CORES`` of 3 (the first
-runs of ``bf_frer`` and ``bf_sched_port``), 4 (``bf_time`` and
-``bf_edit_ctx``) or 5 (the others). Slacks are in ps after routing, with
+runs of ``bf_frer`` and ``bf_sched_port``), 4 (``bf_time`` and the first
+run of ``bf_edit_ctx``) or 5 (the others). Slacks are in ps after routing, with
 parasitics from OpenRCX, and cover every path of the block, including the
 port paths. The area of the ``bf_frer`` run was not kept.
 
@@ -989,6 +989,18 @@ port paths. The area of the ``bf_frer`` run was not kept.
      - 0
      - PASS
    * - ``bf_edit_ctx``
+     - 5,154
+     - 0
+     - 754.1
+     - 41.6 %
+     - 807.1
+     - 24.0
+     - 1,212.6
+     - 7.5
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_ctx``, skid buffer outside
      - 4,547
      - 0
      - 616.2
@@ -1027,19 +1039,22 @@ port paths. The area of the ``bf_frer`` run was not kept.
 
 The macro input hold of ``bf_frer`` was 4.9 ps, at the fast corner.
 
-``bf_edit_ctx`` took 15 minutes from synthesis to the signoff report. Its
-only failing endpoint is ``in_ready``, which is still combinational from
-``in_meta`` in the netlist. The worst path starts at ``in_meta[47]`` (the
-``untag`` field), decides ``vlan_splice`` through ``tag_out`` and reaches
+``bf_edit_ctx`` passes with its skid buffer inside the block, so that
+``in_ready`` comes from the buffer's register. It took 15 minutes from
+synthesis to the signoff report. Its worst setup path at the slow corner
+runs from ``in_meta[46]`` to the side register of ``u_vlan``. In the run
+before, with the skid buffer outside, the only failing endpoint was
+``in_ready``, then combinational from ``in_meta`` in the netlist. The worst path started at ``in_meta[47]`` (the
+``untag`` field), decided ``vlan_splice`` through ``tag_out`` and reached
 ``in_ready`` of the VLAN realigner ``u_vlan`` through its ``skip`` term, in
 six cells and 236 ps at the slow corner. ``skip`` reads ``plan_splice`` and
 ``plan_at``, which are the incoming ``in_splice`` and ``in_splice_at`` only
 while no word is held, and ``skip`` itself needs a held word, so the path
 can never be sensitized. Synthesis keeps it all the same. Taking ``splice``
 and ``splice_at`` (the held word's own) into ``skip`` directly would remove
-it from the netlist without a change of behaviour. The skid buffer in front
-of each context in ``bf_edit`` passes its input through while it is empty,
-so it does not cut this path at the block's port either.
+it from the netlist without a change of behaviour. The skid buffer passes its
+input through while it is empty, so inside the block the path now ends at
+the buffer's register.
 
 ``bf_sched_port`` passes since every output of the block comes from a
 register and the gate states are applied in ``bf_sched_select``. It took 38
