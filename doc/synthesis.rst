@@ -1075,4 +1075,5 @@ gates at the count of Blocks above), ``u_rx_map`` and ``u_tx_map`` (5,418
 gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 ``u_phc`` (3,819).
 
-The other blocks of ``syn/pnr/blocks.txt`` have no result yet.
+``bf_gate_engine``, ``bf_buf_writer``, ``bf_buf_reader``, ``bf_qm_slice``
+and the blocks chosen from the gate counts have no result yet.
