@@ -104,12 +104,10 @@ hold path) have no rows yet, because their draw was left to the next
 Results
 -------
 
-The table holds 52 rows: 47 killed, one equivalent (m03), four with their
-line gone (m04, m07, m17, m38) and none waived. The last full run of
-``make mutants`` covered m01 to m50 (``MUTANT_JOBS=2``, unit results from a
-``make test-unit COVERAGE=1`` run on the same tree) and passed in 16 minutes
-51 seconds. Rows m51 and m52 were run on their own afterwards and killed, and
-m07 lost its line after that run.
+The table holds 52 rows: 51 killed, one equivalent (m03) and none waived.
+Rows m04, m07, m17, m20 and m38 were planted again on lines of the present
+design and killed in a run of those five rows alone
+(``dv/mutants/run.sh --record``); the full table runs in every ``.ci/run``.
 
 ===  ======  =======  ==========  ==================  ==========  ===========================
 id   unit    kind     operator    test                result      caught by
@@ -117,10 +115,10 @@ id   unit    kind     operator    test                result      caught by
 m01  mac     control  if_invert   unit-mac_host       killed      FAIL line
 m02  mac     control  and_or      unit-mac_host       killed      FAIL line
 m03  mac     control  bit_index   unit-mac_rx         equivalent  eqy proof
-m04  mac     data     const_flip  unit-mac_rx         line gone   not run
+m04  mac     data     const_flip  unit-mac_rx         killed      FAIL line
 m05  mac     data     const_flip  unit-mac_tx         killed      cycle watchdog
 m06  edit    control  drop_not    unit-edit           killed      FAIL line
-m07  edit    data     plus_minus  unit-edit           line gone   not run
+m07  edit    control  drop_not    unit-edit           killed      FAIL line
 m08  time    control  if_invert   unit-time_phc       killed      FAIL line
 m09  time    data     bit_index   unit-time_phc       killed      FAIL line
 m10  parse   control  eq_ne       unit-parse_sid      killed      FAIL line
@@ -130,7 +128,7 @@ m13  fdb     control  and_or      unit-fdb_learn      killed      FAIL line
 m14  fdb     control  if_invert   unit-fdb_learn      killed      FAIL line
 m15  fdb     data     bit_index   unit-fdb_learn      killed      FAIL line
 m16  psfp    data     const_flip  unit-psfp_sdu       killed      FAIL line
-m17  frer    control  const_flip  unit-frer_seqgen    line gone   not run
+m17  frer    data     plus_minus  unit-frer_recovery  killed      FAIL line
 m18  sched   data     drop_not    unit-sched_select   killed      FAIL line
 m19  buf     control  const_flip  unit-buf_path       killed      ``a_read_written``
 m20  buf     control  drop_not    unit-buf_path       killed      ``a_read_written``
@@ -151,7 +149,7 @@ m34  psfp    data     const_flip  unit-psfp_gate      killed      FAIL line
 m35  psfp    control  and_or      unit-psfp_meter     killed      FAIL line
 m36  psfp    data     plus_minus  unit-psfp_meter     killed      FAIL line
 m37  common  control  eq_ne       unit-ram_tiles      killed      FAIL line
-m38  common  control  if_invert   unit-ram_tiles      line gone   not run
+m38  common  data     const_flip  unit-ram_tiles      killed      FAIL line
 m39  sched   control  const_flip  unit-sched_ats      killed      FAIL line
 m40  sched   data     bit_index   unit-sched_ats      killed      FAIL line
 m41  sched   control  if_invert   unit-sched_port     killed      FAIL line
@@ -205,8 +203,11 @@ of ``rx_wr_level`` that nothing reads. eqy proved it equivalent on
 ``bf_mac_port`` with ``-G TX_FIFO_DEPTH_LOG2=2 -G RX_FIFO_DEPTH_LOG2=2``.
 
 Rows m07, m08, m29 and m37 were anchored again on the same fault after their
-lines moved, and the moved rows were killed again. m07 has since lost its
-line for good in the new ``bf_edit`` datapath. m04 was drawn from a version
-of ``bf_mac_rx`` that was never committed, m17's tie-off went when sequence
-recovery was built, and m38's read-pending flag was removed. Under the table
-rules these line-gone rows may leave the table.
+lines moved, and the moved rows were killed again. Four rows lost their
+lines for good (m07 in the new ``bf_edit`` datapath, m04 drawn from a
+version of ``bf_mac_rx`` that was never committed, m17's tie-off when
+sequence recovery was built, m38's read-pending flag), and m20's line came
+to stand twice in ``bf_buf_writer``. Each was planted again in the same
+file: m04 on the receive word of a pending write, m07 on the outgoing tag
+decision of the edit context, m17 on the sequence distance of recovery,
+m20 on its own line by number, and m38 on the read bypass of the RAM tiles.
