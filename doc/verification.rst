@@ -376,6 +376,19 @@ Interface document.
        must show an error character and stomped FCS, and count in
        ``CNT_TX_UNDERRUN`` and not ``CNT_TX_FRAMES``.
      - 112 frames per pass, no underrun
+   * - ``err_rx_pause``
+     - Express frames cut through while the partner preempts preemptable
+       frames and holds three continuations for 6 µs, a bad preemptable
+       frame, and a cut-through copy cut by a receive reset. Preemptable
+       copies must be stored and forwarded, the bad one must leave no copy,
+       and ``CNT_TX_UNDERRUN`` must stay 0.
+     - fails, a known issue (``RX_CLAMPED`` 6, model 0)
+   * - ``err_tx_reset_backlog``
+     - 62 queued copies of 1,518 bytes to port 3, with a credit-based shaped
+       class 5 and no gate list, discarded by an 800-cycle transmit reset,
+       then class 5 bursts. Starts and rate as the model, for which the
+       discarded bytes never count in the guard band backlog.
+     - fails, a known issue (every start about 1.0 µs late)
 
 Scheduled traffic tests
 -----------------------

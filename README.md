@@ -53,11 +53,10 @@ make gl         # reduced-size netlist in Icarus from X
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs the first six
-targets (the tests inside `make coverage`). It needs Verilator 5, Yosys with
-`read_slang`, slang and SymbiYosys.
-`make model` needs rumur, and the last three targets the OpenROAD flow in
-`FLOW_HOME`. Tests in `dv/known_failures.txt` run but do not fail
-`make test`. The Interface document specifies the ports and registers.
+targets (the tests inside `make coverage`) with Verilator 5, Yosys with
+`read_slang`, slang and SymbiYosys. `make model` needs rumur, and the last
+three targets the OpenROAD flow in `FLOW_HOME`. Tests in
+`dv/known_failures.txt` run but do not fail `make test`.
 
 ## Measured results
 
@@ -101,39 +100,37 @@ Clean is every net routed, no router DRC violation and no negative slack.
 The Verification document, section Limits, lists what the tests leave out.
 
 Synthesis, layout and gate level (Synthesis and timing document):
-- `make synth` misses the core clock after two attempts; its figures predate the fixes of the `bf_parse` hash, `bf_buf` high-water and `bf_sched` register paths and of the unit input-to-output paths, because no 70-minute run has followed them.
+- `make synth` misses the core clock after two attempts, and its figures predate the fixes of the paths it found, because no 70-minute run has followed them.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs, because of the SDC minimum delays; the layout flow repairs it.
 - Units are timed alone with ideal wires, because the whole needs about 12 GB in OpenSTA and 24 GB in repair.
 - 32 stream gates carry 32 gate list engines (1.19 M cells), because no shared engine keeps one-clock accuracy.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- Only `bf_frer` and `bf_sched_port` have passed layout; the other blocks of `syn/pnr/blocks.txt` have no result, because a layout takes 15 to 60 minutes on the shared machine and `bf_time` (37,867 cells) was stopped in detailed routing.
-- Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced top-level tree.
-- `make gl` has no result after two attempts, because Icarus needs about 28 GB for the reduced netlist of about 2.7 M cells.
+- `make pnr` has results for `bf_frer`, `bf_sched_port` and `bf_edit_ctx` only, after its second attempt, because each layout takes 15 to 60 minutes here; `bf_time` (43,474 cells) was stopped in routing, and the MAC port, `bf_parse` identification, stream gate engine, `bf_fdb` and counters have no block under 40,000 cells.
+- Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree.
+- `make gl` has no result after two attempts, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist.
 
 Not built (unit documents):
-- `bf_edit` counter events, edits of inner VLAN tags, and `tx_enable` in the MAC.
-- A receive start in the word of the previous terminate (a gap under five bytes).
+- `bf_edit` counter events, inner VLAN tag edits, `tx_enable`, and a receive start in the word of the previous terminate.
 - A shared-pool charge per multicast frame rather than per copy, and refused-copy counters.
-- Extrapolation for captures older than the time history, and recovery of a counter event lost to a full queue.
+- Captures older than the time history, and counter events lost to a full queue.
 
 Failing tests (`dv/known_failures.txt`):
 - FAILING_TESTS
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
-- Express windows can lose up to 117.6 ns at their end, more after a continuation between two express frames (reasoned), because the guard band cannot see preemptable mPackets.
-- A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end; how soon it selects after that is not specified.
+- Express windows can lose up to 117.6 ns at their end, because the guard band cannot see preemptable mPackets.
+- A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end.
 - `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no documented bound.
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
-- The backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes until it ends, so a horizon past 52 µs can pass a frame that does not fit; copies that end bad still count (reasoned).
+- The guard band backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes.
 - A frame checked after more than 11 later stream gate changes is judged by the oldest, because a gate keeps 12.
 - Gate list entries of two ports must not be interleaved, because word 0 is staged once for all ports.
 - `FRER_HISTORY_LENGTH` must be raised with instances disabled, because a longer history under traffic lets numbers pass again.
 - New sources at line rate on every port lose learns, because each context has two slots and the queue 16.
 - Counter loss per bank is bounded only by one operation a cycle, because the Interface document gives no other bound.
-- A frame can start up to 12.8 ns after a core reset and be cut after one word, and a preemptable frame between fragments is lost, as the Interface document allows.
+- A core reset can cut a frame after one word and loses a preemptable frame between fragments, as the Interface document allows.
 - A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
-- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake, which `make unit-mac_tx_core_reset` shows and no assertion checks.
+- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake, which no assertion checks.
 - The transmit underrun end is tested at unit level only, because the Interface document stores and forwards every frame whose receive side can pause.
-- The buffer writer refuses a second `sop` one cycle after another on a context, which no test sends (reasoned).
 - `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s.
