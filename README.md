@@ -67,23 +67,23 @@ slice of a unit under 40,000 cells, as listed in `syn/pnr/blocks.txt`.
 | target | requirement | measured | make |
 |---|---|---|---|
 | cut-through, 64 to 1,518 bytes | 400 ns | 391.6 ns (210 bytes) | `top-cut_through_latency` |
-| eight ports, 64, 69, 1,518 bytes, mix | line rate | no loss, within 52.6 ns of ideal | `top-line_rate` |
+| eight ports, 64, 69, 1,518 bytes, mix | line rate | no loss, within 53.7 ns of ideal | `top-line_rate` |
 | transmit rate of one port | 10 Gb/s | 100.005 % | `unit-mac_tx` |
 | express wait, bridge pair | 178.4 ns (model 114.4 ns + 20 cycles) | 83.1 ns, frames intact | `top-uc2_preempt` |
-| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 121.8 ns over 347 cases, smallest fragments 68 and 64 bytes | `top-pre_sweep` |
+| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 122.1 ns over 347 cases, smallest fragments 68 and 64 bytes | `top-pre_sweep` |
 | express frames behind an mPacket | inside their window | all, `addFragSize` 0 to 3 | `top-pre_express_guard0` to `3` |
 | gate change at selection | one core clock | exact in 556,289 cycles, 54 list changes, 25 steps | `unit-sched_gate` |
-| gate states, random lists | one core clock | 5,059 changes exact, 16 at list changes | `top-sched_uc3_gates` |
+| gate states, random lists | one core clock | 5,372 changes exact, 16 at list changes | `top-sched_uc3_gates` |
 | CQF | next cycle | 99 of 99, also across a backward step | `top-sched_cqf`, `top-sched_dr_step_cqf` |
-| CBS, two classes | idle slope | 3.043, 2.019 Gb/s (model 3.047, 2.021) | `top-sched_cbs` |
+| CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.047, 2.021) | `top-sched_cbs` |
 | redundant stream, path cut | each number once | 240 of 240, across the wrap | `top-uc4_frer` |
 | babbling talker | drops as model, latency kept | as model, within tolerance | `top-uc5_babbler`, `top-uc5_babbler_ct` |
 | stream gates, 200 ns entries | judged at arrival | every frame | `top-psfp_gate_short` |
-| timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
+| timestamps, every lane | 3.2 ns | 1.911 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 66 whole, 1 truncated and counted, 5 without a cell, 1 stomped, every cell back | `top-err_no_cell` |
 | protocol models | no error, bugs caught | both | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.5 %, 97.9 %, 16 of 16 | `coverage` |
+| line, branch coverage, cover points | 90 %, all | 98.6 %, 98.2 %, 18 of 18 | `coverage` |
 | deliberate test bugs | 30, two waived at most | 52 rows: 47 killed, 1 equivalent, 4 lines gone | `mutants` |
 | cells, full size | large arrays in macros | 4,155,252 (`bf_psfp` 1,352,972, `bf_buf` 677,778, `bf_mac` 572,457, `bf_parse` 411,997, `bf_sched` 371,028), 4,332 `fakeregfile_128x64` | `synth` |
 | slack WC, setup / hold (ps) | not negative | core -1,724.2 / -17.4, rx 1,558.4 / 73.8, tx 1,093.0 / -112.2 | `synth` |
@@ -115,7 +115,9 @@ Not built (unit documents):
 - Captures older than the time history, and counter events lost to a full queue.
 
 Failing tests (`dv/known_failures.txt`):
-- FAILING_TESTS
+- `make top-pre_guard_hold_wire`, because every cut by hold falls while hold still crosses to the MAC, so its cover point of a class 1 start timed from a stop end is not reached.
+- `make top-err_rx_pause`, because preemptable frames open for about 3.3 µs or more get a clamped receive capture (`RX_CLAMPED` 6, model 0).
+- `make top-err_tx_reset_backlog`, because after a transmit reset every class 5 start of the next burst is about 1.0 µs later than the model; the copy selected before the reset likely still counts in the backlog (not confirmed).
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
