@@ -28,12 +28,10 @@ misses are in the known issues.
 
 ## Features
 
-- 2 MiB buffer of 32,768 cells on a ten-slot wheel, cut-through, and eight
-  class queues per port with admission per class, port and shared pool.
+- 2 MiB buffer of 32,768 cells, cut-through, eight class queues per port.
 - 802.3br preemption with verify, hold and release.
-- 802.1CB stream identification, VLAN table and learning in one ingress
-  pipeline, then 802.1Qci filters, 32 stream gates and meters, 802.1CB
-  recovery and 802.1Qcr ATS for 1,024 streams.
+- 802.1CB stream identification and recovery, 802.1Qci filters, 32 stream
+  gates and meters, and 802.1Qcr ATS for 1,024 streams.
 - Per port: 256-entry gate lists with a hitless change, a length-aware guard
   band, CBS, CQF and strict priority.
 - VLAN, PCP and R-TAG edits, a 1588 clock with two-step timestamps and PPS,
@@ -55,10 +53,9 @@ make gl         # reduced-size netlist in Icarus from X
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs the first six
-targets (the tests inside `make coverage`) with Verilator 5, Yosys with
-`read_slang`, slang and SymbiYosys. `make model` needs rumur, and the last
-three targets the OpenROAD flow in `FLOW_HOME`. Tests in
-`dv/known_failures.txt` run but do not fail `make test`.
+targets. `make model` needs rumur, and the last three the OpenROAD flow in
+`FLOW_HOME`. Tests in `dv/known_failures.txt` run but do not fail
+`make test`.
 
 ## Measured results
 
@@ -72,9 +69,9 @@ slice of a unit under 40,000 cells, as listed in `syn/pnr/blocks.txt`.
 | eight ports, 64, 69, 1,518 bytes, mix | line rate | no loss, within 53.7 ns of ideal | `top-line_rate` |
 | transmit rate of one port | 10 Gb/s | 100.005 % | `unit-mac_tx` |
 | express wait, bridge pair | 178.4 ns (model 114.4 ns + 20 cycles) | 83.1 ns, frames intact | `top-uc2_preempt` |
-| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 122.1 ns over 347 cases, smallest fragments 68 and 64 bytes | `top-pre_sweep` |
+| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 122.1 ns over 347 cases, fragments 64 bytes or more | `top-pre_sweep` |
 | express frames behind an mPacket | inside their window | all, `addFragSize` 0 to 3 | `top-pre_express_guard0` to `3` |
-| gate change at selection | one core clock | exact in 556,289 cycles, 54 list changes, 25 steps | `unit-sched_gate` |
+| gate change at selection | one core clock | exact in 593,121 cycles, 56 list changes, 27 steps | `unit-sched_gate` |
 | gate states, random lists | one core clock | 5,372 changes exact, 16 at list changes | `top-sched_uc3_gates` |
 | CQF | next cycle | 99 of 99, also across a backward step | `top-sched_cqf`, `top-sched_dr_step_cqf` |
 | CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.047, 2.021) | `top-sched_cbs` |
@@ -82,32 +79,30 @@ slice of a unit under 40,000 cells, as listed in `syn/pnr/blocks.txt`.
 | babbling talker | drops as model, latency kept | as model, within tolerance | `top-uc5_babbler`, `top-uc5_babbler_ct` |
 | stream gates, 200 ns entries | judged at arrival | every frame | `top-psfp_gate_short` |
 | timestamps, every lane | 3.2 ns | 1.911 ns over 229 | `top-time_uc6` |
-| out of cells mid-frame | no cell leaked | 66 whole, 1 truncated and counted, 5 without a cell, 1 stomped, every cell back | `top-err_no_cell` |
-| protocol models | no error, bugs caught | both | `model` |
+| out of cells mid-frame | no cell leaked | 66 whole, 1 truncated and stomped, 5 dropped, every cell back | `top-err_no_cell` |
+| protocol models | no error, bugs caught | both (earlier run, models unchanged) | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
 | line, branch coverage, cover points | 90 %, all | 98.6 %, 98.2 %, 18 of 18 | `coverage` |
 | deliberate test bugs | 30, two waived at most | 52 rows: 51 killed, 1 equivalent | `mutants` |
-| cells, full size | large arrays in macros | 4,155,252 (`bf_psfp` 1,352,972, `bf_buf` 677,778, `bf_mac` 572,457, `bf_parse` 411,997, `bf_sched` 371,028), 4,332 `fakeregfile_128x64` | `synth` |
+| cells, full size | large arrays in macros | 4,155,252 (`bf_psfp` 1,352,972, `bf_buf` 677,778), 4,332 `fakeregfile_128x64` | `synth` |
 | slack WC, setup / hold (ps) | not negative | core -1,724.2 / -17.4, rx 1,558.4 / 73.8, tx 1,093.0 / -112.2 | `synth` |
 | slack BC, setup / hold (ps) | not negative | core -454.0 / -31.1, rx 1,581.3 / 36.7, tx 1,581.3 / -156.8 | `synth` |
-| layout `bf_frer`, WC / BC (ps) | clean | 20,242 cells, 2 macros, 45.8 %, setup 461.7 / 1,094.1, hold 30.7 / 4.9 (macro inputs 4.9), clean (earlier run) | `pnr PNR_BLOCKS=bf_frer` |
-| layout `bf_sched_port`, WC / BC (ps) | clean | 19,801 cells, 41.9 %, setup 149.2 / 937.3, hold 28.5 / 11.1, clean (second attempt) | `pnr PNR_BLOCKS=bf_sched_port` |
-| layout `bf_edit_ctx`, WC / BC (ps) | clean | 5,154 cells, 41.6 %, setup 807.1 / 1,212.6, hold 24.0 / 7.5, clean (second attempt) | `pnr PNR_BLOCKS=bf_edit_ctx` |
+| layout `bf_frer`, WC / BC (ps) | clean | 20,242 cells, 45.8 %, setup 461.7 / 1,094.1, hold 30.7 / 4.9 (macros 4.9), clean | `pnr PNR_BLOCKS=bf_frer` |
+| layout `bf_sched_port`, WC / BC (ps) | clean | 19,801 cells, 41.9 %, setup 149.2 / 937.3, hold 28.5 / 11.1, clean | `pnr PNR_BLOCKS=bf_sched_port` |
+| layout `bf_edit_ctx`, WC / BC (ps) | clean | 5,154 cells, 41.6 %, setup 807.1 / 1,212.6, hold 24.0 / 7.5, clean | `pnr PNR_BLOCKS=bf_edit_ctx` |
 | CI, clean clone, empty HOME | 30 min | 33 min on 8 cores, 117 tests passed, the 3 known failures failed | `.ci/run` |
 
 Clean is every net routed, no router DRC violation and no negative slack.
 
 ## Known issues
 
-The Verification document, section Limits, lists what the tests leave out.
-
-Synthesis, layout and gate level (Synthesis and timing document):
+Synthesis, layout and gate level:
 - `make synth` misses the core clock after two attempts, and its figures predate the fixes of the paths it found, because no 70-minute run has followed them.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs, because of the SDC minimum delays; the layout flow repairs it.
 - Units are timed alone with ideal wires, because the whole needs about 12 GB in OpenSTA and 24 GB in repair.
 - 32 stream gates carry 32 gate list engines (1.19 M cells), because no shared engine keeps one-clock accuracy.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- `make pnr` has results for `bf_frer`, `bf_sched_port` and `bf_edit_ctx` only, after its second attempt, because each layout takes 15 to 60 minutes here; `bf_time` (43,474 cells) was stopped in routing, and the MAC port, `bf_parse` identification, stream gate engine, `bf_fdb` and counters have no block under 40,000 cells.
+- `make pnr` has passed only `bf_frer`, `bf_sched_port` and `bf_edit_ctx` after two attempts, because each layout takes 15 to 60 minutes here; `bf_time` (43,474 cells) was stopped, and the MAC port, stream identification, stream gate engine, `bf_fdb` and counters have no block under 40,000 cells.
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree.
 - `make gl` has no result after two attempts, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist.
 
@@ -117,24 +112,24 @@ Not built (unit documents):
 - Captures older than the time history, and counter events lost to a full queue.
 
 Failing tests (`dv/known_failures.txt`):
-- `make top-pre_guard_hold_wire`, because every cut by hold falls while hold still crosses to the MAC, so its cover point of a class 1 start timed from a stop end is not reached.
-- `make top-err_rx_pause`, because preemptable frames open for about 3.3 µs or more get a clamped receive capture (`RX_CLAMPED` 6, model 0).
-- `make top-err_tx_reset_backlog`, because after a transmit reset every class 5 start of the next burst is about 1.0 µs later than the model; the copy selected before the reset likely still counts in the backlog (not confirmed).
+- `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
+- `make top-err_rx_pause`, because preemptable frames open 3.3 µs or more get a clamped capture (`RX_CLAMPED` 6, model 0).
+- `make top-err_tx_reset_backlog`, because class 5 starts about 1.0 µs late after a transmit reset, likely from a discarded copy kept in the backlog (not confirmed).
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
 - Express windows can lose up to 117.6 ns at their end, because the guard band cannot see preemptable mPackets.
 - A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end.
-- `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no documented bound.
+- `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no specified bound.
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
 - The guard band backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes.
 - A frame checked after more than 11 later stream gate changes is judged by the oldest, because a gate keeps 12.
 - Gate list entries of two ports must not be interleaved, because word 0 is staged once for all ports.
-- `FRER_HISTORY_LENGTH` must be raised with instances disabled, because a longer history under traffic lets numbers pass again.
+- `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
 - New sources at line rate on every port lose learns, because each context has two slots and the queue 16.
-- Counter loss per bank is bounded only by one operation a cycle, because the Interface document gives no other bound.
-- A core reset can cut a frame after one word and loses a preemptable frame between fragments, as the Interface document allows.
+- Counter loss per bank is bounded only by one operation a cycle, because no other bound is specified.
+- A core reset can cut a frame after one word and loses a preemptable frame between fragments, as specified.
 - A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
 - `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake, which no assertion checks.
-- The transmit underrun end is tested at unit level only, because the Interface document stores and forwards every frame whose receive side can pause.
+- Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
 - `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s.
