@@ -53,7 +53,8 @@ make gl         # reduced-size netlist in Icarus from X
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs the first six
-targets. `make model` needs rumur, and the last three the OpenROAD flow in
+targets with Verilator 5, Yosys with `read_slang`, slang and SymbiYosys from
+the path. `make model` needs rumur, and the last three the OpenROAD flow in
 `FLOW_HOME`. Tests in `dv/known_failures.txt` run but do not fail
 `make test`.
 
