@@ -224,10 +224,11 @@ register has held.
      - ``xgmii_rx_clk[p]``
      - keeps the limit it started with. An express frame takes it at its
        start character, a preemptable frame at its SMD-S.
-   * - ``PORT_CTRL[p]`` bits 3, 4 and 6:5, ``VERIFY_TIME``
+   * - ``PORT_CTRL[p]`` bits 1, 3, 4 and 6:5, ``VERIFY_TIME``
      - ``xgmii_tx_clk[p]``
      - a preemptable frame keeps the ``addFragSize`` it started with for all
        of its fragments. The verify time is taken when a verify is sent.
+       Transmit enable is below.
 
 The bounds below count rising edges of the clock of the copy's side
 (``xgmii_rx_clk[p]`` or ``xgmii_tx_clk[p]``). A frame is placed at the edge
@@ -269,6 +270,45 @@ if they were written when the core reset ends, with 24 edges in place of
 
 ``PORT_CTRL[p]`` bit 0 (receive enable) is a single bit and crosses to
 ``xgmii_rx_clk[p]`` through a two-flop synchronizer on its own.
+
+Transmit enable
+~~~~~~~~~~~~~~~
+
+``PORT_CTRL[p]`` bit 1 (``tx_enable``) lets software stop a port's
+transmission without losing frames. While it is low the port finishes the
+frame or fragment on the wire and starts no new one. Queued frames wait in
+their queues, or at the MAC if they were already selected, and none is
+dropped or counted as discarded. When it is set again, transmission goes on
+with the waiting frames.
+
+The MAC acts on its copy in ``xgmii_tx_clk[p]``, with the bounds of the table
+above. While the copy is low, the MAC starts no express frame, no preemptable
+frame and no continuation. A preemptable frame on the wire (preemption
+active) is cut at the first allowed point, as under ``hold`` (Frame
+preemption), and its rest waits for the copy to rise. A frame that cannot be
+cut, and every frame while preemption is not active, is sent to its end.
+Verify and respond mPackets are still sent, so a verify handshake goes on
+while the port is stopped. As placed above, a start character (or SMD-C of
+a continuation) on ``xgmii_txd`` at the 16th edge after a write of 0 or
+later is never seen until a write of 1. After a write of 1 an express frame
+that waits at the MAC is placed no later than the 17th edge.
+
+The scheduler acts on the register in the core domain. Let ``w`` be the core
+cycle in which a write is placed. After a write of 0 the port is stopped from
+cycle ``w`` on. After a write of 1 it is stopped until cycle ``w + 63`` and
+runs again from cycle ``w + 64``. The delay covers the MAC copy, so a frame
+selected after it can never overtake, on the wire, a frame that waited at the
+MAC. While the port is stopped, no frame of it is selected, its guard band
+backlog and shapers stand still (Scheduling rules), and its gates, ``hold``
+and configuration changes run on as usual. A write that leaves the bit
+unchanged changes nothing. A core reset sets the bit, and the port is stopped
+until the 65th core cycle after the reset ends.
+
+For example, a port sending a 1,500-byte express frame that is written 0 while
+the frame is on the wire ends that frame and then sends idle. A class 0
+frame of 1,000 bytes that was selected just before ``w`` waits at the MAC,
+and the queues keep their frames. After a write of 1 the class 0 frame starts
+by the 17th transmit edge, and the scheduler selects again from ``w + 64``.
 
 XGMII
 -----
@@ -465,8 +505,9 @@ express frame with SMD-E and is never cut. When preemption becomes inactive,
 frames of the preemptable classes go to the express MAC, and a frame already
 interrupted is still completed with its continuations.
 
-A preemptable frame is cut only while an express frame waits or ``hold`` is
-asserted, and only at a point where all of the following hold:
+A preemptable frame is cut only while an express frame waits, ``hold`` is
+asserted or the MAC's copy of ``tx_enable`` is low (Transmit enable), and only
+at a point where all of the following hold:
 
 * the point is a multiple of 8 frame bytes from the start of the frame;
 * the current fragment already holds at least 60 + 64 x ``addFragSize``
@@ -1362,6 +1403,9 @@ Requests that meet
        cycle
      - express contexts first, then round robin. The order between contexts
        is otherwise free, but frames of one context keep their order.
+   * - gate list writes of two ports, interleaved word by word
+     - each word 1 write stores its entry with the word 0 last written to its
+       own port (Gate control lists)
    * - a write to the administrative gate list, or to any other
        administrative scheduler register of a port, while a configuration
        change of that port is pending
@@ -1408,6 +1452,7 @@ Selection
 A class of port p is a candidate in cycle ``n`` when its queue has a head
 and all of the following hold:
 
+* the port is not stopped in cycle ``n`` (Transmit enable);
 * its gate is open in cycle ``n``;
 * the frame fits the guard band (below);
 * for a shaped class, its credit is not negative and no charge of an
@@ -1609,7 +1654,10 @@ an unknown length, to the part of its context in the cycle after the
 selection. A copy discarded at dequeue by a transmit reset adds nothing
 (Clocks and resets). Every cycle takes 4 bytes off, from the express part
 first and what is left of the 4 from the preemptable part, each down to
-zero. The
+zero. Neither part loses anything in a cycle in which the port is stopped
+(Transmit enable), because the frames selected before it wait at the MAC. The
+bytes that the MAC still sends in the meantime therefore stay in ``B`` until
+the port runs again, which only delays later frames. The
 preemptable part loses nothing in a cycle in which ``hold`` is asserted or
 was asserted in one of the 8 cycles before, because the rest of a frame cut
 by hold waits in the MAC until hold has fallen and that change has reached
@@ -1652,7 +1700,8 @@ falls. To keep a frame selected after the release from going on the wire
 behind a longer rest than its test counted, the preemptable context of a
 port selects no frame while the MAC of the port holds the rest of a frame
 that was cut while ``hold`` was asserted at the MAC (with the timing of
-Frame preemption), also when an express frame was waiting too. This lasts
+Frame preemption) or while its copy of ``tx_enable`` was low, also when an
+express frame was waiting too. This lasts
 from that cut until the last fragment of the frame has ended, also across
 further cuts. The stop covers every core cycle that begins from 6.4 ns after the
 terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
@@ -1665,7 +1714,7 @@ Each port counts, per class, frames still being sent when their gate
 closed (``SCHED_OVERRUN``). A frame selected in cycle ``n`` is being sent
 in cycles ``n`` to ``n + ceil((B + W) / 4) - 1``, where ``B`` and ``W`` are
 the values of its own guard band test, because its bytes are taken off at 4
-bytes a cycle. The counter counts one when the close of the frame's gate is
+bytes a cycle. Cycles in which the port is stopped are added to that span. The counter counts one when the close of the frame's gate is
 shown in one of those cycles.
 
 While the PHC increment stays at or below 3.2 ns, only a frame that met its
@@ -1692,7 +1741,7 @@ shaped class:
      - credit in the next cycle
    * - the class is selected, length known
      - credit minus ``(S + 24) x 8 x 2^16``
-   * - the gate is closed
+   * - the gate is closed, or the port is stopped (Transmit enable)
      - unchanged
    * - the class has a head, a frame of the class is still being sent, or
        the credit is negative
@@ -1703,9 +1752,13 @@ shaped class:
 A frame counts as being sent from its selection until ``B`` (as in its
 guard band test) plus its full wire bytes (``S + 24``, or ``M + 20`` for an
 unknown length) have been taken off at 4 bytes a cycle, the first 4 in the
-cycle of the selection. So the credit keeps rising while the class's own
+cycle of the selection, and nothing is taken off in a cycle in which the
+port is stopped. So the credit keeps rising while the class's own
 frame is on the wire, also when its queue has no head in the meantime, as
-the send slope of 802.1Q does over the transmission.
+the send slope of 802.1Q does over the transmission. A stopped port keeps
+every credit as it is, as a closed gate does. A port that software stops for
+a long time would otherwise gather credit up to the saturation and then send
+a burst of the shaped class.
 
 ``IDLE_SLOPE`` is in units of 2^-16 of the line rate, so 65,536 would be
 the full 10 Gb/s and the line moves 32 bits a cycle. For example, an idle

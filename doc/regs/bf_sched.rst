@@ -173,9 +173,13 @@ of its operational list at 0x8800 + 0x1000 p + 8 e. Entries at or beyond
      - 31:0
      - time interval in ns, at least 64
 
-Word 0 is written first and kept in a staging register of the window. The
+Word 0 is written first and kept in a staging register of its port. The
 write of word 1 stores the whole entry, with the word 0 last written to any
-entry. A word 0 write with operation 3 or any of bits 31:10 set, a word 1
+entry of the same port. Each port has its own staging register, so entries
+of different ports may be written interleaved, for example by two drivers
+that program two ports at once. Within one port the two words of an entry
+must not be split by a word 0 write to another entry of that port. A word 0
+write with operation 3 or any of bits 31:10 set, a word 1
 write below 64 and every write to an operational list are refused. Reads
 return the stored entry and may take a few cycles. The lists are RAMs and
 are not reset, so an entry that was never written reads as an unknown
