@@ -145,6 +145,9 @@ unmapped. Times are PHC nanoseconds.
      - Measurement interval of SR class B in ns, as above.
 
 A 64-bit value is read low word first, as for every 64-bit register pair.
+A read of the low word of ``SCHED_OPER_BASE`` or ``SCHED_CHANGE_TIME`` keeps
+the high word in a register of its port until the high word is read, so two
+drivers may read the registers of two ports in turn.
 Administrative registers and the administrative list of a port are refused
 while a change of that port is pending. A write of ``SCHED_IDLE_SLOPE``
 takes effect in the cycle after it.

@@ -127,8 +127,8 @@ module bf_sched_regs
   logic [NumPorts-1:0][SlopeSumW-1:0] slope_sum;
   logic [31:0] class_a_interval;
   logic [31:0] class_b_interval;
-  logic [31:0] high_capture;
-  logic [9:0] staged_word;
+  logic [NumPorts-1:0][31:0] high_capture;
+  logic [NumPorts-1:0][9:0] staged_word;
 
   // Current value and write check of each register
   logic hit;
@@ -159,7 +159,7 @@ module bf_sched_regs
       hit = 1'b1;
       writable = !list_oper;
       if (!list_word) begin
-        current  = {22'd0, staged_word};
+        current  = {22'd0, staged_word[port]};
         write_ok = !status.pending && merged[31:10] == '0 && merged[9:8] != 2'd3;
       end else begin
         write_ok = !status.pending && merged >= 32'(MinInterval);
@@ -211,7 +211,7 @@ module bf_sched_regs
           capture = 1'b1;
           capture_value = status.oper_base[63:32];
         end
-        OffOperBaseHigh: current = high_capture;
+        OffOperBaseHigh: current = high_capture[port];
         OffOperCycle: current = status.oper_cycle;
         OffOperExtension: current = status.oper_extension;
         OffOperLength: current = 32'(status.oper_length);
@@ -220,7 +220,7 @@ module bf_sched_regs
           capture = 1'b1;
           capture_value = status.change_time[63:32];
         end
-        OffChangeTimeHigh: current = high_capture;
+        OffChangeTimeHigh: current = high_capture[port];
         OffChangeErrors: current = change_errors[port];
         OffHoldAdvance: begin
           current  = 32'(cfg_now.hold_advance);
@@ -291,7 +291,7 @@ module bf_sched_regs
     end else if (do_write) begin
       if (in_list) begin
         if (!list_word) begin
-          staged_word <= merged[9:0];
+          staged_word[port] <= merged[9:0];
         end
       end else if (in_port_block) begin
         case (register)
@@ -343,8 +343,8 @@ module bf_sched_regs
   always_ff @(posedge clk) begin
     list_write.port <= port;
     list_write.index <= list_index;
-    list_write.states <= staged_word[NumClasses-1:0];
-    list_write.operation <= staged_word[9:8];
+    list_write.states <= staged_word[port][NumClasses-1:0];
+    list_write.operation <= staged_word[port][9:8];
     list_write.interval <= merged;
   end
 
@@ -405,7 +405,7 @@ module bf_sched_regs
         regs.err   <= request_we ? !(hit && writable && write_ok) : !hit;
         regs.rdata <= do_read ? current : '0;
         if (do_read && capture) begin
-          high_capture <= capture_value;
+          high_capture[port] <= capture_value;
         end
       end
     end
