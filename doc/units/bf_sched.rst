@@ -455,6 +455,33 @@ class of the port may start. A frame selected after the release then goes
 on the wire only behind what its test counted. The express context is not
 affected.
 
+Transmit enable
+~~~~~~~~~~~~~~~
+
+``bf_sched_port`` keeps a ``running`` flag per port, which follows the
+port's ``tx_enable`` in ``bf_cfg_if``. It falls in the cycle after the
+enable falls and rises 65 cycles after the enable rises, counted by a 7-bit
+counter that restarts at every fall. The flag is also cleared by the core
+reset, so the port starts stopped and runs from its 65th cycle out of
+reset. While the flag is low, ``may_start`` is low for every class, the
+backlog parts and the per-class overrun and sending counters take nothing
+off, and every shaped credit keeps its value as under a closed gate.
+
+The delay on the rise is there because the MAC acts on its own copy of the
+enable, which reaches ``xgmii_tx_clk`` up to 16 transmit cycles (about 102
+ns, 32 core cycles) after the write, or 24 cycles after a core reset. A
+frame selected while the MAC still stops would otherwise be counted as if
+it went on the wire at once, while in fact it waits behind the frames
+already at the MAC. With the delay, the MAC always runs before the
+scheduler does, and the frozen backlog can only be too large. On the fall
+the scheduler stops at once while the MAC may start frames for another 16
+transmit cycles, and these were counted when they were selected.
+
+In the Interface timing a write placed in cycle ``w`` shows in ``bf_cfg_if``
+from cycle ``w - 1``, because ``bf_csr`` changes the register one cycle
+before ``bvalid`` rises. The port therefore stops in cycle ``w`` and runs
+again in ``w + 64``.
+
 Head lengths
 ------------
 
@@ -482,7 +509,14 @@ and it is checked and carried out in the cycle after that, so ``ack``
 comes two cycles after ``req`` (later for list reads). Without that stage
 the path from ``regs.addr`` through the port's configuration, the merged
 data and the idle slope sum to ``port_cfg`` was 33 levels deep and failed
-at the slow corner. The arm pulse and a list write leave with ``ack``, so
+at the slow corner.
+
+Word 0 of a gate list entry is staged in a 10-bit register per port, and
+a word 1 write takes the staged word of its own port. Two drivers that
+program different ports therefore never mix their entries. Before, a single
+staging register served every port, so interleaved writes stored one port's
+gate states in the other port's entry. The high word kept by a 64-bit read
+is per port for the same reason. The arm pulse and a list write leave with ``ack``, so
 the cycle in which the arm is acknowledged stays the one that fixes
 ``T0``.
 
@@ -607,6 +641,29 @@ Tests
        against the model, in which the discarded copies add nothing to
        ``B``, and the run fails below 30 discards or when no frame is
        selected in the 100 ns after the reset.
+   * - ``sched_tx_enable``
+     - ``make unit-sched_tx_enable``
+     - ``bf_sched`` with a shaped class 2 (idle slope 3,277) and an unshaped
+       class 1 of 200-byte frames on port 0, with the rules of Transmit
+       enable as the expected values. The first selection must come in the
+       65th cycle out of reset. Two stops, of 700 cycles and of one cycle,
+       are made while class 2 has negative credit and the backlog is not
+       empty. No selection may come from ``w`` to ``w + 63``, one must come
+       in ``w + 64``, the backlog and the class 2 credit must stay exactly as
+       they were in ``w`` through ``w + 64``, and in the next cycle the
+       backlog must take 4 bytes off and add ``S + 24`` of the frame selected
+       and the credit rise by 32 times the idle slope. A write of 1 while
+       the port runs must not stop it.
+   * - ``sched_gcl_staging``
+     - ``make unit-sched_gcl_staging``
+     - Gate list entries of all eight ports written word by word with the
+       ports taking turns at random, 16 entries per port in six rounds, with
+       extra word 0 writes in between, and every entry read back against a
+       model of one staged word 0 per port. A directed case first writes
+       entries of ports 2 and 5 interleaved as two drivers would. The test
+       fails if fewer than 100 word 1 writes follow a word 0 of another port.
+       At the end ports 2 and 5 are armed with base times whose high words
+       differ, and their change times are read low, low, high, high.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
@@ -648,6 +705,9 @@ Limits of the tests:
 * The checker covers backlog saturation but does not assert against it,
   because copies of unknown length saturate it in normal cut-through
   traffic (above).
+* No unit test checks that the overrun and sending counters stand still
+  while a port is stopped. ``sched_tx_enable`` checks the backlog and the
+  credit of a class with a head, which take the same flag.
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.

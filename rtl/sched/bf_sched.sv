@@ -246,6 +246,7 @@ module bf_sched
           .gates              (gate_states[d]),
           .hold               (hold[d]),
           .tx_active          (pstate.state[d].tx_active),
+          .tx_enable          (cfg.port_cfg[d].tx_enable),
           .horizon            (horizon[d]),
           .max_frame_len      (cfg.port_cfg[d].max_frame_len),
           .add_frag_size      (cfg.port_cfg[d].add_frag_size),

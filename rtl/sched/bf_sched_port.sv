@@ -18,6 +18,7 @@ module bf_sched_port
     input  logic   [  NumClasses-1:0]              gates,
     input  logic                                   hold,
     input  logic                                   tx_active,
+    input  logic                                   tx_enable,
     input  logic   [GateHorizonW-1:0]              horizon            [NumClasses],
     input  logic   [          LenW:0]              max_frame_len,
     input  logic   [             1:0]              add_frag_size,
@@ -41,6 +42,7 @@ module bf_sched_port
   localparam logic [BacklogW-1:0] DrainPerCycle = BacklogW'(4);
   localparam logic [BacklogW-1:0] CutBytes = BacklogW'(24);
   localparam int HoldReach = 8;
+  localparam int ResumeCycles = 65;
   localparam logic signed [CreditW-1:0] CreditMax = {1'b0, {(CreditW - 1) {1'b1}}};
 
   function automatic logic [BacklogW-1:0] drain(input logic [BacklogW-1:0] value);
@@ -144,6 +146,24 @@ module bf_sched_port
     end
   end
 
+  // Transmit enable. The port stops in the cycle after tx_enable falls and
+  // runs again 65 cycles after it rises. The delay covers the 16 transmit
+  // edges of the MAC's copy, so a frame selected after it never goes on the
+  // wire behind one that waited at the MAC for longer than the backlog says.
+  // It starts stopped out of reset too, for the 24 edges of that copy.
+  logic running;
+  logic [6:0] resume_count;
+
+  always_ff @(posedge clk) begin
+    if (rst || !tx_enable) begin
+      running <= 1'b0;
+      resume_count <= '0;
+    end else if (!running) begin
+      running <= resume_count == 7'(ResumeCycles - 1);
+      resume_count <= resume_count + 1'b1;
+    end
+  end
+
   // Backlog of wire bytes in an express and a preemptable part, and their
   // sum. The wire takes 4 bytes a cycle, express first. The preemptable part
   // stands still while hold is high or may not yet have fallen at the MAC,
@@ -170,6 +190,10 @@ module bf_sched_port
       preemptable_taken = '0;
     end else begin
       preemptable_taken = (backlog_preemptable > BacklogW'(left)) ? left : backlog_preemptable[2:0];
+    end
+    if (!running) begin
+      express_taken = '0;
+      preemptable_taken = '0;
     end
     cut_idle = backlog_preemptable != '0 && hold && !hold_recent[0];
     cut_express = backlog_preemptable != '0 && (hold && !hold_recent[0] || backlog_express == '0);
@@ -285,7 +309,7 @@ module bf_sched_port
               (preemptable_classes[c] ? backlog_all_used : backlog_express_used) +
               BacklogW'(wire_bytes[c])
           );
-        end else begin
+        end else if (running) begin
           remaining[c] <= drain(remaining[c]);
           sending[c]   <= drain(sending[c]);
         end
@@ -354,7 +378,7 @@ module bf_sched_port
           credit[c] <= '0;
         end else if (charge_now[c]) begin
           credit[c] <= credit[c] - (CreditW'(charge_bytes[c]) << ChargeShift);
-        end else if (!gates[c]) begin
+        end else if (!gates[c] || !running) begin
           credit[c] <= credit[c];
         end else if (head_valid[c] || sending[c] != '0 || credit[c][CreditW-1]) begin
           credit[c] <= (raised > (CreditW + 1)'(CreditMax)) ? CreditMax : raised[CreditW-1:0];
@@ -406,7 +430,7 @@ module bf_sched_port
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      may_start[c] = fits[c] && tracked_1[c] && tracked_2[c] &&
+      may_start[c] = running && fits[c] && tracked_1[c] && tracked_2[c] &&
           (!shaped_held[c] || (!credit[c][CreditW-1] && !charge_blocked[c])) && eligible[c];
     end
   end

@@ -900,6 +900,7 @@ module tb_sched_port;
     express_class = '1;
     for (int p = 0; p < NumPorts; p++) begin
       cfg.port_cfg[p] = '0;
+      cfg.port_cfg[p].tx_enable = 1'b1;
       cfg.port_cfg[p].max_frame_len = (LenW + 1)'(MaxFrame);
       cfg.port_cfg[p].express_class = '1;
       pstate.state[p] = '0;

@@ -121,6 +121,9 @@ module tb_sched_select;
   int idle_blocked;
   int settled_takeovers;
   int resets;
+  // Ports select only from their 65th cycle out of a core reset, because
+  // the MAC copy of tx_enable is not known before (Transmit enable)
+  int ports_run_from;
   int reset_read_wait;
   int popped[NumDest];
   int both_ready;
@@ -162,6 +165,7 @@ module tb_sched_select;
     regs.wstrb = '0;
     for (int p = 0; p < NumPorts; p++) begin
       cfg.port_cfg[p] = '0;
+      cfg.port_cfg[p].tx_enable = 1'b1;
       pstate.state[p] = '0;
       active_used[p]  = 1'b0;
       express_used[p] = '1;
@@ -184,6 +188,7 @@ module tb_sched_select;
     idle_blocked = 0;
     settled_takeovers = 0;
     resets = 0;
+    ports_run_from = 0;
     both_ready = 0;
     beats_checked = 0;
     repeat (5) @(negedge clk);
@@ -240,6 +245,7 @@ module tb_sched_select;
         end
         repeat (3) @(negedge clk);
         rst = 1'b0;
+        ports_run_from = cycle + 1 + 64;
         #1;
         regs.req  = 1'b1;
         regs.we   = 1'b0;
@@ -322,6 +328,7 @@ module tb_sched_select;
         int pick[2];
         preemptable = (d < NumPorts && active_used[d]) ? ~express_used[d] : '0;
         settled = (d == HostDest) ? '1 : tracked[d][0] & tracked[d][1] & tracked[d][2];
+        if (d < NumPorts && cycle < ports_run_from) settled = '0;
         mask[0] = head_valid[d] & settled & ~preemptable;
         mask[1] = head_valid[d] & settled & preemptable;
         for (int k = 0; k < 2; k++) begin
