@@ -341,9 +341,9 @@ receive side and one for the transmit side of each port.
      - 12
      - ``xgmii_rx_clk``
      - ``bf_mac_rx`` at the start character, ``bf_mac_merge_rx`` at SMD-S
-   * - ``preempt_enable``, ``verify_enable``, ``add_frag_size``,
-       ``verify_time``
-     - 24
+   * - ``tx_enable``, ``preempt_enable``, ``verify_enable``,
+       ``add_frag_size``, ``verify_time``
+     - 25
      - ``xgmii_tx_clk``
      - ``bf_mac_verify`` continuously (the timer at each verify sent),
        ``bf_mac_tx`` at the start of each preemptable frame for the minimum
@@ -370,7 +370,8 @@ it waits 16 cycles before it does. A core reset therefore leaves the XGMII
 copies as they were until ``bf_csr`` presents its reset values, which are
 then sent like any write. Only a reset of both sides (the power-up reset)
 clears the toggles and sets both registers to the reset values
-(``MaxFrameLenReset``, and ``VERIFY_TIME`` reset with every enable clear).
+(``MaxFrameLenReset``, and ``VERIFY_TIME`` reset with ``tx_enable`` set and
+the other enables clear).
 Each side sees the other's reset through a synchronizer of its own, so
 they clear at slightly different times. The 16 settle cycles cover a round
 trip of the synchronizers for clocks up to three times apart, so a
@@ -420,6 +421,20 @@ cycle that launches its terminate. It crosses to the core through
 ``bf_sync`` and goes to the scheduler in ``bf_pstate_if``, which then
 selects no preemptable frame on the port. A transmit reset or an inactive
 preemptable FIFO clears it with the frame.
+
+While the transmit copy of ``tx_enable`` is low, ``bf_mac_tx`` starts no express frame, no preemptable frame and no
+continuation, and with preemption active it treats the low enable as
+``hold``, so a preemptable frame on the wire is cut at its next cut point.
+A verify or a respond still goes out, which keeps the verify handshake
+alive while the port is stopped. ``held_rest`` also rises while the enable
+is low and a preemptable frame waits between fragments, which covers a rest
+that an express frame cut off just before the stop. The scheduler would
+otherwise take that rest for the short count of its backlog. Frames that
+reach the transmit FIFOs meanwhile wait there, and the core side is held
+off by the FIFO levels as usual. The enable comes through ``bf_sync_word``
+rather than a synchronizer of its own, which keeps it in the Interface
+bounds of the other transmit copies (16 transmit cycles). ``bf_mac_tx_chk``
+asserts that nothing but a verify or respond starts while it is low.
 
 The mCRC is the FCS of the frame bytes sent so far with the last two bytes
 on the wire inverted, which is the CRC value XORed with 0x0000FFFF when x31
@@ -792,6 +807,19 @@ Verification
        first cut, stay up across the second, fall between 3.2 ns before and
        6.4 ns after the terminate of the last fragment (measured -3.14 to
        +0.96 ns), and never rise for an express cut.
+   * - ``make unit-mac_tx_enable``
+     - one port at -100 ppm with preemption active, 60 rounds. In two of
+       three rounds the enable falls 10 to 100 transmit cycles into a
+       1,500-byte preemptable frame, and in the third into a 1,200-byte
+       express frame. One to three express frames and a 200-byte
+       preemptable frame are queued at the fall. No mPacket may start at
+       the 16th transmit edge after the fall or later, the preemptable frame
+       must be cut with ``held_rest`` raised, and the express frame must end
+       whole. After 300 to 900 transmit cycles the enable rises. The first
+       mPacket must start by the 17th edge, every express frame must be
+       sent, the fragments of the cut frame must add up to its 1,500 bytes
+       and be followed by the 200-byte frame, and ``held_rest`` must fall.
+       The run measures the first start 5 to 6 edges after the rise.
    * - ``make unit-mac_preempt``
      - one port with a link partner in the testbench on both sides, which
        checks and builds mPackets from the 802.3br rules with its own CRC.
@@ -871,7 +899,6 @@ the reset.
 Not built yet
 -------------
 
-* ``tx_enable`` is not used by the MAC.
 * A start character in the same XGMII word as the previous frame's terminate
   (a gap below the five bytes that a receiver must accept) is not handled.
 * The unit tests do not cover ``rx_enable`` going low, a full receive FIFO,

@@ -26,15 +26,17 @@ bind bf_mac_rx_core bf_mac_rx_core_chk u_chk (
 );
 
 bind bf_mac_tx bf_mac_tx_chk u_chk (
-    .clk       (clk),
-    .rst       (rst),
-    .txd       (txd),
-    .txc       (txc),
-    .state     (state),
-    .gap_left  (gap_left),
-    .underrun  (underrun),
-    .discarding(discarding),
-    .start     (start)
+    .clk          (clk),
+    .rst          (rst),
+    .txd          (txd),
+    .txc          (txc),
+    .state        (state),
+    .gap_left     (gap_left),
+    .underrun     (underrun),
+    .discarding   (discarding),
+    .start        (start),
+    .start_mpacket(start_mpacket),
+    .enable       (enable)
 );
 
 bind bf_mac_tx_core bf_mac_tx_core_chk #(
@@ -61,11 +63,13 @@ bind bf_mac_port bf_mac_port_chk u_chk (
     .event_wr_ready   (event_wr_ready),
     .event_wr_active  (event_wr_active),
     .max_frame_len    (max_frame_len),
+    .tx_enable        (tx_enable),
     .preempt_enable   (preempt_enable),
     .verify_enable    (verify_enable),
     .add_frag_size    (add_frag_size),
     .verify_time      (verify_time),
     .rx_max_len       (rx_max_len),
+    .tx_enable_copy   (tx_enable_copy),
     .tx_preempt_enable(tx_preempt_enable),
     .tx_verify_enable (tx_verify_enable),
     .tx_add_frag_size (tx_add_frag_size),

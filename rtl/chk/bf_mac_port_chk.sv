@@ -12,18 +12,20 @@ module bf_mac_port_chk
     input logic                   event_wr_ready,
     input logic                   event_wr_active,
     input logic [         LenW:0] max_frame_len,
+    input logic                   tx_enable,
     input logic                   preempt_enable,
     input logic                   verify_enable,
     input logic [            1:0] add_frag_size,
     input logic [VerifyTimeW-1:0] verify_time,
     input logic [         LenW:0] rx_max_len,
+    input logic                   tx_enable_copy,
     input logic                   tx_preempt_enable,
     input logic                   tx_verify_enable,
     input logic [            1:0] tx_add_frag_size,
     input logic [VerifyTimeW-1:0] tx_verify_time
 );
 
-  localparam int TxCfgW = VerifyTimeW + 4;
+  localparam int TxCfgW = VerifyTimeW + 5;
 
   // The core reads a transmit result every cycle, so none is ever lost
   a_event_room :
@@ -40,12 +42,14 @@ module bf_mac_port_chk
   bit rx_written[logic [LenW:0]];
   bit tx_written[logic [TxCfgW-1:0]];
 
-  assign tx_cfg_core = {preempt_enable, verify_enable, add_frag_size, verify_time};
-  assign tx_cfg_copy = {tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time};
+  assign tx_cfg_core = {tx_enable, preempt_enable, verify_enable, add_frag_size, verify_time};
+  assign tx_cfg_copy = {
+    tx_enable_copy, tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time
+  };
 
   initial begin
     rx_written[(LenW+1)'(MaxFrameLenReset)] = 1'b1;
-    tx_written[{1'b0, 1'b0, 2'd0, VerifyTimeReset}] = 1'b1;
+    tx_written[{1'b1, 1'b0, 1'b0, 2'd0, VerifyTimeReset}] = 1'b1;
   end
 
   always @(posedge clk) begin

@@ -8,7 +8,9 @@ module bf_mac_tx_chk (
     input logic [ 1:0] gap_left,
     input logic        underrun,
     input logic        discarding,
-    input logic        start
+    input logic        start,
+    input logic        start_mpacket,
+    input logic        enable
 );
 
   logic [7:0] start_lanes;
@@ -30,6 +32,11 @@ module bf_mac_tx_chk (
   a_no_start_while_discarding :
   assert property (@(posedge clk) disable iff (rst) start |-> !discarding)
   else $error("bf_mac_tx: start while the rest of a frame is discarded");
+
+  // Only verify and respond go out while transmit enable is low
+  a_no_frame_start_disabled :
+  assert property (@(posedge clk) disable iff (rst) (start && !enable) |-> start_mpacket)
+  else $error("bf_mac_tx: frame or continuation started while transmit enable is low");
 
   c_underrun :
   cover property (@(posedge clk) disable iff (rst) underrun);

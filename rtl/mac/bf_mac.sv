@@ -97,6 +97,7 @@ module bf_mac
         .tick_gray     (time_base.tick_gray),
         .max_frame_len (cfg.port_cfg[p].max_frame_len),
         .rx_enable     (cfg.port_cfg[p].rx_enable),
+        .tx_enable     (cfg.port_cfg[p].tx_enable),
         .preempt_enable(cfg.port_cfg[p].preempt_enable),
         .verify_enable (cfg.port_cfg[p].verify_enable),
         .add_frag_size (cfg.port_cfg[p].add_frag_size),

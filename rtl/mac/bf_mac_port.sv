@@ -21,6 +21,7 @@ module bf_mac_port
     input  tick_t                                     tick_gray,
     input  logic       [         LenW:0]              max_frame_len,
     input  logic                                      rx_enable,
+    input  logic                                      tx_enable,
     input  logic                                      preempt_enable,
     input  logic                                      verify_enable,
     input  logic       [            1:0]              add_frag_size,
@@ -399,6 +400,7 @@ module bf_mac_port
   // Merge configuration crosses as one word, because a torn word could
   // enable preemption without verification for a cycle. Hold is a level
   // from the scheduler and takes a plain synchronizer.
+  logic tx_enable_copy;
   logic tx_preempt_enable;
   logic tx_verify_enable;
   logic [1:0] tx_add_frag_size;
@@ -408,15 +410,17 @@ module bf_mac_port
   logic [FrameCountW-1:0] min_fragment;
 
   bf_sync_word #(
-      .WIDTH      (VerifyTimeW + 4),
-      .RESET_VALUE({1'b0, 1'b0, 2'd0, VerifyTimeReset})
+      .WIDTH      (VerifyTimeW + 5),
+      .RESET_VALUE({1'b1, 1'b0, 1'b0, 2'd0, VerifyTimeReset})
   ) u_tx_cfg (
-      .src_clk (clk),
-      .src_rst (rst),
-      .src_data({preempt_enable, verify_enable, add_frag_size, verify_time}),
-      .dst_clk (tx_clk),
-      .dst_rst (tx_rst),
-      .dst_data({tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time})
+      .src_clk(clk),
+      .src_rst(rst),
+      .src_data({tx_enable, preempt_enable, verify_enable, add_frag_size, verify_time}),
+      .dst_clk(tx_clk),
+      .dst_rst(tx_rst),
+      .dst_data({
+        tx_enable_copy, tx_preempt_enable, tx_verify_enable, tx_add_frag_size, tx_verify_time
+      })
   );
 
   bf_sync #(
@@ -582,6 +586,7 @@ module bf_mac_port
       .pre_in_hand   (pre_in_hand),
       .preempt_active(tx_preempt_active),
       .hold          (tx_hold),
+      .enable        (tx_enable_copy),
       .min_fragment  (min_fragment),
       .send_verify   (send_verify),
       .send_respond  (send_respond),

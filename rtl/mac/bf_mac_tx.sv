@@ -36,6 +36,7 @@ module bf_mac_tx
     // Merge control
     input  logic                        preempt_active,
     input  logic                        hold,
+    input  logic                        enable,
     input  logic      [FrameCountW-1:0] min_fragment,
     input  logic                        send_verify,
     input  logic                        send_respond,
@@ -156,7 +157,10 @@ module bf_mac_tx
       pre_data.sop && (pre_released != pre_started) &&
       ((pre_ahead_full && pre_in_hand) || !preempt_active);
   assign pre_can_resume = pre_active && pre_open && pre_valid && pre_ahead_full && pre_in_hand;
-  assign hold_active = hold && preempt_active;
+
+  // A low transmit enable stops the preemptable MAC as hold does, and also
+  // keeps every frame and continuation from starting
+  assign hold_active = (hold || !enable) && preempt_active;
 
   // Start priority: respond, verify, express, then preemptable
   always_comb begin
@@ -167,11 +171,11 @@ module bf_mac_tx
     if (state == TxIdle) begin
       if (send_respond || send_verify) begin
         start_mpacket = 1'b1;
-      end else if (can_start) begin
+      end else if (enable && can_start) begin
         start_express = 1'b1;
-      end else if (!hold_active && pre_can_resume) begin
+      end else if (enable && !hold_active && pre_can_resume) begin
         resume_pre = 1'b1;
-      end else if (!hold_active && pre_can_start) begin
+      end else if (enable && !hold_active && pre_can_start) begin
         start_pre = 1'b1;
       end
     end
@@ -528,7 +532,8 @@ module bf_mac_tx
 
   // Rest of a frame cut under hold. It is set with the cut and cleared when
   // the terminate of the frame's last fragment is launched, which is when its
-  // result leaves.
+  // result leaves. A rest that an express frame cut off is reported too once
+  // transmit enable falls, because it then waits as long as the port stops.
   logic pre_frame_done;
 
   assign pre_frame_done = event_valid && event_data.preemptable &&
@@ -539,7 +544,7 @@ module bf_mac_tx
       held_rest <= 1'b0;
     end else if (!pre_active) begin
       held_rest <= 1'b0;
-    end else if (frame_end && cut && hold_active) begin
+    end else if ((frame_end && cut && hold_active) || (pre_open && !enable)) begin
       held_rest <= 1'b1;
     end else if (pre_frame_done) begin
       held_rest <= 1'b0;

@@ -20,6 +20,7 @@ logic verify_enable = VerifyEnable;
 logic [1:0] add_frag_size = 2'd0;
 logic [VerifyTimeW-1:0] verify_time = VerifyTimeW'(VerifyTime);
 logic hold = 1'b0;
+logic tx_enable = 1'b1;
 logic held_rest;
 logic preempt_active;
 logic [1:0] verify_status;
@@ -67,6 +68,7 @@ bf_mac_port dut (
     .tick_gray     (tick_gray),
     .max_frame_len (max_len),
     .rx_enable     (1'b1),
+    .tx_enable     (tx_enable),
     .preempt_enable(preempt_enable),
     .verify_enable (verify_enable),
     .add_frag_size (add_frag_size),

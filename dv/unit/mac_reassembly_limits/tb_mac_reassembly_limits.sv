@@ -66,6 +66,7 @@ module tb_mac_reassembly_limits;
       .tick_gray     (tick_gray),
       .max_frame_len (max_frame_len),
       .rx_enable     (1'b1),
+      .tx_enable     (1'b1),
       .preempt_enable(1'b0),
       .verify_enable (1'b0),
       .add_frag_size (2'd0),

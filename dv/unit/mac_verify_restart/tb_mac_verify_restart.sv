@@ -78,6 +78,7 @@ module tb_mac_verify_restart;
       .tick_gray     (tick_gray),
       .max_frame_len (12'd1522),
       .rx_enable     (1'b1),
+      .tx_enable     (1'b1),
       .preempt_enable(preempt_enable),
       .verify_enable (verify_enable),
       .add_frag_size (2'd0),
