@@ -95,8 +95,21 @@ that cycle. This is safe because the parser's ``room`` already counts a record
 still owed by the frame before and one for a frame starting now. One cycle
 later the queue holds at most the first of these in addition, and only a frame
 that started in between can owe a further record. For example, a one-word
-frame at cycle 10 followed by a ``sop`` at cycle 11 refuses the second frame,
-even with room.
+frame at cycle 10 followed by a ``sop`` at cycle 11 would refuse the second
+frame, even with room.
+
+We do not handle that case, because no source sends it. Instead the checker
+asserts that a ``sop`` never follows a ``sop`` of the same context in the next
+cycle. The receive MAC and the merge sublayer write a context's FIFO at most
+once per receive cycle, and they hold every full word back by one so that
+the last can carry ``eop``. The first word of a frame is therefore written
+at least two receive cycles after the last word of the frame before, with
+the start word and the preamble in between. A Gray pointer value that lasts
+12.8 ns is seen by the core, and ``bf_mac_rx_core`` reads in every cycle, so
+the two words leave the FIFO at least three core cycles apart. The host
+adapter takes at most one beat every two cycles, and the host header beat
+lies between two frames, so its ``sop`` come at least four cycles apart. The
+assertion runs in ``make unit-buf_path`` and in every top-level test.
 
 Staging depth
 ~~~~~~~~~~~~~
@@ -427,8 +440,8 @@ The assertions are bound from ``rtl/chk/bf_buf_binds.sv``.
        overflows. List counts stay within the cells handed out. No read and
        write of one link in a cycle. A list is not popped twice in a row.
    * - ``bf_buf_writer_chk``
-     - No ``sop`` inside a frame. No frame dropped or cut for lack of staging
-       room. No SDU event lost. Claims hit a live record and never the one
+     - No ``sop`` inside a frame, and none in the cycle after a ``sop``. No
+       frame dropped or cut for lack of staging room. No SDU event lost. Claims hit a live record and never the one
        retiring. Cells are written only when ready.
    * - ``bf_buf_reader_chk``
      - Copies only go to idle readers. Exactly one decrement per copy, before

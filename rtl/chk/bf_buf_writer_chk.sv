@@ -34,6 +34,12 @@ module bf_buf_writer_chk
   assert property (@(posedge clk) disable iff (rst) rx_valid && rx_sop |-> !in_frame)
   else $error("bf_buf_writer: sop inside a frame");
 
+  // A frame that starts in the cycle after another is refused for want of
+  // record room. No receive context or the host adapter sends one.
+  a_sop_spacing :
+  assert property (@(posedge clk) disable iff (rst) rx_valid && rx_sop |=> !(rx_valid && rx_sop))
+  else $error("bf_buf_writer: sop in the cycle after a sop");
+
   a_staging_at_sop :
   assert property (@(posedge clk) disable iff (rst)
       rx_valid && rx_sop && !in_frame && !discarding && pre_count != '0 && record_room |->
