@@ -301,8 +301,8 @@ selected after it can never overtake, on the wire, a frame that waited at the
 MAC. While the port is stopped, no frame of it is selected, its guard band
 backlog and shapers stand still (Scheduling rules), and its gates, ``hold``
 and configuration changes run on as usual. A write that leaves the bit
-unchanged changes nothing. A core reset sets the bit, and the port is stopped
-until the 65th core cycle after the reset ends.
+unchanged changes nothing. A core reset sets the bit and stops the port for
+its first 64 core cycles out of reset, so it runs from the 65th.
 
 For example, a port sending a 1,500-byte express frame that is written 0 while
 the frame is on the wire ends that frame and then sends idle. A class 0
@@ -1406,6 +1406,9 @@ Requests that meet
    * - gate list writes of two ports, interleaved word by word
      - each word 1 write stores its entry with the word 0 last written to its
        own port (Gate control lists)
+   * - reads of the 64-bit scheduler registers of two ports, interleaved
+     - each high word is the one kept by the last low word read of its own
+       port (Scheduler)
    * - a write to the administrative gate list, or to any other
        administrative scheduler register of a port, while a configuration
        change of that port is pending
@@ -1700,8 +1703,8 @@ falls. To keep a frame selected after the release from going on the wire
 behind a longer rest than its test counted, the preemptable context of a
 port selects no frame while the MAC of the port holds the rest of a frame
 that was cut while ``hold`` was asserted at the MAC (with the timing of
-Frame preemption) or while its copy of ``tx_enable`` was low, also when an
-express frame was waiting too. This lasts
+Frame preemption) or while its copy of ``tx_enable`` was low, or whose rest
+waits while that copy is low, also when an express frame was waiting too. This lasts
 from that cut until the last fragment of the frame has ended, also across
 further cuts. The stop covers every core cycle that begins from 6.4 ns after the
 terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
