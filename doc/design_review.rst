@@ -366,3 +366,52 @@ top level.
        ready reaches it in the same cycle.
      - ``unit-edit``, ``unit-mac_host``, ``unit-mac_top``, layout of
        ``bf_edit_ctx`` in ``make pnr``
+   * - 41
+     - Software writes ``tx_enable`` low to stop a port, and the port goes on
+       sending, because the bit was stored and never used.
+     - medium
+     - The MAC starts nothing but verify and respond while its copy is low
+       and cuts a preemptable frame as under ``hold``. The scheduler stops
+       the port from the cycle of the write, holds its backlog and credits,
+       and runs again 64 cycles after a write of 1, once the MAC copy has
+       surely risen.
+     - ``unit-mac_tx_enable`` and ``unit-sched_tx_enable`` (both failed
+       before the fix)
+   * - 42
+     - A frame selected in the first cycles after ``tx_enable`` rises is
+       tested against a backlog that drained while the port was stopped,
+       goes on the wire behind a frame that waited at the MAC, and overruns
+       its gate. The same holds after a core reset, when the MAC copy keeps
+       its old value for up to 24 transmit cycles.
+     - medium
+     - The backlog takes nothing off while the port is stopped, and the
+       port starts stopped out of a core reset.
+     - ``unit-sched_tx_enable`` (exact backlog and resume cycle, first
+       selection in the 65th cycle out of reset), ``unit-sched_select``
+   * - 43
+     - An express frame cuts a preemptable frame just before the MAC copy
+       of ``tx_enable`` falls. The rest waits without ``held_rest``, so after
+       the stop the preemptable context can select a frame whose test
+       counted a shorter rest.
+     - low
+     - ``held_rest`` also rises while the copy is low and a preemptable
+       frame waits between fragments.
+     - by reasoning. ``unit-mac_tx_enable`` checks ``held_rest`` for cuts
+       by the stop but does not measure whether an express cut came first.
+   * - 44
+     - Two drivers program gate lists of two ports at once. Word 0 of one
+       port's entry is replaced by the other's before its word 1 arrives,
+       so the entry gets the wrong gate states. Reads of the 64-bit change
+       time of two ports in turn mix their high words in the same way.
+     - medium
+     - Word 0 and the captured high word are kept per port.
+     - ``unit-sched_gcl_staging`` (failed before the fix)
+   * - 45
+     - A one-word frame followed by a ``sop`` of the same context in the
+       next cycle is refused by the buffer writer, and no test sends it.
+     - low
+     - No change in the writer. ``bf_buf_writer_chk`` asserts that no
+       ``sop`` follows a ``sop`` in the next cycle, and the bf_buf unit
+       document (Cell assembly) shows that neither the MAC contexts nor the
+       host adapter can send one.
+     - the assertion in ``unit-buf_path`` and every top-level test
