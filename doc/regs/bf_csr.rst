@@ -78,7 +78,8 @@
      - ``PORT_CTRL[p]``
      - RW
      - 0x00000003
-     - Port p = 0 to 7. Bit 0: receive enable. Bit 1: transmit enable.
+     - Port p = 0 to 7. Bit 0: receive enable. Bit 1: transmit enable,
+       which stops the port's transmission while low (Port configuration).
        Bit 2: cut-through enable. Bit 3: preemption enable. Bit 4: verify
        enable. Bits 6:5: additional fragment size. Bit 8: null stream
        identification. Bit 9: source MAC and VLAN stream identification.
