@@ -59,5 +59,6 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .backlog_preemptable(backlog_preemptable),
     .preemptable_classes(preemptable_classes),
     .guard              (guard),
-    .horizon_held       (horizon_held)
+    .horizon_held       (horizon_held),
+    .running            (running)
 );

@@ -17,7 +17,8 @@ module bf_sched_port_chk
     input logic   [            15:0] backlog_preemptable,
     input logic   [  NumClasses-1:0] preemptable_classes,
     input logic   [            11:0] guard              [NumClasses],
-    input logic   [GateHorizonW-1:0] horizon_held       [NumClasses]
+    input logic   [GateHorizonW-1:0] horizon_held       [NumClasses],
+    input logic                      running
 );
 
   localparam int LookAhead = 4;
@@ -63,35 +64,46 @@ module bf_sched_port_chk
     end
   end
 
-  // Per class, whether the PHC ran fast in a cycle after its last selection
+  // Per class, whether the PHC ran fast in a cycle after its last selection,
+  // and whether the port stopped since then
   logic [NumClasses-1:0] fast_since_selection;
+  logic [NumClasses-1:0] stopped_since_selection;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fast_since_selection <= '0;
-      exact_at_selection   <= '0;
+      exact_at_selection <= '0;
+      stopped_since_selection <= '0;
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         if (deq_valid && deq_class == class_t'(c)) begin
           fast_since_selection[c] <= 1'b0;
-          exact_at_selection[c]   <= exact[c];
-        end else if (fast) begin
-          fast_since_selection[c] <= 1'b1;
+          exact_at_selection[c] <= exact[c];
+          stopped_since_selection[c] <= 1'b0;
+        end else begin
+          if (fast) fast_since_selection[c] <= 1'b1;
+          if (!running) stopped_since_selection[c] <= 1'b1;
         end
       end
     end
   end
 
-  // The guard band test holds at 3.2 ns a cycle, so only a faster PHC or an
-  // exact fit can let a gate close on a frame that passed it
+  // The guard band test holds at 3.2 ns a cycle, so only a faster PHC, an
+  // exact fit or a stop of the port can let a gate close on a frame that
+  // passed it
   a_no_overrun :
   assert property (@(posedge clk) disable iff (rst)
-                   (overrun & ~fast_since_selection & ~exact_at_selection) == '0)
+                   (overrun & ~fast_since_selection & ~exact_at_selection &
+                    ~stopped_since_selection) == '0)
   else
     $error(
         "bf_sched_port: overrun counted at 3.2 ns a cycle without an exact fit (%b)",
-        overrun & ~fast_since_selection & ~exact_at_selection
+        overrun & ~fast_since_selection & ~exact_at_selection & ~stopped_since_selection
     );
+
+  a_stopped :
+  assert property (@(posedge clk) disable iff (rst) deq_valid |-> running)
+  else $error("bf_sched_port: selection while the port is stopped");
 
   a_backlog_sum :
   assert property (@(posedge clk) disable iff (rst)
