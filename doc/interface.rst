@@ -291,7 +291,8 @@ Verify and respond mPackets are still sent, so a verify handshake goes on
 while the port is stopped. As placed above, a start character (or SMD-C of
 a continuation) on ``xgmii_txd`` at the 16th edge after a write of 0 or
 later is never seen until a write of 1. After a write of 1 an express frame
-that waits at the MAC is placed no later than the 17th edge.
+that waits at the MAC is placed no later than the 17th edge, unless a verify
+or respond goes first.
 
 The scheduler acts on the register in the core domain. Let ``w`` be the core
 cycle in which a write is placed. After a write of 0 the port is stopped from

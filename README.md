@@ -108,7 +108,7 @@ Synthesis, layout and gate level:
 - `make gl` has no result after two attempts, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist.
 
 Not built (unit documents):
-- `bf_edit` counter events, inner VLAN tag edits, `tx_enable`, and a receive start in the word of the previous terminate.
+- `bf_edit` counter events, inner VLAN tag edits, and a receive start in the word of the previous terminate.
 - A shared-pool charge per multicast frame rather than per copy, and refused-copy counters.
 - Captures older than the time history, and counter events lost to a full queue.
 
@@ -125,7 +125,7 @@ Limits in use:
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
 - The guard band backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes.
 - A frame checked after more than 11 later stream gate changes is judged by the oldest, because a gate keeps 12.
-- Gate list entries of two ports must not be interleaved, because word 0 is staged once for all ports.
+- The first frames after `tx_enable` rises can wait for guard band bytes that already went out, because the backlog stands still while the port is stopped.
 - `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
 - New sources at line rate on every port lose learns, because each context has two slots and the queue 16.
 - Counter loss per bank is bounded only by one operation a cycle, because no other bound is specified.
