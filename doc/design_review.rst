@@ -396,8 +396,8 @@ top level.
      - low
      - ``held_rest`` also rises while the copy is low and a preemptable
        frame waits between fragments.
-     - by reasoning. ``unit-mac_tx_enable`` checks ``held_rest`` for cuts
-       by the stop but does not measure whether an express cut came first.
+     - ``unit-mac_tx_enable`` (ten rounds with an express cut before the
+       stop, which failed before the fix)
    * - 44
      - Two drivers program gate lists of two ports at once. Word 0 of one
        port's entry is replaced by the other's before its word 1 arrives,

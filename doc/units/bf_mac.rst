@@ -812,14 +812,18 @@ Verification
        three rounds the enable falls 10 to 100 transmit cycles into a
        1,500-byte preemptable frame, and in the third into a 1,200-byte
        express frame. One to three express frames and a 200-byte
-       preemptable frame are queued at the fall. No mPacket may start at
+       preemptable frame are queued at the fall. In every sixth round a
+       64-byte express frame cuts the preemptable frame first and the enable
+       falls while it is on the wire. No mPacket may start at
        the 16th transmit edge after the fall or later, the preemptable frame
        must be cut with ``held_rest`` raised, and the express frame must end
        whole. After 300 to 900 transmit cycles the enable rises. The first
        mPacket must start by the 17th edge, every express frame must be
        sent, the fragments of the cut frame must add up to its 1,500 bytes
        and be followed by the 200-byte frame, and ``held_rest`` must fall.
-       The run measures the first start 5 to 6 edges after the rise.
+       The run measures the first start 5 to 6 edges after the rise. With
+       ``held_rest`` raised only by a cut under the stop, the rounds with an
+       express cut first fail.
    * - ``make unit-mac_preempt``
      - one port with a link partner in the testbench on both sides, which
        checks and builds mPackets from the 802.3br rules with its own CRC.

@@ -163,6 +163,7 @@ module tb_mac_tx_enable;
   int earliest_resume = 1000;
   int cuts = 0;
   int whole_express = 0;
+  int express_cut_stops = 0;
 
   initial begin
     repeat (10) @(posedge tx_clk);
@@ -181,10 +182,14 @@ module tb_mac_tx_enable;
       int express_count;
       int pre_bytes;
       bit on_express;
+      bit express_first;
+      int extra;
       what = $sformatf("round %0d", round);
       first_packet = packets.size();
       held_before = held_rises;
       on_express = round % 3 == 2;
+      express_first = round % 6 == 1;
+      extra = (on_express || express_first) ? 1 : 0;
 
       // A frame on the wire when the enable falls: a 1,500-byte preemptable
       // frame, or every third round a 1,200-byte express frame
@@ -192,6 +197,19 @@ module tb_mac_tx_enable;
       else queued[1].push_back(1500);
       while (!(in_packet && header.size() == 7)) @(posedge tx_clk);
       repeat ($urandom_range(10, 100)) @(posedge tx_clk);
+
+      // Every sixth round an express frame cuts the preemptable frame first,
+      // and the enable falls while it is on the wire, so the rest waits
+      // without a cut under the stop
+      if (express_first) begin
+        queued[0].push_back(64);
+        while (!(in_packet && header.size() == 7 && kind_of(
+            header
+        ) == MpExpress)) begin
+          @(posedge tx_clk);
+        end
+        express_cut_stops++;
+      end
       set_enable(1'b0, stop_reference);
 
       // Express frames arrive while the port is stopped, and a preemptable
@@ -238,7 +256,7 @@ module tb_mac_tx_enable;
         resume_first   = packets.size();
         express_before = count_kind(MpExpress, first_packet);
         set_enable(1'b1, resume_reference);
-        wait_sent(first_packet, express_count + (on_express ? 1 : 0), on_express ? 0 : 2, 20_000);
+        wait_sent(first_packet, express_count + extra, on_express ? 0 : 2, 20_000);
         if (packets.size() == resume_first)
           fail($sformatf("%s: nothing sent after the enable", what));
         if (packets[resume_first].start_edge - resume_reference > ResumeEdge) begin
@@ -254,14 +272,14 @@ module tb_mac_tx_enable;
         if (packets[resume_first].start_edge - resume_reference < earliest_resume) begin
           earliest_resume = packets[resume_first].start_edge - resume_reference;
         end
-        if (count_kind(MpExpress, first_packet) != express_count + (on_express ? 1 : 0)) begin
+        if (count_kind(MpExpress, first_packet) != express_count + extra) begin
           fail($sformatf(
                "%s: %0d express frames sent, %0d expected",
                what,
                count_kind(
                    MpExpress, first_packet
                ),
-               express_count + (on_express ? 1 : 0)
+               express_count + extra
                ));
         end
         if (express_before == count_kind(MpExpress, first_packet) && express_count > 0) begin
@@ -290,8 +308,12 @@ module tb_mac_tx_enable;
 
     $display("last start %0d edges after a fall, first start %0d to %0d edges after a rise",
              last_stop_start, earliest_resume, latest_resume);
-    $display("%0d preemptable frames cut, %0d express frames ended whole", cuts, whole_express);
-    if (cuts < 30 || whole_express < 15) fail("the run did not cover every case");
+    $display(
+        "%0d preemptable frames cut, %0d of them by an express frame before the stop, %0d express frames ended whole",
+        cuts, express_cut_stops, whole_express);
+    if (cuts < 30 || express_cut_stops < 8 || whole_express < 15) begin
+      fail("the run did not cover every case");
+    end
     pass();
   end
 
