@@ -649,8 +649,9 @@ Tests
        65th cycle out of reset. Two stops, of 700 cycles and of one cycle,
        are made while class 2 has negative credit and the backlog is not
        empty. No selection may come from ``w`` to ``w + 63``, one must come
-       in ``w + 64``, the backlog and the class 2 credit must stay exactly as
-       they were in ``w`` through ``w + 64``, and in the next cycle the
+       in ``w + 64``, the backlog, the class 2 credit and the overrun and
+       sending counters of class 1 must stay exactly as they were in ``w``
+       through ``w + 64``, and in the next cycle the
        backlog must take 4 bytes off and add ``S + 24`` of the frame selected
        and the credit rise by 32 times the idle slope. A write of 1 while
        the port runs must not stop it.
@@ -705,9 +706,6 @@ Limits of the tests:
 * The checker covers backlog saturation but does not assert against it,
   because copies of unknown length saturate it in normal cut-through
   traffic (above).
-* No unit test checks that the overrun and sending counters stand still
-  while a port is stopped. ``sched_tx_enable`` checks the backlog and the
-  credit of a class with a head, which take the same flag.
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.

@@ -149,7 +149,12 @@ module tb_sched_tx_enable;
   logic deq_valid;
   class_t deq_class;
 
+  logic [15:0] remaining;
+  logic [15:0] sending;
+
   assign backlog = u_dut.g_dest[0].g_port.u_port.backlog_all;
+  assign remaining = u_dut.g_dest[0].g_port.u_port.remaining[PlainClass];
+  assign sending = u_dut.g_dest[0].g_port.u_port.sending[PlainClass];
   assign shaped_credit = $signed(u_dut.g_dest[0].g_port.u_port.credit[ShapedClass]);
   assign deq_valid = egress[0].deq_valid;
   assign deq_class = egress[0].deq_class;
@@ -160,12 +165,14 @@ module tb_sched_tx_enable;
   int deq_lengths[$];
   int busy_left;
   logic [15:0] backlog_at[int];
+  logic [31:0] spans_at[int];
   logic signed [31:0] credit_at[int];
 
   always @(negedge clk) begin
     if (!rst) begin
       #1;
       backlog_at[cycle] = backlog;
+      spans_at[cycle]   = {remaining, sending};
       credit_at[cycle]  = shaped_credit;
       if (deq_valid) begin
         if (first_deq < 0) first_deq = cycle;
@@ -236,11 +243,20 @@ module tb_sched_tx_enable;
              backlog_at[stop_write]
              ));
       end
+      if (spans_at[n] !== spans_at[stop_write]) begin
+        fail($sformatf(
+             "%s: class %0d sending span moved in cycle w + %0d of the stop",
+             what,
+             PlainClass,
+             n - stop_write
+             ));
+      end
       if (credit_at[n] !== credit_at[stop_write]) begin
         fail($sformatf("%s: credit moved in cycle w + %0d of the stop", what, n - stop_write));
       end
     end
     if (backlog_at[stop_write] == 0) fail({what, ": empty backlog at the stop"});
+    if (spans_at[stop_write][15:0] == 0) fail({what, ": no class 1 frame being sent at the stop"});
     if (credit_at[stop_write] >= 0) fail({what, ": shaped credit not negative at the stop"});
 
     // The selection at w' + 64 adds S + 24, and the cycle takes 4 off
