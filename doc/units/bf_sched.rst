@@ -677,7 +677,8 @@ Tests
        that dropped frames and management beats pass unchanged. The class
        map registers are checked for their reset value, read back and
        refused writes. Halfway through, a core reset in mid-traffic is
-       followed by a map read in the first cycle after it.
+       followed by a map read in the first cycle after it, and the model
+       lets no port select in its first 64 cycles out of the reset.
 
 Limits of the tests:
 
