@@ -17,6 +17,20 @@ bind bf_time_phc bf_time_phc_chk #(
     .inc_frac_used(inc_frac_used)
 );
 
+bind bf_time_log bf_time_log_chk #(
+    .SLOTS   (SLOTS),
+    .INC_NS_W(INC_NS_W)
+) u_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .phc_ns    (phc_ns),
+    .phc_frac  (phc_frac),
+    .landing   (landing),
+    .now_phc   (now_phc),
+    .now_inc   (now_inc),
+    .slot_valid(slot_valid)
+);
+
 bind bf_time_map bf_time_map_chk u_chk (
     .clk        (clk),
     .rst        (rst),

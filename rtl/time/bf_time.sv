@@ -17,6 +17,8 @@ module bf_time
   localparam int LookAhead = 4;
   localparam int IncNsW = 4;
   localparam int History = 1024;
+  localparam int LogSlots = 5;
+  localparam int IncW = IncNsW + PhcFracW;
   localparam int TxtsDepth = 4;
   localparam int TxtsLevelW = $clog2(TxtsDepth + 1);
 
@@ -47,8 +49,17 @@ module bf_time
   tick_t                                tick;
   tick_t                                tick_gray;
   logic                                 step;
+  logic                                 landing;
   logic  [  IncNsW-1:0]                 inc_ns_used;
   logic  [PhcFracW-1:0]                 inc_frac_used;
+
+  // Command log
+  logic  [LogSlots-1:0]                 slot_valid;
+  tick_t [LogSlots-1:0]                 slot_tick;
+  logic  [LogSlots-1:0][PhcNsW+PhcFracW-1:0] slot_phc;
+  logic  [LogSlots-1:0][IncW-1:0]       slot_inc;
+  logic  [PhcNsW+PhcFracW-1:0]          now_phc;
+  logic  [IncW-1:0]                     now_inc;
 
   // Mapping results
   logic                                 rx_clamped;
@@ -120,6 +131,7 @@ module bf_time
       .tick         (tick),
       .tick_gray    (tick_gray),
       .step         (step),
+      .landing      (landing),
       .inc_ns_used  (inc_ns_used),
       .inc_frac_used(inc_frac_used)
   );
@@ -131,10 +143,29 @@ module bf_time
   assign time_base.tick_gray = tick_gray;
   assign time_base.step = step;
 
+  bf_time_log #(
+      .SLOTS   (LogSlots),
+      .INC_NS_W(IncNsW)
+  ) u_log (
+      .clk       (clk),
+      .rst       (rst),
+      .tick      (tick),
+      .phc_ns    (phc_ns),
+      .phc_frac  (phc_frac),
+      .landing   (landing),
+      .slot_valid(slot_valid),
+      .slot_tick (slot_tick),
+      .slot_phc  (slot_phc),
+      .slot_inc  (slot_inc),
+      .now_phc   (now_phc),
+      .now_inc   (now_inc)
+  );
+
   // Receive capture mapping
   bf_time_map #(
       .HISTORY (History),
-      .INC_NS_W(IncNsW)
+      .INC_NS_W(IncNsW),
+      .SLOTS   (LogSlots)
   ) u_rx_map (
       .clk        (clk),
       .rst        (rst),
@@ -143,6 +174,13 @@ module bf_time
       .phc_frac   (phc_frac),
       .inc_ns     (inc_ns_used),
       .inc_frac   (inc_frac_used),
+      .landing    (landing),
+      .slot_valid (slot_valid),
+      .slot_tick  (slot_tick),
+      .slot_phc   (slot_phc),
+      .slot_inc   (slot_inc),
+      .now_phc    (now_phc),
+      .now_inc    (now_inc),
       .delay      (rx_delay),
       .latency    (rx_latency),
       .req_valid  (tsmap.req_valid),
@@ -156,7 +194,8 @@ module bf_time
   // Transmit capture mapping
   bf_time_map #(
       .HISTORY (History),
-      .INC_NS_W(IncNsW)
+      .INC_NS_W(IncNsW),
+      .SLOTS   (LogSlots)
   ) u_tx_map (
       .clk        (clk),
       .rst        (rst),
@@ -165,6 +204,13 @@ module bf_time
       .phc_frac   (phc_frac),
       .inc_ns     (inc_ns_used),
       .inc_frac   (inc_frac_used),
+      .landing    (landing),
+      .slot_valid (slot_valid),
+      .slot_tick  (slot_tick),
+      .slot_phc   (slot_phc),
+      .slot_inc   (slot_inc),
+      .now_phc    (now_phc),
+      .now_inc    (now_inc),
       .delay      (tx_delay),
       .latency    (tx_latency),
       .req_valid  (txcap.valid),

@@ -1,53 +1,73 @@
-// Capture to PHC mapping through a ring of PHC values indexed by tick.
-// Every cycle we write the PHC of the current tick into the ring, and a
-// capture reads the entry of its own tick back, so steps and rate trims after
-// the capture do not reach the result. Four cycles after the request we
-// answer with that entry plus the quarter-tick interpolation and the port
-// latency, rounded to whole nanoseconds. A capture outside the ring is
-// clamped to its oldest or newest entry and flagged.
+// Capture to PHC mapping. A capture up to 1,020 ticks old reads the PHC of
+// its own tick back from a ring written every cycle. An older capture is
+// extrapolated from the first command that landed after it, or from the
+// previous tick when none did, by subtracting the ticks in between times the
+// increment then in force, which is exact. Four cycles after the request we
+// answer with that PHC plus the quarter-tick interpolation and the port
+// latency, rounded to whole nanoseconds.
 module bf_time_map
   import bf_pkg::*;
 #(
     parameter int HISTORY  = 1024,
-    parameter int INC_NS_W = 4
+    parameter int INC_NS_W = 4,
+    parameter int SLOTS    = 5
 ) (
-    input  logic                       clk,
-    input  logic                       rst,
+    input  logic                                          clk,
+    input  logic                                          rst,
     // Time base
-    input  tick_t                      tick,
-    input  logic  [  PhcNsW-1:0]       phc_ns,
+    input  tick_t                                         tick,
+    input  logic  [  PhcNsW-1:0]                          phc_ns,
     // Only the upper half of the fraction is kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic  [PhcFracW-1:0]       phc_frac,
+    input  logic  [PhcFracW-1:0]                          phc_frac,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [INC_NS_W-1:0]       inc_ns,
-    input  logic  [PhcFracW-1:0]       inc_frac,
+    input  logic  [INC_NS_W-1:0]                          inc_ns,
+    input  logic  [PhcFracW-1:0]                          inc_frac,
+    // Command log
+    input  logic                                          landing,
+    input  logic  [   SLOTS-1:0]                          slot_valid,
+    input  tick_t [   SLOTS-1:0]                          slot_tick,
+    input  logic  [   SLOTS-1:0][PhcNsW+PhcFracW-1:0]     slot_phc,
+    input  logic  [   SLOTS-1:0][INC_NS_W+PhcFracW-1:0]   slot_inc,
+    input  logic  [PhcNsW+PhcFracW-1:0]                   now_phc,
+    input  logic  [INC_NS_W+PhcFracW-1:0]                 now_inc,
     // Configuration
-    input  logic  [         7:0]       delay,
-    input  logic  [NumPorts-1:0][31:0] latency,
+    input  logic  [         7:0]                          delay,
+    input  logic  [NumPorts-1:0][31:0]                    latency,
     // Request and result
-    input  logic                       req_valid,
-    input  port_t                      req_port,
-    input  cap_t                       req_cap,
-    output logic                       rsp_valid,
-    output logic  [  PhcNsW-1:0]       rsp_ts,
-    output logic                       rsp_clamped
+    input  logic                                          req_valid,
+    input  port_t                                         req_port,
+    input  cap_t                                          req_cap,
+    output logic                                          rsp_valid,
+    output logic  [  PhcNsW-1:0]                          rsp_ts,
+    output logic                                          rsp_clamped
 );
 
   localparam int AddrW = $clog2(HISTORY);
   localparam int StoredFracW = 16;
   localparam int EntryW = PhcNsW + StoredFracW;
+  localparam int PhcW = PhcNsW + PhcFracW;
+  localparam int IncW = INC_NS_W + PhcFracW;
+  localparam int SpanW = TickW - 1;
   // Ages up to this many ticks are read back safely. The margin keeps an
   // entry from being overwritten between the check and the RAM read.
   localparam int MaxAge = HISTORY - 4;
-  localparam int AgeW = $clog2(HISTORY);
   localparam int StepW = INC_NS_W + PhcFracW + 1;
 
-  // History fill and ring pointers
-  logic [AgeW-1:0] fill;
-  logic [AddrW-1:0] oldest;
-  tick_t tick_less_delay;
+  typedef logic [PhcW-1:0] wide_t;
+
+  // Carry-save adder, the carries already moved up by one
+  function automatic void compress(input wide_t a, input wide_t b, input wide_t c,
+                                   output wide_t sum, output wide_t carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   logic [31:0] one_less_delay;
+  tick_t tick_less_delay;
+  tick_t prev_less_delay;
+  tick_t neg_delay;
+  logic half_wrapped;
 
   // Quarter steps of the increment, k * increment / 4, and the same plus one
   // increment for a start in lane 4
@@ -62,19 +82,36 @@ module bf_time_map
   logic [AddrW-1:0] s1_addr;
   logic [CapFracW:0] s1_frac;
   logic [31:0] s1_latency;
-  logic s1_clamped;
+  logic s1_young;
+  logic s1_newer;
+  logic s1_before_reset;
+  logic [SLOTS-1:0] s1_after;
+  logic [SLOTS-1:0][SpanW-1:0] s1_span;
+  logic [SpanW-1:0] s1_now_span;
+  logic s1_shift;
+  wide_t s1_now_phc;
+  logic [IncW-1:0] s1_now_inc;
 
   // Stage 2
   logic s2_valid;
+  logic s2_ring;
   logic [PhcFracW-1:0] s2_adjust_frac;
   logic [32:0] s2_adjust_ns;
   logic s2_clamped;
+  wide_t s2_anchor;
+  logic [31:0] s2_product_00;
+  logic [31:0] s2_product_01;
+  logic [30:0] s2_product_10;
+  logic [30:0] s2_product_11;
+  logic [INC_NS_W+15:0] s2_product_02;
+  logic [INC_NS_W+14:0] s2_product_12;
 
   // Stage 3
   logic s3_valid;
-  logic [32:0] s3_low;
+  logic [31:0] s3_mid;
   logic [31:0] s3_high;
-  logic s3_frac_carry;
+  logic s3_low_carry;
+  logic s3_mid_carry;
   logic s3_clamped;
 
   logic [EntryW-1:0] entry;
@@ -93,27 +130,29 @@ module bf_time_map
       .rdata(entry)
   );
 
-  // Ticks recorded since reset, and the oldest one still held
+  // Until the tick passes 2^31 a position with its top bit set lies before
+  // the reset
   always_ff @(posedge clk) begin
     if (rst) begin
-      fill   <= '0;
-      oldest <= '0;
-    end else if (fill != AgeW'(MaxAge)) begin
-      fill <= fill + 1'b1;
-    end else begin
-      oldest <= oldest + 1'b1;
+      half_wrapped <= 1'b0;
+    end else if (tick[TickW-1]) begin
+      half_wrapped <= 1'b1;
     end
   end
 
-  // The delay is static configuration, so this sum may lag a write by two
+  // The delay is static configuration, so these sums may lag a write by two
   // cycles.
   always_ff @(posedge clk) begin
     if (rst) begin
       one_less_delay  <= 32'd1 - 32'(delay[7:CapFracW]);
+      neg_delay       <= 32'd0 - 32'(delay[7:CapFracW]);
       tick_less_delay <= 32'd0 - 32'(delay[7:CapFracW]);
+      prev_less_delay <= 32'hFFFF_FFFF - 32'(delay[7:CapFracW]);
     end else begin
       one_less_delay  <= 32'd1 - 32'(delay[7:CapFracW]);
+      neg_delay       <= 32'd0 - 32'(delay[7:CapFracW]);
       tick_less_delay <= tick + one_less_delay;
+      prev_less_delay <= tick + neg_delay;
     end
   end
 
@@ -135,69 +174,155 @@ module bf_time_map
     end
   end
 
-  // Stage 1: captured position, age check and ring address
+  // Stage 1: position, age, ticks from the position to every anchor
+  //
+  // An anchor tick minus the position is the age less the anchor's own
+  // age. Both ages are below 2^31, so the sign bit of the difference tells
+  // whether the anchor lies after the capture.
   always_ff @(posedge clk) begin
     logic [CapFracW:0] frac_sum;
     logic [AddrW-1:0] position;
+    tick_t position_tick;
     tick_t age;
-    logic in_range;
+    tick_t span;
+    tick_t sum;
+    tick_t carry;
+    logic young;
     frac_sum = (CapFracW + 1)'(req_cap.frac) + (CapFracW + 1)'(delay[CapFracW-1:0]);
     position = req_cap.tick[AddrW-1:0] + AddrW'(delay[7:CapFracW]) + AddrW'(frac_sum[CapFracW]);
+    position_tick = req_cap.tick + 32'(delay[7:CapFracW]) + 32'(frac_sum[CapFracW]);
     // The quarter-tick carry enters the subtraction as its carry-in
     age = tick_less_delay + ~req_cap.tick + tick_t'(!frac_sum[CapFracW]);
-    in_range = (age[TickW-1:AgeW] == '0) && (age[AgeW-1:0] <= fill);
+    young = (age[TickW-1:AddrW] == '0) && (age[AddrW-1:0] <= AddrW'(MaxAge));
     if (rst) begin
       s1_valid <= 1'b0;
     end else begin
       s1_valid <= req_valid;
     end
-    s1_frac    <= {req_cap.lane4, frac_sum[CapFracW-1:0]};
+    s1_frac <= {req_cap.lane4, frac_sum[CapFracW-1:0]};
     s1_latency <= latency[req_port];
-    s1_clamped <= req_valid && !in_range;
-    if (in_range) begin
-      s1_addr <= position;
-    end else if (age[TickW-1]) begin
-      s1_addr <= tick[AddrW-1:0];
-    end else begin
-      s1_addr <= oldest;
+    s1_newer <= age[TickW-1];
+    s1_before_reset <= !half_wrapped && position_tick[TickW-1];
+    s1_young <= young;
+    s1_addr <= young ? position : tick[AddrW-1:0];
+    for (int k = 0; k < SLOTS; k++) begin
+      sum = slot_tick[k] ^ neg_delay ^ ~req_cap.tick;
+      carry = ((slot_tick[k] & neg_delay) | (slot_tick[k] & ~req_cap.tick) |
+               (neg_delay & ~req_cap.tick)) << 1;
+      span = sum + carry + tick_t'(!frac_sum[CapFracW]);
+      s1_after[k] <= slot_valid[k] && !span[TickW-1];
+      s1_span[k] <= span[SpanW-1:0];
     end
+    span = prev_less_delay + ~req_cap.tick + tick_t'(!frac_sum[CapFracW]);
+    s1_now_span <= span[SpanW-1:0];
+    s1_shift <= landing;
+    s1_now_phc <= now_phc;
+    s1_now_inc <= now_inc;
   end
 
-  // Stage 2: latency, interpolation and half a nanosecond for rounding
+  // Stage 2: anchor, partial products of its span and increment, and the
+  // adjustment (latency, interpolation and half a nanosecond for rounding)
+  //
+  // The oldest slot after the capture is the anchor. The slots shifted down
+  // by one if a command landed in the previous cycle.
   always_ff @(posedge clk) begin
     logic [StepW-1:0] interpolation;
+    logic ring;
+    logic found;
+    logic [SpanW-1:0] span;
+    logic [IncW-1:0] increment;
+    wide_t anchor;
     interpolation = quarter_step[s1_frac];
+    ring = s1_young || s1_newer || s1_before_reset;
+    found = 1'b0;
+    span = s1_now_span;
+    increment = s1_now_inc;
+    anchor = s1_now_phc;
+    for (int k = 1; k < SLOTS; k++) begin
+      if (s1_after[k] && !found) begin
+        found = 1'b1;
+        span = s1_span[k];
+        increment = slot_inc[k-int'(s1_shift)];
+        anchor = slot_phc[k-int'(s1_shift)];
+      end
+    end
+    if (ring) begin
+      span = '0;
+    end
     if (rst) begin
       s2_valid <= 1'b0;
     end else begin
       s2_valid <= s1_valid;
     end
+    s2_ring <= ring;
+    s2_clamped <= s1_valid && (s1_newer || s1_before_reset || (!ring && s1_after[0]));
+    s2_anchor <= anchor;
+    s2_product_00 <= span[15:0] * increment[15:0];
+    s2_product_01 <= span[15:0] * increment[31:16];
+    s2_product_10 <= span[SpanW-1:16] * increment[15:0];
+    s2_product_11 <= span[SpanW-1:16] * increment[31:16];
+    s2_product_02 <= span[15:0] * increment[IncW-1:32];
+    s2_product_12 <= span[SpanW-1:16] * increment[IncW-1:32];
     s2_adjust_frac <= {~interpolation[PhcFracW-1], interpolation[PhcFracW-2:0]};
     s2_adjust_ns <= {s1_latency[31], s1_latency} + 33'(interpolation[StepW-1:PhcFracW]) +
         33'(interpolation[PhcFracW-1]);
-    s2_clamped <= s1_clamped;
   end
 
-  // Stage 3: entry plus adjustment, low and high halves apart
+  // Stage 3: anchor plus adjustment less the product, in carry-save form,
+  // then added in three 32-bit lanes
+  //
+  // The product is negated as the complement of its two carry-save halves
+  // plus two. The anchor enters the last compression, since the ring entry
+  // arrives late in the cycle.
   always_ff @(posedge clk) begin
-    logic [PhcFracW:0] frac_sum;
-    frac_sum = {1'b0, entry[StoredFracW-1:0], {(PhcFracW - StoredFracW) {1'b0}}} +
-        {1'b0, s2_adjust_frac};
+    wide_t anchor;
+    wide_t adjust;
+    wide_t sum_a;
+    wide_t carry_a;
+    wide_t sum_b;
+    wide_t carry_b;
+    wide_t sum_c;
+    wide_t carry_c;
+    wide_t sum_d;
+    wide_t carry_d;
+    wide_t sum_e;
+    wide_t carry_e;
+    wide_t sum_f;
+    wide_t carry_f;
+    // Only the carry of the fraction lane is kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [32:0] low;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [32:0] mid;
+    anchor = s2_ring ? {entry, {(PhcFracW - StoredFracW) {1'b0}}} : s2_anchor;
+    adjust = {{31{s2_adjust_ns[32]}}, s2_adjust_ns, s2_adjust_frac};
+    compress(PhcW'(s2_product_00), PhcW'(s2_product_01) << 16, PhcW'(s2_product_10) << 16,
+             sum_a, carry_a);
+    compress(PhcW'(s2_product_11) << 32, PhcW'(s2_product_02) << 32,
+             PhcW'(s2_product_12) << 48, sum_b, carry_b);
+    compress(sum_a, carry_a, sum_b, sum_c, carry_c);
+    compress(sum_c, carry_c, carry_b, sum_d, carry_d);
+    compress(~sum_d, ~carry_d, PhcW'(2), sum_e, carry_e);
+    compress(sum_e, carry_e, adjust, sum_f, carry_f);
+    compress(sum_f, carry_f, anchor, sum_a, carry_a);
+    low = {1'b0, sum_a[31:0]} + {1'b0, carry_a[31:0]};
+    mid = {1'b0, sum_a[63:32]} + {1'b0, carry_a[63:32]};
     if (rst) begin
       s3_valid <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
     end
-    s3_frac_carry <= frac_sum[PhcFracW];
-    s3_low <= {1'b0, entry[StoredFracW+:32]} + {1'b0, s2_adjust_ns[31:0]};
-    s3_high <= entry[StoredFracW+32+:32] + {32{s2_adjust_ns[32]}};
+    s3_low_carry <= low[32];
+    s3_mid_carry <= mid[32];
+    s3_mid <= mid[31:0];
+    s3_high <= sum_a[95:64] + carry_a[95:64];
     s3_clamped <= s2_clamped;
   end
 
   // Stage 4: carries into the result
   always_ff @(posedge clk) begin
     logic high_carry;
-    high_carry = s3_low[32] || (s3_frac_carry && (&s3_low[31:0]));
+    high_carry = s3_mid_carry || (s3_low_carry && (&s3_mid));
     if (rst) begin
       rsp_valid   <= 1'b0;
       rsp_clamped <= 1'b0;
@@ -205,7 +330,7 @@ module bf_time_map
       rsp_valid   <= s3_valid;
       rsp_clamped <= s3_valid && s3_clamped;
     end
-    rsp_ts <= {s3_high + 32'(high_carry), s3_low[31:0] + 32'(s3_frac_carry)};
+    rsp_ts <= {s3_high + 32'(high_carry), s3_low_carry ? s3_mid + 32'd1 : s3_mid};
   end
 
 endmodule

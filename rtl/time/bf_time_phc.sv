@@ -29,6 +29,7 @@ module bf_time_phc
     output tick_t                tick,
     output tick_t                tick_gray,
     output logic                 step,
+    output logic                 landing,
     // Increment in use, for interpolation
     output logic  [INC_NS_W-1:0] inc_ns_used,
     output logic  [PhcFracW-1:0] inc_frac_used
@@ -223,6 +224,19 @@ module bf_time_phc
       step <= (cmd[4] == CMD_STEP) || (cmd[4] == CMD_SET);
     end
   end
+
+  // First cycle in which phc_ns shows a command of any kind
+  logic [LOOK_AHEAD:0] land_line;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      land_line <= '0;
+    end else begin
+      land_line <= {land_line[LOOK_AHEAD-1:0], cmd[4] != CMD_NONE};
+    end
+  end
+
+  assign landing = land_line[LOOK_AHEAD];
 
   // Local tick and its Gray code, both registered
   assign tick_next = tick + 1'b1;
