@@ -66,6 +66,9 @@ package tb_time_model_pkg;
     // PHC and increment of each cycle, by cycle number
     logic [95:0] phc_of[longint unsigned];
     logic [95:0] inc_of[longint unsigned];
+    // Commands in the order written, with the cycle of their acknowledge
+    event_t commands[$];
+    longint unsigned command_acks[$];
 
     function new();
       phc = '0;
@@ -83,21 +86,29 @@ package tb_time_model_pkg;
       changed_at.delete();
       phc_of.delete();
       inc_of.delete();
+      commands.delete();
+      command_acks.delete();
       phc_of[cycle] = phc;
     endfunction
 
     function void write_inc(longint unsigned ack_cycle, logic [3:0] ns, logic [31:0] frac);
       pending[ack_cycle+PhcDelay].push_back('{EV_INC, {32'd0, 28'd0, ns, frac}});
+      commands.push_back('{EV_INC, {32'd0, 28'd0, ns, frac}});
+      command_acks.push_back(ack_cycle);
     endfunction
 
     function void write_step(longint unsigned ack_cycle, logic [63:0] delta);
       pending[ack_cycle+PhcDelay].push_back('{EV_STEP, {delta, 32'd0}});
+      commands.push_back('{EV_STEP, {delta, 32'd0}});
+      command_acks.push_back(ack_cycle);
       changed_at[ack_cycle+PhcDelay] = 1'b1;
       step_at[ack_cycle+StepPulseDelay] = 1'b1;
     endfunction
 
     function void write_set(longint unsigned ack_cycle, logic [63:0] ns, logic [31:0] frac);
       pending[ack_cycle+PhcDelay].push_back('{EV_SET, {ns, frac}});
+      commands.push_back('{EV_SET, {ns, frac}});
+      command_acks.push_back(ack_cycle);
       changed_at[ack_cycle+PhcDelay] = 1'b1;
       step_at[ack_cycle+StepPulseDelay] = 1'b1;
     endfunction

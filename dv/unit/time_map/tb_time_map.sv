@@ -6,13 +6,17 @@ module tb_time_map;
   import tb_time_model_pkg::*;
 
   localparam string TestName = "time_map";
-  localparam int WatchdogCycles = 400000;
+  localparam int WatchdogCycles = 1500000;
   localparam int RandomCycles = 60000;
   localparam real TargetNs = 3.2;
   // The MAC samples the tick this many core cycles before the defining edge
   localparam longint RxSampleCycles = 4;
   localparam longint TxSampleCycles = 8;
   localparam longint HistoryAge = 1020;
+  // Commands the log holds, and quarter-tick capture delays after reset
+  localparam int LogHeld = 4;
+  localparam int RxDelayQuarters = 18;
+  localparam int TxDelayQuarters = 34;
   // Port 2 overflows while port 5 still has room
   localparam port_t OverflowPorts[9] = '{3'd2, 3'd5, 3'd2, 3'd2, 3'd5, 3'd2, 3'd2, 3'd5, 3'd2};
   localparam int TxtsDepth = 4;
@@ -29,6 +33,15 @@ module tb_time_map;
     real offset_ns;
     port_t port;
     logic [15:0] tag;
+    // Checked against the reference model of dv/model
+    bit reference;
+    bit dropped;
+    bit lane4;
+    longint position_tick;
+    int position_quarter;
+    longint anchor_tick;
+    longint request_tick;
+    int latency_ns;
   } expect_t;
 
   expect_t rx_expect[longint unsigned];
@@ -47,6 +60,14 @@ module tb_time_map;
   real worst_error;
   real worst_random_error;
   real worst_clamped_error;
+  real worst_long_error;
+  real worst_long_rounding;
+  int long_count;
+  int long_ideal_count;
+  int long_dropped_count;
+  longint longest_age;
+  bf_ref_time_pkg::bf_ref_phc reference;
+  int reference_commands;
   logic signed [31:0] rx_latency[NumPorts];
   logic signed [31:0] tx_latency[NumPorts];
   bit txts_random_ready;
@@ -63,8 +84,90 @@ module tb_time_map;
     return real'($signed(ts - base)) - ideal;
   endfunction
 
+  // The reference model follows the commands written so far
+  function automatic void update_reference();
+    bf_ref_time_pkg::time_command_t command;
+    if (reference_commands == model.commands.size()) return;
+    reference = new();
+    foreach (model.commands[i]) begin
+      command.ack_cycle = longint'(model.command_acks[i] - model.reset_cycle);
+      command.fraction  = model.commands[i].value[31:0];
+      case (model.commands[i].kind)
+        EV_INC: begin
+          command.kind  = bf_ref_time_pkg::TIME_INCREMENT;
+          command.value = model.commands[i].value[63:0];
+        end
+        EV_STEP: begin
+          command.kind  = bf_ref_time_pkg::TIME_STEP;
+          command.value = model.commands[i].value[95:32];
+        end
+        default: begin
+          command.kind  = bf_ref_time_pkg::TIME_SET;
+          command.value = model.commands[i].value[95:32];
+        end
+      endcase
+      reference.commands.push_back(command);
+    end
+    reference.build();
+    reference_commands = model.commands.size();
+  endfunction
+
+  // A capture of long age. Its PHC comes from the reference model, at its
+  // own tick or, past the log, extrapolated from the oldest command held, and
+  // the quarter steps and latency are added as the bf_time unit document
+  // gives them. The result is that rounded to the nanosecond. Where no step
+  // lands near the edge it must also be within the target of the ideal.
+  task automatic check_reference(input string name, input logic [63:0] ts, input expect_t e);
+    bit [95:0] value;
+    bit [95:0] interpolation;
+    bit [63:0] increment;
+    real rounding;
+    real error;
+    longint edge_cycle;
+    update_reference();
+    if (e.dropped) begin
+      value = reference.at_cycle(e.anchor_tick) -
+          96'(e.anchor_tick - e.position_tick) * 96'(reference.increment_at(e.anchor_tick));
+    end else begin
+      value = reference.at_cycle(e.position_tick);
+    end
+    // The quarter steps use the increment in force at the request
+    increment = reference.increment_at(e.request_tick);
+    interpolation = (96'(e.position_quarter) * 96'(increment)) >> 2;
+    if (e.lane4) interpolation += 96'(increment);
+    value += interpolation + {32'(e.latency_ns < 0 ? -1 : 0), 32'(e.latency_ns), 32'd0};
+    rounding = reference.error_ns(ts, value);
+    if (rounding > 0.51 || rounding < -0.51) begin
+      fail($sformatf("%s capture at tick %0d (anchor %0d, log passed %0d): %0d is %f ns off",
+                     name, e.position_tick, e.anchor_tick, e.dropped, ts, rounding));
+    end
+    if (rounding < 0) rounding = -rounding;
+    if (rounding > worst_long_rounding) worst_long_rounding = rounding;
+    long_count++;
+    if (e.dropped) return;
+    edge_cycle = longint'(e.phc_cycle - model.reset_cycle);
+    if (reference.near_jump(edge_cycle, 12)) return;
+    error = reference.error_ns(
+        ts,
+        reference.ideal(
+            (real'(edge_cycle) + e.fraction) * bf_ref_time_pkg::CyclePs, e.lane4, e.latency_ns
+        )
+    );
+    if (error > TargetNs || error < -TargetNs) begin
+      fail($sformatf("%s capture at tick %0d: %0d is %f ns from the ideal", name, e.position_tick,
+                     ts, error));
+    end
+    if (error < 0) error = -error;
+    if (error > worst_long_error) worst_long_error = error;
+    long_ideal_count++;
+  endtask
+
   task automatic check_result(input string name, input logic [63:0] ts, input expect_t e);
     real error;
+    if (e.reference) begin
+      check_reference(name, ts, e);
+      return;
+    end
     error = error_of(ts, e);
     if (e.clamped) begin
       // The fallback is computed exactly, only rounding remains
@@ -187,6 +290,13 @@ module tb_time_map;
     e.offset_ns = 0.8 * quarters + real'(transmit ? tx_latency[port] : rx_latency[port]);
     e.port = port;
     e.tag = '0;
+    e.reference = 1'b0;
+    e.dropped = 1'b0;
+    e.lane4 = cap.lane4;
+    e.position_tick = (longint'(position) + (transmit ? TxDelayQuarters : RxDelayQuarters)) / 4;
+    e.position_quarter = (int'(position) + (transmit ? TxDelayQuarters : RxDelayQuarters)) % 4;
+    e.anchor_tick = 0;
+    e.latency_ns = int'(transmit ? tx_latency[port] : rx_latency[port]);
     return e;
   endfunction
 
@@ -205,8 +315,86 @@ module tb_time_map;
     e.offset_ns = real'(transmit ? tx_latency[port] : rx_latency[port]);
     e.port = port;
     e.tag = '0;
+    e.reference = 1'b0;
+    e.dropped = 1'b0;
     return e;
   endfunction
+
+  // A capture of the given sampled cycle, requested in the next cycle and
+  // checked against the reference model. The log holds the commands that
+  // landed up to the cycle before the request. When more than it holds
+  // landed after the capture, the fallback extrapolates from the oldest one
+  // held and the capture is counted.
+  task automatic send_long(input bit transmit, input longint unsigned sampled_cycle,
+                           input int quarters, input port_t port);
+    longint unsigned request_cycle;
+    longint unsigned landings[$];
+    longint age;
+    cap_t cap;
+    expect_t e;
+    request_cycle = cycle + 1;
+    e = make_capture(transmit, request_cycle, int'(request_cycle - sampled_cycle), quarters, port,
+                     cap);
+    e.reference = 1'b1;
+    e.request_tick = longint'(request_cycle - model.reset_cycle);
+    foreach (model.command_acks[i]) begin
+      if (model.command_acks[i] + PhcDelay < request_cycle) begin
+        landings.push_back(model.command_acks[i] + PhcDelay - model.reset_cycle);
+      end
+    end
+    if (landings.size() > LogHeld && longint'(landings[landings.size()-LogHeld-1]) >
+        e.position_tick) begin
+      e.dropped = 1'b1;
+      e.anchor_tick = longint'(landings[landings.size()-LogHeld]) - 1;
+      long_dropped_count++;
+      if (transmit) tx_clamped_count++;
+      else rx_clamped_count++;
+    end
+    age = longint'(request_cycle - model.reset_cycle) - e.position_tick;
+    if (age > longest_age) longest_age = age;
+    if (transmit) begin
+      e.tag = 16'($urandom());
+      tx_expect[request_cycle+longint'(TsMapLatency)] = e;
+      txcap.valid <= 1'b1;
+      txcap.txcap <= '{port: port, tag: e.tag, cap: cap};
+      drive_rx(1'b0, '0, '0);
+    end else begin
+      rx_expect[request_cycle+longint'(TsMapLatency)] = e;
+      drive_rx(1'b1, port, cap);
+      txcap.valid <= 1'b0;
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic idle_requests(input int cycles);
+    txcap.valid <= 1'b0;
+    drive_rx(1'b0, '0, '0);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Captures of random long age between a first cycle and the last cycle
+  // that the ring no longer holds
+  task automatic long_burst(input longint unsigned first_cycle, input int count);
+    longint unsigned last_cycle;
+    last_cycle = cycle - HistoryAge - 20;
+    for (int i = 0; i < count; i++) begin
+      send_long(1'($urandom_range(1, 0)), longint'($urandom_range(
+                int'(last_cycle - first_cycle), 0)) + first_cycle, 4 * $urandom_range(1, 0),
+                port_t'($urandom_range(NumPorts - 1, 0)));
+      last_cycle++;
+    end
+    idle_requests(20);
+  endtask
+
+  // A random command at the rate far off nominal used by the long captures
+  task automatic long_command();
+    case ($urandom_range(4, 0))
+      0, 1: write_inc(4'd3, 32'hE666_6666 + 32'($signed($urandom_range(16000, 0)) - 8000));
+      2: write_step(64'($signed($urandom_range(2000000, 0)) - 1000000));
+      3: write_step(-64'($urandom_range(100000000, 0)));
+      default: write_set({$urandom(), $urandom()}, $urandom());
+    endcase
+  endtask
 
   // One request of each kind may be presented per cycle
   task automatic drive_rx(input bit valid, input port_t port, input cap_t cap);
@@ -351,6 +539,9 @@ module tb_time_map;
     tx_port_high = port_t'(NumPorts - 1);
     worst_error = 0.0;
     worst_clamped_error = 0.0;
+    worst_long_error = 0.0;
+    worst_long_rounding = 0.0;
+    reference_commands = -1;
     reset_unit(20);
 
     // Port latencies
@@ -397,28 +588,56 @@ module tb_time_map;
     drive_rx(1'b0, '0, '0);
     repeat (10) @(posedge clk);
 
-    // Captures outside the history: too old, and newer than the request. The
-    // fallback is exact, so a rate far off nominal with the top fraction bit
-    // set checks the quarter steps of the interpolation.
+    // Captures of long age. A rate far off nominal with the top fraction
+    // bit set checks the products of the extrapolation.
+    txts_ready_percent = 100;
     write_inc(4'd3, 32'hE666_6666);
-    repeat (1100) @(posedge clk);
-    for (int i = 0; i < 40; i++) begin
-      port_t port;
-      int quarters;
-      int age;
-      port = port_t'($urandom_range(NumPorts - 1, 0));
-      quarters = $urandom_range(7, 0);
-      request_cycle = cycle + 1;
-      if (i % 4 == 3) begin
-        // Position one to three ticks after the request tick
-        age = -(int'(RxSampleCycles) + int'($urandom_range(3, 1)));
-        e   = make_capture(1'b0, request_cycle, age, 0, port, cap);
-        e   = make_fallback(1'b0, request_cycle, request_cycle, 0, port);
-      end else begin
-        age = int'(HistoryAge + RxSampleCycles) + int'($urandom_range(3000, 2));
-        e   = make_capture(1'b0, request_cycle, age, quarters, port, cap);
-        e   = make_fallback(1'b0, request_cycle, request_cycle - HistoryAge, quarters, port);
+    repeat (5200) @(posedge clk);
+
+    // The oldest positions read from the ring and the first ones from the
+    // log, both ways
+    for (int i = 0; i < 4; i++) begin
+      send_long(1'b0, cycle + 1 - longint'(HistoryAge + RxSampleCycles) - i + 2, 0, port_t'(i));
+      send_long(1'b1, cycle + 1 - longint'(HistoryAge + TxSampleCycles) - i + 2, 4, port_t'(i));
+    end
+    idle_requests(20);
+
+    // Rounds of zero to six commands between the captures and their
+    // requests. Five or more after a capture pass the log.
+    for (int round = 0; round < 14; round++) begin
+      longint unsigned first_cycle;
+      first_cycle = cycle - 4000;
+      repeat (round % 7) begin
+        repeat ($urandom_range(3000, 300)) @(posedge clk);
+        long_command();
       end
+      repeat ($urandom_range(3000, 1100)) @(posedge clk);
+      long_burst(first_cycle, 30);
+    end
+
+    // Spans that need the upper partial products: a command, a long wait,
+    // a trim, and later a quiet stretch from the previous tick
+    begin
+      longint unsigned first_cycle;
+      first_cycle = cycle;
+      write_step(64'd123_456_789);
+      repeat (150000) @(posedge clk);
+      write_inc(4'd3, 32'hE666_6666 + 32'd4321);
+      repeat (2000) @(posedge clk);
+      long_burst(first_cycle, 30);
+      first_cycle = cycle;
+      repeat (250000) @(posedge clk);
+      long_burst(first_cycle, 30);
+    end
+
+    // Captures newer than their request are mapped at the request tick
+    for (int i = 0; i < 10; i++) begin
+      port_t port;
+      port = port_t'($urandom_range(NumPorts - 1, 0));
+      request_cycle = cycle + 1;
+      e = make_capture(1'b0, request_cycle, -(int'(RxSampleCycles) + int'($urandom_range(3, 1))),
+                       0, port, cap);
+      e = make_fallback(1'b0, request_cycle, request_cycle, 0, port);
       rx_expect[request_cycle+longint'(TsMapLatency)] = e;
       rx_clamped_count++;
       drive_rx(1'b1, port, cap);
@@ -430,41 +649,9 @@ module tb_time_map;
       end
     end
     drive_rx(1'b0, '0, '0);
-    @(posedge clk);
-    // The oldest position still mapped from its own tick, and the next one
-    for (int i = 0; i < 2; i++) begin
-      port_t port;
-      port = port_t'(i);
-      request_cycle = cycle + 1;
-      e = make_capture(1'b0, request_cycle, int'(HistoryAge + RxSampleCycles) + i, 0, port, cap);
-      if (i == 1) begin
-        e = make_fallback(1'b0, request_cycle, request_cycle - HistoryAge, 0, port);
-        rx_clamped_count++;
-      end
-      rx_expect[request_cycle+longint'(TsMapLatency)] = e;
-      drive_rx(1'b1, port, cap);
-      @(posedge clk);
-    end
-    drive_rx(1'b0, '0, '0);
-    // Transmit captures outside the history
-    for (int i = 0; i < 8; i++) begin
-      port_t port;
-      int quarters;
-      port = port_t'($urandom_range(NumPorts - 1, 0));
-      quarters = $urandom_range(7, 0);
-      request_cycle = cycle + 1;
-      e = make_capture(1'b1, request_cycle, int'(HistoryAge) + 12 + $urandom_range(3000, 2),
-                       quarters, port, cap);
-      e = make_fallback(1'b1, request_cycle, request_cycle - HistoryAge, quarters, port);
-      e.tag = 16'($urandom());
-      tx_expect[request_cycle+longint'(TsMapLatency)] = e;
-      tx_clamped_count++;
-      txcap.valid <= 1'b1;
-      txcap.txcap <= '{port: port, tag: e.tag, cap: cap};
-      @(posedge clk);
-    end
-    txcap.valid <= 1'b0;
     repeat (10) @(posedge clk);
+    if (long_dropped_count == 0) fail("no long capture passed the log");
+    txts_ready_percent = 75;
     write_inc(4'd3, 32'h3333_3333);
     check_counter(RegRxClamped, rx_clamped_count, "receive clamp count");
     check_counter(RegTxClamped, tx_clamped_count, "transmit clamp count");
@@ -536,6 +723,10 @@ module tb_time_map;
     $display("time_map: worst timestamp error %.3f ns in the random phase, %.3f ns overall %s",
              worst_random_error, worst_error, "(target 3.2 ns)");
     $display("time_map: worst fallback error %.3f ns", worst_clamped_error);
+    $display("time_map: %0d captures of long age (up to %0d ticks), %0d past the log, %s %.3f ns",
+             long_count, longest_age, long_dropped_count, "worst rounding", worst_long_rounding);
+    $display("time_map: worst error of %0d long captures against the ideal %.3f ns (target 3.2 ns)",
+             long_ideal_count, worst_long_error);
     $display(
         "time_map: %0d captures with a step inside their lane offset not issued (test time_lane_step)",
         lane_window_skips);
