@@ -85,7 +85,7 @@
      - ``RX_CLAMPED``
      - R
      - 0
-     - receive captures mapped by the fallback because they were outside the history (wraps)
+     - receive captures mapped by a fallback, because more than four time commands took effect after them or their age is out of range (wraps)
    * - 0x04C
      - ``TX_CLAMPED``
      - R
@@ -120,7 +120,7 @@
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - interrupt causes, bit 0 two-step drop, bit 1 PPS rising edge, bit 2 capture outside the history. Writing 1 clears a bit.
+     - interrupt causes, bit 0 two-step drop, bit 1 PPS rising edge, bit 2 capture mapped by a fallback. Writing 1 clears a bit.
    * - 0x084
      - ``IRQ_MASK``
      - RW

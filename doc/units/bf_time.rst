@@ -124,11 +124,28 @@ Capture mapping
 
 Every cycle we write the PHC of that cycle (64 nanosecond bits and the upper
 16 bits of the fraction) into a history ring of 1,024 entries, at the address
-given by the low ten bits of the tick. A capture is mapped by reading back
-the entry of its own tick, so a step or a rate change after the capture does
-not change its timestamp. There are two identical mapping pipelines, one for
-``tsmap`` (receive) and one for ``txcap`` (transmit), each with its own ring,
-and each takes one request per cycle.
+given by the low ten bits of the tick. A capture up to 1,020 ticks old is
+mapped by reading back the entry of its own tick, so a step or a rate change
+after the capture does not change its timestamp. There are two identical
+mapping pipelines, one for ``tsmap`` (receive) and one for ``txcap``
+(transmit), each with its own ring, and each takes one request per cycle.
+
+An older capture is extrapolated exactly. Between two commands the PHC
+advances by the same increment every cycle, so the PHC of an old tick is the
+PHC of a later tick of the same stretch less the ticks in between times that
+increment. We keep the later ticks in a command log that both pipelines
+share. At every landing (the first cycle in which ``phc_ns`` shows a command,
+which ``bf_time_phc`` marks with ``landing``) the log records the tick before
+the landing, its PHC with the full 32-bit fraction, and the increment that
+led up to it. The log also keeps the same three values for the previous tick
+of every cycle. An old capture is extrapolated from the oldest recorded
+command that landed after it, or from the previous tick when none did.
+
+For example, take the nominal increment, a capture at tick 10,000 and a step
+that lands at tick 30,000, with the request at tick 50,000. The log holds
+tick 29,999 with its PHC, so the capture maps to that PHC less 19,999 times
+3.2 ns. Had no command landed since tick 10,000, it would map to the PHC of
+tick 49,999 less 39,999 times 3.2 ns.
 
 The capture ``cap`` is the tick that the MAC sampled, with a quarter-tick
 fraction and a flag for a start in lane 4. The flag is not folded into the
@@ -149,6 +166,10 @@ For a request in cycle r, with t the tick of cycle r:
 * the position is ``P = cap + delay`` in quarter ticks, with tick part
   ``P_tick`` and quarter part ``P_quarter``,
 * the age is ``t - P_tick`` (modulo 2^32),
+* ``PHC(P_tick)`` is the ring entry for an age of at most 1,020, and
+  otherwise ``PHC(A) - (A - P_tick) x increment(A)``, where A is the tick
+  before the oldest held landing after ``P_tick`` (or t - 1 when there is
+  none) and ``increment(A)`` the increment that led up to A,
 * the result is ``PHC(P_tick) + P_quarter x increment / 4 + latency[port]``,
   rounded to the nearest nanosecond (halves up), on ``rsp_ts`` in cycle r+4.
 
@@ -161,40 +182,56 @@ the capture. A trim of 500 ppm changes the interpolation by less than 1 ps.
    * - cycle
      - work
    * - r
-     - position and age (one 32-bit add each), history check, ring address,
-       port latency
+     - position, age and the span from the position to each log slot and to
+       t - 1 (one 32-bit add each, after a carry-save stage for the slots),
+       ring address, port latency
    * - r+1
-     - ring read; latency plus interpolation plus 0.5 ns (one 32-bit add)
+     - ring read, anchor choice, six 16 x 16 partial products of span and
+       increment, latency plus interpolation plus 0.5 ns (one 32-bit add)
    * - r+2
-     - entry plus adjustment, low and high words apart, fraction carry
+     - anchor plus adjustment less the product in carry-save form, then
+       three 32-bit lanes apart
    * - r+3
-     - carries into both words, result registered
+     - carries into the upper two lanes, result registered
    * - r+4
      - ``rsp_valid`` and ``rsp_ts``
 
+A slot lies after the capture when the sign bit of its span is clear. That
+holds because both the age of the capture and the age of the slot stay below
+2^31, so their difference never wraps. The partial products are negated as
+the complement of their two carry-save halves plus two, and the anchor enters
+the last compression, because the ring entry arrives late in cycle r+2. For a
+capture read from the ring the span is zero, so the same datapath adds
+nothing.
+
 Error budget. The sampled tick places the edge within one core cycle, and
 taking the middle leaves at most half a cycle (1.6 ns at nominal rate). The
-rounding adds at most 0.5 ns and the stored fraction 2^-16 ns, so a
-timestamp is within half an increment plus 0.5 ns of the ideal (2.1 ns at
-the nominal rate). The unit interpolates the lane offset in quarter
-increments, where the Interface counts 0.8 ns a quarter, which adds
-the difference between one increment and 3.2 ns for a lane-4 start. The
-3.2 ns target therefore holds for increments up to 20 % above nominal, far
-beyond any rate trim.
+rounding adds at most 0.5 ns and the stored fraction of a ring entry
+2^-16 ns, so a timestamp is within half an increment plus 0.5 ns of the
+ideal (2.1 ns at the nominal rate). An extrapolated PHC is exact to the full
+fraction. The unit interpolates the lane offset in quarter increments, where
+the Interface counts 0.8 ns a quarter, which adds the difference between one
+increment and 3.2 ns for a lane-4 start. The 3.2 ns target therefore holds
+for increments up to 20 % above nominal, far beyond any rate trim.
 
-``make unit-time_map`` measured a worst error of 2.095 ns over about 62,000
-captures at rates within 500 ppm of nominal, with trims, steps and sets
-between capture and mapping, and 2.100 ns overall, which includes captures at
-an increment of 3.9 ns.
+Command log
+~~~~~~~~~~~
 
-History depth
-~~~~~~~~~~~~~
+The log is ``bf_time_log``, five slots that shift down by one at every
+landing, oldest first. Slots 1 to 4 hold the last four commands. Slot 0
+keeps the entry that fell out, so that the pipelines can tell when a capture
+needed it. Landings are at least six cycles apart, because the register
+window holds off the next command while one passes the lane pipeline. A slot
+expires when its tick is 2^31 - 1 ticks old, before the modulo span could
+read it as new again.
 
-A position is mapped from its own entry when its age is at most 1,020 ticks
-(3.26 us) and at most the number of ticks since reset. The longest regular
-path is a receive record sent at the end of a store-and-forward frame.
+The spans of a request are formed in cycle r from the slots of cycle r, and
+the anchor is read from the slots in cycle r+1. A landing in cycle r shifts
+the slots in between, so the anchor is taken one slot lower in that case.
+Slot 0 is what makes this safe: the oldest slot of cycle r is still there in
+cycle r+1.
 
-.. list-table:: Worst receive capture age
+.. list-table:: Worst receive capture age on regular paths
    :header-rows: 1
 
    * - part
@@ -212,21 +249,28 @@ path is a receive record sent at the end of a store-and-forward frame.
    * - total
      - 683
 
-The transmit path is shorter, since a capture is reported when its frame
-ends (at most 502 ticks plus the crossing and eight cycles of the capture
-merge). A preemptable frame on a port with receive preemption can be held up
-by express frames for longer than the history covers.
+Regular paths therefore stay in the ring. The transmit path is shorter,
+since a capture is reported when its frame ends (at most 502 ticks plus the
+crossing and eight cycles of the capture merge). A preemptable frame on a
+port with receive preemption can be held between fragments by express frames
+and hold for as long as the link partner keeps it there, so its capture can
+be of any age and goes through the log.
 
-A capture outside the history gets a defined fallback and is counted in
-``RX_CLAMPED`` or ``TX_CLAMPED`` with interrupt cause bit 2:
+Fallback
+~~~~~~~~
 
-* older than the history (age above 1,020 or above the ticks since reset):
-  ``P_tick`` is replaced by the oldest tick still held, ``t - 1020`` (or 0
-  before the ring is full),
-* newer than the request (age of 2^31 or more): ``P_tick`` is replaced by
-  ``t``.
+A capture is mapped by a fallback, counted in ``RX_CLAMPED`` or
+``TX_CLAMPED`` and flagged as interrupt cause bit 2 in three cases:
 
-The quarter part and the latency are applied as usual.
+* newer than the request (age of 2^31 or more) or from before the core
+  reset (a position ahead of the tick while the tick is below 2^31):
+  ``P_tick`` is replaced by t,
+* more than four commands landed after the capture: the capture is
+  extrapolated from the oldest command still held, at the increment that led
+  up to it.
+
+The quarter part and the latency are applied as usual. An age of 2^31 ticks
+or more (6.87 s) cannot be told from a capture newer than the request.
 
 Two-step queues
 ---------------
@@ -323,6 +367,14 @@ In the whole design both inputs are driven from registers of other units
 identification in ``bf_parse``), whose clock-to-output delay covers the hold
 time, and anything left is for the hold repair of the layout flow.
 
+These figures predate the command log and the extrapolation. No synthesis
+has timed the new paths yet. By their structure the longest are the anchor
+choice and the 16 x 16 multiply in cycle r+1 (about 0.5 ns of compare and
+select ahead of the 1.5 ns multiply) and the seven carry-save levels before
+the lane add in cycle r+2, of which the ring entry passes only the last.
+The log adds about 1,000 flops and each pipeline about 600 flops and six
+multipliers.
+
 Verification
 ------------
 
@@ -344,15 +396,22 @@ Verification
      - about 32,000 receive and 34,000 transmit captures (both lanes and
        every quarter) against the PHC model and a model of the MAC's
        samplers, within 3.2 ns, across trims, steps and sets. A sweep across
-       a carry of the low nanosecond word, receive and transmit captures
-       outside the history with their fallback (exact to rounding, at an
-       increment of 3.9 ns) and counts. The two-step queues against a model
-       of four records per port and one capture order, whose drop decisions
-       are read back as ``TXTS_LEVEL[p]`` and ``TXTS_DROPS[p]`` of every
-       port: random ready, port 2 overflowing while port 5 still accepts,
-       every port full (32 records) and drained in capture order, and two
-       busy ports against a ready of 40 %, where results meet a full queue
-       in the cycle of a take. Interrupt cause bit 0 and its clear.
+       a carry of the low nanosecond word. About 490 receive and transmit
+       captures of 1,018 to about 240,000 ticks of age at an increment of
+       about 3.9 ns, with zero to six trims, steps and sets between capture
+       and request, against the reference time model of the testbench
+       (``bf_ref_time_pkg``): every result is the PHC of the capture's tick
+       plus interpolation and latency to within rounding, or the fallback
+       extrapolation when more than four commands passed, and the results
+       away from a step are within 3.2 ns of the ideal. Captures newer than
+       the request with their fallback, and both clamp counts.
+       The two-step queues against a model of four records per port and one
+       capture order, whose drop decisions are read back as
+       ``TXTS_LEVEL[p]`` and ``TXTS_DROPS[p]`` of every port: random ready,
+       port 2 overflowing while port 5 still accepts, every port full
+       (32 records) and drained in capture order, and two busy ports against
+       a ready of 40 %, where results meet a full queue in the cycle of a
+       take. Interrupt cause bit 0 and its clear.
    * - ``time_pps``
      - ``pps_out`` in every cycle against a model of the rules above, through
        trims, steps (forward, backward during a pulse, past three periods),
@@ -366,7 +425,10 @@ of their quarter-tick position, and ``time_lane_step`` covers the lane-4
 case of it. The bound checkers assert the look-ahead, the
 advance by the increment between commands, the single-cycle ``step``, the
 tick and its Gray code, the fixed mapping latency, the minimum PPS level and
-the register handshake. For the two-step queues they assert that no result
+the register handshake. For the command log they assert that the PHC
+advances evenly between landings (so a landing marker in the wrong cycle
+shows), that landings are never in adjacent cycles, that the previous PHC is
+kept and that slots expire oldest first. For the two-step queues they assert that no result
 is pushed into a full queue and every result is either queued or dropped as
 full, that the order queue never refuses, that the head port's queue holds
 a record, that each queue level equals the entries of its port in the order
@@ -377,4 +439,3 @@ Not built yet
 -------------
 
 * A second time domain and one-step timestamping are later work.
-* The fallback for captures older than the history does not extrapolate.
