@@ -5,14 +5,14 @@ module bf_time_log_chk
     parameter int SLOTS    = 5,
     parameter int INC_NS_W = 4
 ) (
-    input logic                                clk,
-    input logic                                rst,
-    input logic [                  PhcNsW-1:0] phc_ns,
-    input logic [                PhcFracW-1:0] phc_frac,
-    input logic                                landing,
-    input logic [PhcNsW+PhcFracW-1:0]          now_phc,
-    input logic [     INC_NS_W+PhcFracW-1:0]   now_inc,
-    input logic [                   SLOTS-1:0] slot_valid
+    input logic                         clk,
+    input logic                         rst,
+    input logic [           PhcNsW-1:0] phc_ns,
+    input logic [         PhcFracW-1:0] phc_frac,
+    input logic                         landing,
+    input logic [  PhcNsW+PhcFracW-1:0] now_phc,
+    input logic [INC_NS_W+PhcFracW-1:0] now_inc,
+    input logic [            SLOTS-1:0] slot_valid
 );
 
   localparam int IncW = INC_NS_W + PhcFracW;
@@ -28,8 +28,9 @@ module bf_time_log_chk
   // Between landings the PHC advances evenly, so a marker that missed the
   // cycle of a step or an increment change shows here
   a_even_between_landings :
-  assert property (@(posedge clk) disable iff (rst)
-      ##2 (!landing && !$past(landing)) |-> advance == now_inc)
+  assert property (@(posedge clk) disable iff (rst) ##2 (!landing && !$past(
+      landing
+  )) |-> advance == now_inc)
   else $error("bf_time_log: PHC advance changed outside a landing");
 
   // A slot records the increment of the cycle before its landing, which must

@@ -23,56 +23,56 @@ module bf_time
   localparam int TxtsLevelW = $clog2(TxtsDepth + 1);
 
   // Register window outputs
-  logic                                 inc_write;
-  logic  [  IncNsW-1:0]                 inc_ns;
-  logic  [PhcFracW-1:0]                 inc_frac;
-  logic                                 step_write;
-  logic  [  PhcNsW-1:0]                 step_delta;
-  logic                                 set_write;
-  logic  [  PhcNsW-1:0]                 set_ns;
-  logic  [PhcFracW-1:0]                 set_frac;
-  logic  [         7:0]                 rx_delay;
-  logic  [         7:0]                 tx_delay;
-  logic  [NumPorts-1:0][          31:0] rx_latency;
-  logic  [NumPorts-1:0][          31:0] tx_latency;
-  logic                                 pps_enable;
-  logic  [        31:0]                 pps_width;
-  logic  [        31:0]                 pps_period;
-  logic                                 pps_target_write;
-  logic  [  PhcNsW-1:0]                 pps_target_value;
+  logic                                             inc_write;
+  logic  [         IncNsW-1:0]                      inc_ns;
+  logic  [       PhcFracW-1:0]                      inc_frac;
+  logic                                             step_write;
+  logic  [         PhcNsW-1:0]                      step_delta;
+  logic                                             set_write;
+  logic  [         PhcNsW-1:0]                      set_ns;
+  logic  [       PhcFracW-1:0]                      set_frac;
+  logic  [                7:0]                      rx_delay;
+  logic  [                7:0]                      tx_delay;
+  logic  [       NumPorts-1:0][               31:0] rx_latency;
+  logic  [       NumPorts-1:0][               31:0] tx_latency;
+  logic                                             pps_enable;
+  logic  [               31:0]                      pps_width;
+  logic  [               31:0]                      pps_period;
+  logic                                             pps_target_write;
+  logic  [         PhcNsW-1:0]                      pps_target_value;
 
   // Time base
-  logic                                 busy;
-  logic  [  PhcNsW-1:0]                 phc_ns;
-  logic  [PhcFracW-1:0]                 phc_frac;
-  logic  [  PhcNsW-1:0]                 phc_ahead_ns;
-  tick_t                                tick;
-  tick_t                                tick_gray;
-  logic                                 step;
-  logic                                 landing;
-  logic  [  IncNsW-1:0]                 inc_ns_used;
-  logic  [PhcFracW-1:0]                 inc_frac_used;
+  logic                                             busy;
+  logic  [         PhcNsW-1:0]                      phc_ns;
+  logic  [       PhcFracW-1:0]                      phc_frac;
+  logic  [         PhcNsW-1:0]                      phc_ahead_ns;
+  tick_t                                            tick;
+  tick_t                                            tick_gray;
+  logic                                             step;
+  logic                                             landing;
+  logic  [         IncNsW-1:0]                      inc_ns_used;
+  logic  [       PhcFracW-1:0]                      inc_frac_used;
 
   // Command log
-  logic  [LogSlots-1:0]                 slot_valid;
-  tick_t [LogSlots-1:0]                 slot_tick;
-  logic  [LogSlots-1:0][PhcNsW+PhcFracW-1:0] slot_phc;
-  logic  [LogSlots-1:0][IncW-1:0]       slot_inc;
-  logic  [PhcNsW+PhcFracW-1:0]          now_phc;
-  logic  [IncW-1:0]                     now_inc;
+  logic  [       LogSlots-1:0]                      slot_valid;
+  tick_t [       LogSlots-1:0]                      slot_tick;
+  logic  [       LogSlots-1:0][PhcNsW+PhcFracW-1:0] slot_phc;
+  logic  [       LogSlots-1:0][           IncW-1:0] slot_inc;
+  logic  [PhcNsW+PhcFracW-1:0]                      now_phc;
+  logic  [           IncW-1:0]                      now_inc;
 
   // Mapping results
-  logic                                 rx_clamped;
-  logic                                 tx_valid;
-  logic  [  PhcNsW-1:0]                 tx_ts;
-  logic                                 tx_clamped;
-  port_t                                tx_port_line     [TsMapLatency];
-  logic  [        15:0]                 tx_tag_line      [TsMapLatency];
-  logic  [NumPorts-1:0][TxtsLevelW-1:0] txts_level;
-  logic  [NumPorts-1:0]                 txts_drop;
+  logic                                             rx_clamped;
+  logic                                             tx_valid;
+  logic  [         PhcNsW-1:0]                      tx_ts;
+  logic                                             tx_clamped;
+  port_t                                            tx_port_line     [TsMapLatency];
+  logic  [               15:0]                      tx_tag_line      [TsMapLatency];
+  logic  [       NumPorts-1:0][     TxtsLevelW-1:0] txts_level;
+  logic  [       NumPorts-1:0]                      txts_drop;
 
-  logic  [  PhcNsW-1:0]                 pps_target;
-  logic                                 pps_rise;
+  logic  [         PhcNsW-1:0]                      pps_target;
+  logic                                             pps_rise;
 
   bf_time_regs #(
       .INC_NS_W(IncNsW),

@@ -1,8 +1,6 @@
 // Log of the last time commands, for mapping captures older than the ring.
-// At every command landing we record the tick before it, the PHC of that
-// tick and the increment that led up to it, so the PHC of any earlier tick
-// back to the previous landing is that value less a whole number of
-// increments. The slots shift down at each landing. Slot 0 keeps the entry
+// At every landing we record the tick before it, its PHC and the increment
+// that led up to it, and the slots shift down by one. Slot 0 keeps the entry
 // that fell out, so the mapping can tell when it needed that one.
 module bf_time_log
   import bf_pkg::*;
@@ -10,20 +8,20 @@ module bf_time_log
     parameter int SLOTS    = 5,
     parameter int INC_NS_W = 4
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst,
-    input  tick_t                                        tick,
-    input  logic  [PhcNsW-1:0]                           phc_ns,
-    input  logic  [PhcFracW-1:0]                         phc_frac,
-    input  logic                                         landing,
+    input  logic                                                 clk,
+    input  logic                                                 rst,
+    input  tick_t                                                tick,
+    input  logic  [           PhcNsW-1:0]                        phc_ns,
+    input  logic  [         PhcFracW-1:0]                        phc_frac,
+    input  logic                                                 landing,
     // Slots, oldest first
-    output logic  [ SLOTS-1:0]                           slot_valid,
-    output tick_t [ SLOTS-1:0]                           slot_tick,
-    output logic  [ SLOTS-1:0][PhcNsW+PhcFracW-1:0]      slot_phc,
-    output logic  [ SLOTS-1:0][INC_NS_W+PhcFracW-1:0]    slot_inc,
+    output logic  [            SLOTS-1:0]                        slot_valid,
+    output tick_t [            SLOTS-1:0]                        slot_tick,
+    output logic  [            SLOTS-1:0][  PhcNsW+PhcFracW-1:0] slot_phc,
+    output logic  [            SLOTS-1:0][INC_NS_W+PhcFracW-1:0] slot_inc,
     // The previous tick, its PHC and the increment that led up to it
-    output logic  [PhcNsW+PhcFracW-1:0]                  now_phc,
-    output logic  [INC_NS_W+PhcFracW-1:0]                now_inc
+    output logic  [  PhcNsW+PhcFracW-1:0]                        now_phc,
+    output logic  [INC_NS_W+PhcFracW-1:0]                        now_inc
 );
 
   localparam int PhcW = PhcNsW + PhcFracW;

@@ -1,10 +1,9 @@
 // Capture to PHC mapping. A capture up to 1,020 ticks old reads the PHC of
-// its own tick back from a ring written every cycle. An older capture is
-// extrapolated from the first command that landed after it, or from the
-// previous tick when none did, by subtracting the ticks in between times the
-// increment then in force, which is exact. Four cycles after the request we
-// answer with that PHC plus the quarter-tick interpolation and the port
-// latency, rounded to whole nanoseconds.
+// its own tick back from a ring written every cycle, and an older one is
+// extrapolated exactly from the first logged command after it, or from the
+// previous tick. Four cycles after the request we answer with that PHC plus
+// the quarter-tick interpolation and the port latency, rounded to whole
+// nanoseconds.
 module bf_time_map
   import bf_pkg::*;
 #(
@@ -12,35 +11,35 @@ module bf_time_map
     parameter int INC_NS_W = 4,
     parameter int SLOTS    = 5
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst,
+    input  logic                                                 clk,
+    input  logic                                                 rst,
     // Time base
-    input  tick_t                                         tick,
-    input  logic  [  PhcNsW-1:0]                          phc_ns,
+    input  tick_t                                                tick,
+    input  logic  [           PhcNsW-1:0]                        phc_ns,
     // Only the upper half of the fraction is kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic  [PhcFracW-1:0]                          phc_frac,
+    input  logic  [         PhcFracW-1:0]                        phc_frac,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [INC_NS_W-1:0]                          inc_ns,
-    input  logic  [PhcFracW-1:0]                          inc_frac,
+    input  logic  [         INC_NS_W-1:0]                        inc_ns,
+    input  logic  [         PhcFracW-1:0]                        inc_frac,
     // Command log
-    input  logic                                          landing,
-    input  logic  [   SLOTS-1:0]                          slot_valid,
-    input  tick_t [   SLOTS-1:0]                          slot_tick,
-    input  logic  [   SLOTS-1:0][PhcNsW+PhcFracW-1:0]     slot_phc,
-    input  logic  [   SLOTS-1:0][INC_NS_W+PhcFracW-1:0]   slot_inc,
-    input  logic  [PhcNsW+PhcFracW-1:0]                   now_phc,
-    input  logic  [INC_NS_W+PhcFracW-1:0]                 now_inc,
+    input  logic                                                 landing,
+    input  logic  [            SLOTS-1:0]                        slot_valid,
+    input  tick_t [            SLOTS-1:0]                        slot_tick,
+    input  logic  [            SLOTS-1:0][  PhcNsW+PhcFracW-1:0] slot_phc,
+    input  logic  [            SLOTS-1:0][INC_NS_W+PhcFracW-1:0] slot_inc,
+    input  logic  [  PhcNsW+PhcFracW-1:0]                        now_phc,
+    input  logic  [INC_NS_W+PhcFracW-1:0]                        now_inc,
     // Configuration
-    input  logic  [         7:0]                          delay,
-    input  logic  [NumPorts-1:0][31:0]                    latency,
+    input  logic  [                  7:0]                        delay,
+    input  logic  [         NumPorts-1:0][                 31:0] latency,
     // Request and result
-    input  logic                                          req_valid,
-    input  port_t                                         req_port,
-    input  cap_t                                          req_cap,
-    output logic                                          rsp_valid,
-    output logic  [  PhcNsW-1:0]                          rsp_ts,
-    output logic                                          rsp_clamped
+    input  logic                                                 req_valid,
+    input  port_t                                                req_port,
+    input  cap_t                                                 req_cap,
+    output logic                                                 rsp_valid,
+    output logic  [           PhcNsW-1:0]                        rsp_ts,
+    output logic                                                 rsp_clamped
 );
 
   localparam int AddrW = $clog2(HISTORY);
@@ -211,7 +210,7 @@ module bf_time_map
                (neg_delay & ~req_cap.tick)) << 1;
       span = sum + carry + tick_t'(!frac_sum[CapFracW]);
       s1_after[k] <= slot_valid[k] && !span[TickW-1];
-      s1_span[k] <= span[SpanW-1:0];
+      s1_span[k]  <= span[SpanW-1:0];
     end
     span = prev_less_delay + ~req_cap.tick + tick_t'(!frac_sum[CapFracW]);
     s1_now_span <= span[SpanW-1:0];
@@ -296,10 +295,10 @@ module bf_time_map
     logic [32:0] mid;
     anchor = s2_ring ? {entry, {(PhcFracW - StoredFracW) {1'b0}}} : s2_anchor;
     adjust = {{31{s2_adjust_ns[32]}}, s2_adjust_ns, s2_adjust_frac};
-    compress(PhcW'(s2_product_00), PhcW'(s2_product_01) << 16, PhcW'(s2_product_10) << 16,
-             sum_a, carry_a);
-    compress(PhcW'(s2_product_11) << 32, PhcW'(s2_product_02) << 32,
-             PhcW'(s2_product_12) << 48, sum_b, carry_b);
+    compress(PhcW'(s2_product_00), PhcW'(s2_product_01) << 16, PhcW'(s2_product_10) << 16, sum_a,
+             carry_a);
+    compress(PhcW'(s2_product_11) << 32, PhcW'(s2_product_02) << 32, PhcW'(s2_product_12) << 48,
+             sum_b, carry_b);
     compress(sum_a, carry_a, sum_b, sum_c, carry_c);
     compress(sum_c, carry_c, carry_b, sum_d, carry_d);
     compress(~sum_d, ~carry_d, PhcW'(2), sum_e, carry_e);

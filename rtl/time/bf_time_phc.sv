@@ -236,7 +236,7 @@ module bf_time_phc
     end
   end
 
-  assign landing = land_line[LOOK_AHEAD];
+  assign landing   = land_line[LOOK_AHEAD];
 
   // Local tick and its Gray code, both registered
   assign tick_next = tick + 1'b1;
