@@ -283,6 +283,21 @@ logic on each side follows the FIFO's active flags.
      - The transmit MACs see ``open`` fall and send idle. A frame on the wire
        is ended like an underrun.
 
+``CNT_DROP_TX_RESET`` is exact only if every result that the transmit MAC
+wrote before a transmit reset is read on the core side before the frame FIFO
+of its context is active again, because the core side adds what is still
+outstanding in that cycle and a later result would pay for a new frame. A
+result crosses the result FIFO in at most two transmit cycles and three core
+cycles and waits at most eight core cycles on the capture merge, about 48 ns
+in all. The frame FIFO turns active again, and the result FIFO is flushed, no
+earlier than 16 transmit cycles (102.4 ns) after the reset ends, when the
+transmit side has settled. The bound checker of ``bf_mac_port`` counts the
+results written and read per context and asserts that they are equal in the
+cycle in which the frame FIFO turns active again
+(``a_results_before_handshake``). A core reset flushes the result FIFO, so
+the counts are realigned until its read side is active again, and a
+transmit reset that begins before that is not checked.
+
 The transmit side cannot rely on its FIFO's active flag alone after a core
 reset. The write side of ``bf_cdc_fifo`` waits 16 settle cycles before it asks
 for the flush, and until the request arrives the read side stays active and

@@ -53,6 +53,7 @@ bind bf_mac_tx_core bf_mac_tx_core_chk #(
 
 bind bf_mac_port bf_mac_port_chk u_chk (
     .clk              (clk),
+    .rst              (rst),
     .rx_clk           (rx_clk),
     .rx_rst           (rx_rst),
     .tx_clk           (tx_clk),
@@ -60,6 +61,10 @@ bind bf_mac_port bf_mac_port_chk u_chk (
     .event_wr_valid   (event_wr_valid),
     .event_wr_ready   (event_wr_ready),
     .event_wr_active  (event_wr_active),
+    .event_wr_data    (event_wr_data),
+    .event_rd_active  (event_rd_active),
+    .tx_wr_active     (tx_wr_active),
+    .tx_frame_done    (tx_frame_done),
     .max_frame_len    (max_frame_len),
     .preempt_enable   (preempt_enable),
     .verify_enable    (verify_enable),
