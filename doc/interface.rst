@@ -1155,17 +1155,20 @@ register. The PHC time at an
 instant between core clock edges is interpolated linearly. Timestamps are
 within 3.2 ns of that ideal, through rate changes and phase steps.
 
-A capture may be of any age when its timestamp is formed. For example, a
+A capture can be old when its timestamp is formed. For example, a
 preemptable frame gets its receive timestamp only at its end, and hold and
 express frames can keep it waiting between fragments for as long as they
 last. The bound above holds for every capture after which at most four time
 commands (writes of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``) take effect
 before its timestamp is formed. A capture after which more commands took
 effect is extrapolated from the fourth-last of them, at the increment in force
-before it. A capture whose start character lies 2^31 core cycles (6.87 s) or
-more before its timestamp is formed, or before the last core reset, is
-timestamped as if it had been made when its timestamp is formed. Both cases
-are counted in ``RX_CLAMPED`` or ``TX_CLAMPED`` and set interrupt cause bit 2.
+before it. The capture is placed by the local tick, which wraps after 2^32
+core cycles, so its timestamp must be formed less than 2^31 core cycles
+(6.87 s) after its start character. A capture that the tick places after the
+moment its timestamp is formed (an age of 2^31 to 2^32 cycles) or before the
+last core reset is timestamped as if it had been made at that moment. Both
+fallbacks are counted in ``RX_CLAMPED`` or ``TX_CLAMPED`` and set interrupt
+cause bit 2.
 
 A time command takes effect at a fixed distance from its AXI4-Lite write
 response. Let cycle b be the first core cycle in which ``s_axil_bvalid`` is

@@ -269,8 +269,10 @@ A capture is mapped by a fallback, counted in ``RX_CLAMPED`` or
   extrapolated from the oldest command still held, at the increment that led
   up to it.
 
-The quarter part and the latency are applied as usual. An age of 2^31 ticks
-or more (6.87 s) cannot be told from a capture newer than the request.
+The quarter part and the latency are applied as usual. An age of 2^31 to
+2^32 ticks looks like a capture newer than the request, and a larger one
+wraps and is mapped as a younger capture, which is why the Interface
+requires a timestamp to be formed within 2^31 ticks (6.87 s).
 
 Two-step queues
 ---------------
