@@ -66,6 +66,7 @@ module tb_time_map;
   int long_ideal_count;
   int long_dropped_count;
   longint longest_age;
+  int shift_requests;
   bf_ref_time_pkg::bf_ref_phc reference;
   int reference_commands;
   logic signed [31:0] rx_latency[NumPorts];
@@ -126,8 +127,10 @@ module tb_time_map;
     longint edge_cycle;
     update_reference();
     if (e.dropped) begin
+      // The increment that led up to the anchor tick, which the model files
+      // under the tick before it
       value = reference.at_cycle(e.anchor_tick) -
-          96'(e.anchor_tick - e.position_tick) * 96'(reference.increment_at(e.anchor_tick));
+          96'(e.anchor_tick - e.position_tick) * 96'(reference.increment_at(e.anchor_tick - 1));
     end else begin
       value = reference.at_cycle(e.position_tick);
     end
@@ -340,6 +343,13 @@ module tb_time_map;
     foreach (model.command_acks[i]) begin
       if (model.command_acks[i] + PhcDelay < request_cycle) begin
         landings.push_back(model.command_acks[i] + PhcDelay - model.reset_cycle);
+      end
+    end
+    // A request in the cycle of a landing whose anchor is a logged command
+    foreach (model.command_acks[i]) begin
+      if (model.command_acks[i] + PhcDelay == request_cycle && landings.size() != 0 &&
+          longint'(landings[landings.size()-1]) > e.position_tick) begin
+        shift_requests++;
       end
     end
     if (landings.size() > LogHeld && longint'(landings[landings.size()-LogHeld-1]) >
@@ -615,6 +625,19 @@ module tb_time_map;
       long_burst(first_cycle, 30);
     end
 
+    // Requests in every cycle while a command lands, so that the slots shift
+    // between the spans and the anchor
+    for (int i = 0; i < 8; i++) begin
+      longint unsigned first_cycle;
+      first_cycle = cycle - 30000;
+      fork
+        long_command();
+        long_burst(first_cycle, 60);
+      join
+      repeat ($urandom_range(2000, 500)) @(posedge clk);
+    end
+    if (shift_requests == 0) fail("no long capture requested in the cycle of a landing");
+
     // Spans that need the upper partial products: a command, a long wait,
     // a trim, and later a quiet stretch from the previous tick
     begin
@@ -725,6 +748,7 @@ module tb_time_map;
     $display("time_map: worst fallback error %.3f ns", worst_clamped_error);
     $display("time_map: %0d captures of long age (up to %0d ticks), %0d past the log, %s %.3f ns",
              long_count, longest_age, long_dropped_count, "worst rounding", worst_long_rounding);
+    $display("time_map: %0d long captures requested in the cycle of a landing", shift_requests);
     $display("time_map: worst error of %0d long captures against the ideal %.3f ns (target 3.2 ns)",
              long_ideal_count, worst_long_error);
     $display(
