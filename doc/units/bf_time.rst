@@ -214,6 +214,14 @@ the Interface counts 0.8 ns a quarter, which adds the difference between one
 increment and 3.2 ns for a lane-4 start. The 3.2 ns target therefore holds
 for increments up to 20 % above nominal, far beyond any rate trim.
 
+``make unit-time_map`` measured a worst error of 2.095 ns over about 62,000
+captures at rates within 500 ppm of nominal, with trims, steps and sets
+between capture and mapping, and 2.100 ns overall, which includes captures at
+an increment of 3.9 ns. Its 527 extrapolated captures away from a step, all
+at about 3.9 ns, came within 3.038 ns of the ideal, close to the target
+because that increment is 22 % above nominal, and every capture of long age
+was within 0.500 ns of the exact value before rounding.
+
 Command log
 ~~~~~~~~~~~
 
@@ -398,10 +406,10 @@ Verification
      - about 32,000 receive and 34,000 transmit captures (both lanes and
        every quarter) against the PHC model and a model of the MAC's
        samplers, within 3.2 ns, across trims, steps and sets. A sweep across
-       a carry of the low nanosecond word. About 490 receive and transmit
-       captures of 1,018 to about 240,000 ticks of age at an increment of
+       a carry of the low nanosecond word. About 970 receive and transmit
+       captures of 1,018 to about 234,000 ticks of age at an increment of
        about 3.9 ns, with zero to six trims, steps and sets between capture
-       and request, against the reference time model of the testbench
+       and request and some requested in the cycle of a landing, against the reference time model of the testbench
        (``bf_ref_time_pkg``): every result is the PHC of the capture's tick
        plus interpolation and latency to within rounding, or the fallback
        extrapolation when more than four commands passed, and the results
