@@ -100,6 +100,7 @@ Clean is every net routed, no router DRC violation and no negative slack.
 Synthesis, layout and gate level:
 - `make synth` misses the core clock after two attempts, and its figures predate the fixes of the paths it found, because no 70-minute run has followed them.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs, because of the SDC minimum delays; the layout flow repairs it.
+- The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
 - Units are timed alone with ideal wires, because the whole needs about 12 GB in OpenSTA and 24 GB in repair.
 - 32 stream gates carry 32 gate list engines (1.19 M cells), because no shared engine keeps one-clock accuracy.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
@@ -110,7 +111,7 @@ Synthesis, layout and gate level:
 Not built (unit documents):
 - `bf_edit` counter events, inner VLAN tag edits, `tx_enable`, and a receive start in the word of the previous terminate.
 - A shared-pool charge per multicast frame rather than per copy, and refused-copy counters.
-- Captures older than the time history, and counter events lost to a full queue.
+- Counter events lost to a full queue.
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
@@ -131,6 +132,6 @@ Limits in use:
 - Counter loss per bank is bounded only by one operation a cycle, because no other bound is specified.
 - A core reset can cut a frame after one word and loses a preemptable frame between fragments, as specified.
 - A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
-- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake, which no assertion checks.
+- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake (about 48 ns against at least 102.4 ns), which the port checker asserts at every transmit reset that begins after a core reset has finished.
 - Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
 - `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s.
