@@ -380,7 +380,7 @@ time, and anything left is for the hold repair of the layout flow.
 These figures predate the command log and the extrapolation. No synthesis
 has timed the new paths yet. By their structure the longest are the anchor
 choice and the 16 x 16 multiply in cycle r+1 (about 0.5 ns of compare and
-select ahead of the 1.5 ns multiply) and the seven carry-save levels before
+select ahead of the 1.5 ns multiply) and the six carry-save levels before
 the lane add in cycle r+2, of which the ring entry passes only the last.
 The log adds about 1,000 flops and each pipeline about 600 flops and six
 multipliers.
