@@ -366,3 +366,31 @@ top level.
        ready reaches it in the same cycle.
      - ``unit-edit``, ``unit-mac_host``, ``unit-mac_top``, layout of
        ``bf_edit_ctx`` in ``make pnr``
+   * - 41
+     - A preemptable frame is held between fragments by express frames and
+       hold for 3.3 µs or more from its SMD-S to its end. Its receive
+       capture is then older than the 1,020 ticks of the mapping ring and is
+       clamped to the oldest entry, microseconds off, although the Interface
+       sets no limit on the wait.
+     - high
+     - A command log keeps, at each of the last four command landings, the
+       tick before it, its PHC and the increment that led up to it. An older
+       capture is extrapolated exactly from the first logged command after
+       it, or from the previous tick. Only a capture with more than four
+       commands after it, or of an age the tick cannot place, takes a
+       counted fallback.
+     - ``unit-time_map`` (captures of long age, which failed before the
+       fix), ``top-err_rx_pause``, ``top-time_uc6``
+   * - 42
+     - A frame result written just before a transmit reset reaches the core
+       side after the frame FIFO is active again. The core side has already
+       counted the frame in ``CNT_DROP_TX_RESET``, and the late result then
+       retires a new frame, so a later drop is missed. No assertion checked
+       that results beat the FIFO handshake.
+     - low
+     - The bound is stated in the ``bf_mac`` unit document (about 48 ns for
+       a result against at least 102.4 ns for the handshake), and the port
+       checker asserts at every transmit reset that every result written
+       has been read when the frame FIFO turns active again.
+     - ``unit-mac_tx``, ``unit-mac_preempt``, ``top-reset_tx``,
+       ``top-err_tx_reset_backlog``
