@@ -380,7 +380,7 @@ top level.
        commands after it, or of an age the tick cannot place, takes a
        counted fallback.
      - ``unit-time_map`` (captures of long age, which failed before the
-       fix), ``top-err_rx_pause``, ``top-time_uc6``
+       fix). ``top-err_rx_pause`` and ``top-time_uc6`` are not yet rerun.
    * - 42
      - A frame result written just before a transmit reset reaches the core
        side after the frame FIFO is active again. The core side has already
@@ -392,5 +392,5 @@ top level.
        a result against at least 102.4 ns for the handshake), and the port
        checker asserts at every transmit reset that every result written
        has been read when the frame FIFO turns active again.
-     - ``unit-mac_tx``, ``unit-mac_preempt``, ``top-reset_tx``,
-       ``top-err_tx_reset_backlog``
+     - ``unit-mac_tx``, ``unit-mac_preempt``. ``top-reset_tx`` and
+       ``top-err_tx_reset_backlog`` are not yet run with the assertion.

@@ -382,7 +382,8 @@ Interface document.
        frame, and a cut-through copy cut by a receive reset. Preemptable
        copies must be stored and forwarded, the bad one must leave no copy,
        and ``CNT_TX_UNDERRUN`` must stay 0.
-     - fails, a known issue (``RX_CLAMPED`` 6, model 0)
+     - failed (``RX_CLAMPED`` 6, model 0) before captures of any age were
+       mapped exactly, not rerun since
    * - ``err_tx_reset_backlog``
      - 62 queued copies of 1,518 bytes to port 3, with a credit-based shaped
        class 5 and no gate list, discarded by an 800-cycle transmit reset,

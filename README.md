@@ -115,7 +115,7 @@ Not built (unit documents):
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
-- `make top-err_rx_pause`, because preemptable frames open 3.3 µs or more get a clamped capture (`RX_CLAMPED` 6, model 0).
+- `make top-err_rx_pause`, not rerun since captures of any age are mapped exactly; its last run counted `RX_CLAMPED` 6 against 0 for preemptable frames open 3.3 µs or more.
 - `make top-err_tx_reset_backlog`, because class 5 starts about 1.0 µs late after a transmit reset, likely from a discarded copy kept in the backlog (not confirmed).
 
 Limits in use:
