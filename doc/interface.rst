@@ -705,7 +705,9 @@ port's usage plus n is within the port maximum and the shared pool usage plus
 n is within the pool size. All copies of one frame are judged against the
 usage from before that frame, so a multicast frame can pass the pool size by
 up to eight charges. A copy's charge is released when it is dequeued.
-Refused copies are counted (``CNT_DROP_ADMISSION``, index the egress port).
+Refused copies are counted (``CNT_DROP_ADMISSION``, index the egress port),
+and once more by the class of the copy (``CNT_DROP_CLASS0`` to
+``CNT_DROP_CLASS7``, Counters).
 
 Either class threshold may be 0, because a copy is at least one cell. A class
 minimum of 0 gives the class no guaranteed cells, so it takes only shared
@@ -1237,7 +1239,7 @@ Address bits 19:16 select a window.
    * - 0xA0000
      - egress edit
    * - 0xC0000
-     - per-port counters
+     - per-port counters, refused copies per class
    * - 0xD0000, 0xE0000
      - per-stream counters
 

@@ -136,6 +136,11 @@ enum bf_counter {
   BF_CNT_RX_SMD_ERROR = 23,
   BF_CNT_RX_ASSEMBLY_OK = 24,
   BF_CNT_TX_HOLD = 25,
+  BF_CNT_EDIT_TAG_INSERT = 26,
+  BF_CNT_EDIT_TAG_STRIP = 27,
+  BF_CNT_EDIT_RTAG_INSERT = 28,
+  BF_CNT_EDIT_RTAG_STRIP = 29,
+  BF_CNT_EDIT_TAG_REWRITE = 30,
   BF_CNT_STREAM_MATCH = 32,
   BF_CNT_STREAM_PASS = 33,
   BF_CNT_STREAM_GATE = 34,
@@ -151,7 +156,8 @@ enum bf_counter {
   BF_CNT_ATS_DISCARD = 44,
   BF_CNT_STREAM_YELLOW = 45,
   BF_CNT_FRER_TAGLESS = 46,
-  BF_CNT_FRER_LATENT_RESET = 47
+  BF_CNT_FRER_LATENT_RESET = 47,
+  BF_CNT_DROP_CLASS0 = 48
 };
 
 #define BF_CNT_HOST_INDEX 8u
@@ -162,6 +168,11 @@ enum bf_counter {
   (BF_WIN_COUNT + 0x100u * (uint32_t)(index) + 8u * (uint32_t)(code))
 #define BF_CNT_STREAM_ADDR(handle, code) \
   (BF_WIN_COUNT_STREAM + 0x80u * (uint32_t)(handle) + 8u * ((uint32_t)(code) - 32u))
+
+/* Copies of class tclass refused by admission at destination dest (8 for the
+   host), event code BF_CNT_DROP_CLASS0 + tclass */
+#define BF_CNT_CLASS_ADDR(dest, tclass) \
+  (BF_WIN_COUNT + 0x1000u + 0x40u * (uint32_t)(dest) + 8u * (uint32_t)(tclass))
 
 /* Time window. A write of INC_NS, STEP_HI or SET_NS_HI takes effect eight
    cycles after the first cycle of its write response. */

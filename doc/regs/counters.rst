@@ -28,31 +28,23 @@ example, ``CNT_STREAM_SDU`` (36) of handle 5 is at 0xD0000 + 0x280 + 0x20 =
      - Returns the high word captured by the last low-word read, of
        whichever counter. A write of any value clears the whole counter at A.
 
-Addresses with an index above 8 or bits 15:12 set in window 0xC are
-unmapped. Every event is counted, also when two units report the same
-counter in one cycle. Events reach the counter a few cycles after they are
-reported. A read or a clear may come before or after events of the same
-counter that are reported in the cycles around it, so such an event is
-counted exactly once, either in the value read or cleared or after it.
+The refused-copy counters of the admission stage have their own block in
+window 0xC. The counter of class k (0 to 7) at destination d (0 to 7 for the
+ports, 8 for the host) is at ``0xC1000 + 0x40 * d + 8 * k``, and its event
+code is 48 + k. For example, class 6 refused at port 3 is counted at
+0xC1000 + 0xC0 + 0x30 = 0xC10F0. Addresses in window 0xC with an index above
+8 below 0xC1000, from 0xC1240 on, or with bits 15:13 set are unmapped.
 
-The counters are kept in banks, one per port index and one per per-stream
-code. A bank counts one event per core cycle. A read or a clear takes a cycle
-in which no event waits for the bank, or, after waiting 16 cycles, the next
-cycle. Each counting unit holds up to eight events that wait for their banks.
-No event is lost as long as the events sent to each bank leave it a free
-cycle in every 16, or the host does not access that bank, and no bank gets
-more than one event per cycle on average. Loss begins above that rate: when
-units send more than one event per cycle to one bank, or one unit sends one
-event in every cycle to a bank that the host reads, the waiting events of a
-unit grow by one for each cycle of excess, and the first event is lost once
-eight have piled up (``make unit-csr_counters``). A lost event sets
-``IRQ_STATUS`` bit 8. The traffic of this specification stays below that
-rate on average. Each per-stream bank counts one code, which every unit
-reports at most once per frame, so it gets at most one event per pipeline
-beat (one in two cycles). A per-port bank gets below 0.9 events per cycle at
-line rate on every port. Short bursts above one per cycle, such as the MAC
-sending the counts of one port in consecutive cycles while other units count
-for the same port, wait in the units' queues.
+Every event is counted, also when two units report the same counter in one
+cycle. No event is lost at any traffic that the ports and the host can
+offer, and a lost event (``IRQ_STATUS`` bit 8) is a design fault. An event
+is in the value of every read of its counter whose address is accepted 512
+core cycles or more after the unit decided it (for the MAC codes, after the
+frame's last word crossed into the core clock domain). A read or a clear may
+come before or after events of the same counter that are reported in the
+cycles around it, so such an event is counted exactly once, either in the
+value read or cleared or after it. A counter read or clear is answered
+within 80 core cycles of its address.
 
 The per-port codes are listed below. The index of a receive code and of a
 drop decided at ingress is the ingress port (8 for host frames), and the
@@ -132,6 +124,25 @@ copies to the host).
    * - 22
      - ``CNT_HOST_DROP``
      - reserved, reads 0
+   * - 26
+     - ``CNT_EDIT_TAG_INSERT``
+     - frames that arrived untagged and left with a VLAN tag inserted
+   * - 27
+     - ``CNT_EDIT_TAG_STRIP``
+     - frames that arrived tagged and left untagged
+   * - 28
+     - ``CNT_EDIT_RTAG_INSERT``
+     - frames that left with an R-TAG inserted
+   * - 29
+     - ``CNT_EDIT_RTAG_STRIP``
+     - frames whose R-TAG was removed
+   * - 30
+     - ``CNT_EDIT_TAG_REWRITE``
+     - frames that arrived tagged and left tagged, with PCP and VID written
+       into the received tag
+   * - 48 + k
+     - ``CNT_DROP_CLASS0`` to ``CNT_DROP_CLASS7``
+     - copies of class k refused by admission, in the block at 0xC1000
 
 A bad received frame counts once in codes 2 to 6, under the first of
 truncated, XGMII error, oversize, runt and FCS error that applies. Codes 0
@@ -140,6 +151,20 @@ also when it is dropped or truncated for want of a buffer cell. Such a
 truncated frame counts in ``CNT_RX_TRUNCATED`` as well, and one that turns
 out bad on the wire after it was truncated counts only under its own error
 above. The merge sublayer codes are in Frame preemption.
+
+Codes 26 to 30 are counted by the egress edit once per frame,
+when the frame's first word enters its egress context, with the egress port
+as index. They follow from the frame's metadata alone, also for a frame too
+short to reach the edit. Frames to the host are not edited and count
+nothing. For example, a frame that arrived untagged and leaves port 5 tagged
+with an R-TAG inserted counts once in ``CNT_EDIT_TAG_INSERT`` and once in
+``CNT_EDIT_RTAG_INSERT`` of index 5.
+
+Codes 48 to 55 split ``CNT_DROP_ADMISSION`` by the class of the copy at its
+destination, so the eight class counters of a destination sum to its
+``CNT_DROP_ADMISSION`` at every read that follows the last refusal by 512
+cycles. A copy refused because its slice has no free queue entry counts
+there as well.
 
 The per-stream codes are listed below. Recovery counts per recovery
 instance, which is the handle.

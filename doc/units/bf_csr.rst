@@ -89,21 +89,68 @@ frame gets exactly one of the two filters, decided by its arbiter slot.
 Counters
 --------
 
-Each of the ten counter sources has an eight-entry queue. The event at the
-head of a queue goes to the bank of its counter. There are 25 banks: one per
-port index (0 to 8, 32 counters each, addressed by code) and one per
-per-stream code (16 banks of 1,024 counters, addressed by handle). Every bank
-is a ``bf_ram_1r1w`` of 64-bit words with its own read-modify-write pipeline,
-and each cycle it takes one operation: the head event picked by a round-robin
-arbiter among the sources that wait for it, or a host read or clear. The host
-operation is held in a register and takes the first cycle in which no head
-asks for its bank. After 16 cycles of waiting it goes first, so that a
-saturated bank cannot hold an AXI4-Lite read for ever.
+The counters live in 34 banks, each a ``bf_ram_1r1w`` of 64-bit words with
+its own read-modify-write pipeline, and each bank takes one operation per
+cycle. We split them so that no bank is shared by two units, except through
+merge registers that cannot overflow.
 
-We let the host wait because a read that took its cycle at once would put a
-source that sends one event per cycle to a polled bank one event behind per
-read, and it would lose events after eight reads. With the wait, such a
-source only falls behind when it leaves its bank no free cycle for 16 cycles.
+.. list-table::
+   :header-rows: 1
+
+   * - banks
+     - entries
+     - codes
+     - fed by
+   * - 9 wire banks, one per port index
+     - 32
+     - 0 to 5, 7 to 10, 19 to 21, 23 to 25
+     - queue of ``bf_mac``
+   * - 9 forwarding banks, one per port index
+     - 64
+     - 6, 11 to 18, 22, 26 to 31 (entry = code), 48 to 55 (entry 32 to 39)
+     - 22 merge registers per index, and any queue head with such a code
+   * - 16 per-stream banks, one per code
+     - 1,024
+     - one of 32 to 47
+     - queue of the one unit that reports the code
+
+Each of the ten sources has an eight-entry queue for its wire and per-stream
+events. A forwarding event of a code that its source owns goes to a merge
+register instead, which adds it to what it holds. The owners are fixed by
+the bridge's source numbering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - codes
+     - owner
+   * - 6, 14
+     - ``bf_mac`` and ``bf_buf``
+   * - 11, 12, 16
+     - ``bf_fdb``
+   * - 13, 48 to 55
+     - ``bf_qm``
+   * - 15, 18
+     - ``bf_buf``
+   * - 17
+     - ``bf_parse``
+   * - 26 to 30
+     - ``bf_edit``
+
+A merge register is 24 bits wide and adds the amounts of both owners in one
+cycle. Each forwarding bank has a scan pointer over its 22 registers that
+moves one register per cycle and turns a non-zero register into one add of
+its whole value, while the register restarts from that cycle's amounts. A
+forwarding code from a unit that does not own it (only the unit tests send
+one) takes the queue path and gets the bank in a cycle whose scanned register
+is zero.
+
+A bank takes, in this order, its sweep, a host read or clear, the scanned
+register (forwarding banks) and the queue head picked by a round-robin
+arbiter. The host operation is held in a register. On a wire or per-stream
+bank it waits for a cycle in which no head asks for the bank, or 64 cycles,
+whichever comes first. On a forwarding bank it goes at once and the scan
+pointer stands still for that cycle.
 
 The bank pipeline reads in its first cycle, adds the low half in the second
 and the high half in the third, where it also writes. The carry crosses a
@@ -113,43 +160,92 @@ and later the high half from the operation one ahead, or the whole word from
 the one two ahead. Back-to-back events of one counter and two sources that
 report the same counter in one cycle are therefore all counted.
 
-Why the banks keep up
-~~~~~~~~~~~~~~~~~~~~~
+Why no event is lost
+~~~~~~~~~~~~~~~~~~~~
 
-A bank takes one operation per cycle, and we show that the events it gets
-stay well below that.
+We look at the worst traffic the ports and the host can offer: minimum
+frames at line rate on all eight ports (84 bytes of wire time, 21 core
+cycles a frame), 64-byte host frames back to back (a header beat and eight
+data beats, 9 cycles a frame), every frame multicast to all ports, express
+frames that cut preemptable ones into 64-byte fragments, and every
+per-stream code counted for every frame. The ingress pipeline takes one beat
+every two cycles, so no more than 0.5 frames per cycle reach the per-stream
+and forwarding codes.
 
-* A per-port bank sees the events of one port. A minimum frame takes 84
-  bytes of wire time, which is 21 core cycles at 10 Gb/s. A received frame
-  gives at most four events (frames, bytes, one error and one drop), and so
-  does a transmitted one, which makes 8 events in 21 cycles (0.38 per cycle).
-  Admission drops counted for an egress port add at most one per pipeline
-  beat (0.5 per cycle), so a port bank stays below 0.9 per cycle. The host
-  index sees at most one 64-byte frame per 9 cycles on the 64-bit stream,
-  about 0.45 per cycle with the same four events.
-* A per-stream bank holds one code, and every code is counted at most once
-  per frame. The pipeline takes at most one beat every two cycles, so the load
-  is at most 0.5 per cycle. ``CNT_STREAM_SDU`` is counted either in the
-  pipeline or later from the buffer stage, never both for one frame.
+.. list-table::
+   :header-rows: 1
 
-Short bursts (for example all ten sources on one counter in one cycle) wait
-in the queues. A queue that is full when an event arrives loses it, sets
-``IRQ_STATUS`` bit 8 and fails an assertion in simulation. ``make
-unit-csr_counters`` drives one and two sources at the rates of the Interface
-document and checks that loss begins only above one operation per cycle.
+   * - bank
+     - worst event rate
+     - worst burst
+     - why it keeps up
+   * - wire bank
+     - 16 events per 234-cycle scan of ``bf_mac`` plus one per rise of
+       ``hold``, and never two in one cycle
+     - 52 consecutive cycles, during the scan of its index
+     - one source at one event per cycle at most
+   * - per-stream bank
+     - one per pipeline beat, 0.5 per cycle
+     - one event, never in two consecutive cycles
+     - one source, at most every other cycle
+   * - forwarding bank
+     - 22 adds per 22 cycles, whatever the events
+     - none, the registers absorb it
+     - the scan is one operation per cycle by construction
+
+Wire and per-stream banks. Every such bank has exactly one source. Its queue
+head is therefore served in the cycle it shows up, except when the host takes
+that cycle, and the host takes it only after waiting 64 cycles. A wire bank
+is asked for in a run of cycles only while ``bf_mac`` scans the 26 codes of
+its index. A ``hold`` turn of the same port can fill a zero pair of that
+scan or, once it has waited a cycle, stop the scan for a cycle. ``hold`` of
+one port rises at most every other cycle, so the stops add at most one cycle
+for every two of the run, and the run is at most 52 cycles. A per-stream
+bank is asked for at most every other cycle, because a code is counted at
+most once per pipeline beat, and the two events that ``bf_frer`` sends for
+one beat are of two codes. The host therefore finds a free cycle within 53
+cycles and never has to take one, so a queue never holds more than the event
+of the cycle and the one behind it.
+
+During the sweep after reset, events for a bank wait. A wire bank is done
+after 32 cycles. A frame that starts as the reset ends takes 21 cycles on the
+wire, so fewer than eight of its events can wait for the sweep. A per-stream
+bank is done after 1,024 cycles, and the ingress drops every frame until the
+table sweep of ``bf_fdb`` (4,096 entries) has ended, so no per-stream event
+waits for it.
+
+Forwarding banks. A merge register is visited every 22 cycles, plus one
+cycle for each host operation in between. The access engine starts a counter
+access at most every 7 cycles, so a visit comes at most 26 cycles after the
+one before, and at most 90 cycles after reset (a 64-cycle sweep). Each
+owner sends at most one event of 16-bit amount per cycle, so a register
+holds at most 90 x 2 x 65,535 (about 11.8 million), below 2\ :sup:`24`.
+Nothing is dropped, however fast the owners report. In practice the owners
+merge their own events first: ``bf_qm`` keeps its refused copies per
+destination and class and sends each of its 81 registers in turn, one every
+cycle, and ``bf_edit`` does the same with 40 registers. Their amounts are a
+few tens at most.
+
+A queue that is full when an event arrives, or an event that finds neither a
+queue nor a register, loses the event. It sets ``IRQ_STATUS`` bit 8, and the
+checker ``bf_csr_counters_chk``, bound into every test that contains the
+counters, fails on it.
 
 Reads, clears and the sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A read of a low word sends a read operation to the bank, returns bits 31:0
 and keeps bits 63:32 in one shared register, which a read of any high word
-returns. A write to either word sends a clear. An event that waits for the
-bank when a read or clear arrives is counted before it.
+returns. A write to either word sends a clear. On a wire or per-stream bank,
+an event that waits for the bank when a read or clear arrives is counted
+before it. On a forwarding bank the host goes first, and an amount still in
+a merge register is added after it.
 
-After reset every bank clears itself, one entry per cycle. The per-port banks
-are done after 32 cycles and the per-stream banks after 1,024, and each bank
+After reset every bank clears itself, one entry per cycle. The wire banks are
+done after 32 cycles, the forwarding banks after 64 and the per-stream banks
+after 1,024, and each bank
 takes events again as soon as it is done. Events for a bank that is still
-clearing wait in their queues. Counter accesses from the host wait until all
+clearing wait in their queues or merge registers. Counter accesses from the host wait until all
 banks are done, and ``INIT_STATUS`` shows busy until then.
 
 Verification

@@ -224,6 +224,22 @@ the cycle of the fetch that needs it is taken from the write instead of the
 RAM. A trim written in the cycle of a fetch of the same entry is forwarded in
 the same way.
 
+Drop counters
+-------------
+
+A refused copy counts twice, in ``CNT_DROP_ADMISSION`` of its destination
+and in ``CNT_DROP_CLASS0 + c`` for its class c there. We keep one register
+per destination for the total and one per destination and class, 81 in all,
+each adding the refusals of its cycle (at most one, because a slice judges
+one copy per descriptor). A slot counter runs over the 81 registers, one per
+cycle, destination fastest, and sends a non-zero register as one event with
+its value as the amount, and that register restarts from the refusal of the
+same cycle. Slot s is destination s mod 9 and, for s / 9 = 0, the total,
+otherwise class s / 9 - 1. A register is therefore sent at most every 81
+cycles and never holds more than 41 (descriptors are two cycles apart), so
+eight bits are enough for the class registers. Consecutive events go to nine
+different destinations.
+
 Hazards
 -------
 
@@ -301,5 +317,4 @@ Not built yet
 
 * The admission rule counts a multicast frame once per copy, including in
   the shared pool. A pool charge per frame is not built.
-* No counter reports refused copies per class or the high-water mark of the
-  update queue.
+* No counter reports the high-water mark of the update queue.
