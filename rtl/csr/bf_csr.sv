@@ -170,13 +170,19 @@ module bf_csr
     count_high = eng_addr[2];
     count_lane = '0;
     count_addr = '0;
-    if (eng_window == WIN_COUNT) begin
-      count_ok   = (eng_addr[15:12] == 4'd0) && (eng_addr[11:8] < 4'(CntPortIndices));
-      count_lane = CntLaneW'(eng_addr[11:8]);
+    if (eng_window == WIN_COUNT && eng_addr[15:12] == 4'd0) begin
+      count_ok   = eng_addr[11:8] < 4'(CntPortIndices);
+      count_lane = cnt_is_wire({1'b0, eng_addr[7:3]}) ? CntLaneW'(eng_addr[11:8]) :
+          CntLaneW'(CntFwdLane) + CntLaneW'(eng_addr[11:8]);
       count_addr = CntAddrW'(eng_addr[7:3]);
+    end else if (eng_window == WIN_COUNT && eng_addr[15:12] == 4'd1) begin
+      // Refused copies per class
+      count_ok   = eng_addr[11:6] < 6'(CntPortIndices);
+      count_lane = CntLaneW'(CntFwdLane) + CntLaneW'(eng_addr[9:6]);
+      count_addr = CntAddrW'(cnt_fwd_entry({3'b110, eng_addr[5:3]}));
     end else if ((eng_addr[19:16] == 4'hD) || (eng_addr[19:16] == 4'hE)) begin
       count_ok   = ({1'b0, eng_addr[6:3]} < 5'(CntStreamCodes));
-      count_lane = CntLaneW'(CntPortIndices) + CntLaneW'(eng_addr[6:3]);
+      count_lane = CntLaneW'(CntStreamLane) + CntLaneW'(eng_addr[6:3]);
       count_addr = {eng_addr[17], eng_addr[15:7]};
     end
   end

@@ -16,7 +16,7 @@ module bf_csr_cnt_lane
     input  cnt_op_e                     op_kind,
     input  logic                        op_report,
     input  logic    [$clog2(DEPTH)-1:0] op_addr,
-    input  logic    [             15:0] op_amount,
+    input  logic    [ CntAmountW-1:0] op_amount,
     output logic                        result_valid,
     output logic    [             63:0] result_value
 );
@@ -28,7 +28,7 @@ module bf_csr_cnt_lane
   cnt_op_e             read_kind;
   logic                read_report;
   logic    [AddrW-1:0] read_addr;
-  logic    [     15:0] read_amount;
+  logic    [CntAmountW-1:0] read_amount;
   logic    [     63:0] ram_rdata;
 
   // Low-half stage
@@ -100,7 +100,7 @@ module bf_csr_cnt_lane
   always_comb begin
     low_sum = '0;
     unique case (read_kind)
-      CNT_OP_ADD: low_sum = {1'b0, old_value[31:0]} + {17'd0, read_amount};
+      CNT_OP_ADD: low_sum = {1'b0, old_value[31:0]} + 33'(read_amount);
       CNT_OP_READ: low_sum = {1'b0, old_value[31:0]};
       default: low_sum = '0;
     endcase

@@ -1,9 +1,10 @@
 // Per-port and per-stream 64-bit counters.
-// Every source has a small queue, and the event at its head goes to the bank
-// of its counter: one bank per port index for the per-port codes and one bank
-// per per-stream code. Each bank takes one operation per cycle, a round-robin
-// pick among the queue heads, and gives a host read or clear a cycle in which
-// no head waits for it. The bank clears its contents in a sweep after reset.
+// Wire banks take the MAC's per-port codes and per-stream banks one code
+// each, both from per-source queues, so every such bank has one source.
+// Forwarding banks take the other per-port codes from merge registers, one
+// per index and owned code, which a scan pointer turns into one add per
+// cycle. Host reads and clears share the banks, and every bank clears
+// itself in a sweep after reset.
 module bf_csr_counters
   import bf_pkg::*;
   import bf_csr_pkg::*;
@@ -25,8 +26,11 @@ module bf_csr_counters
 );
 
   localparam int StreamAddrW = $clog2(STREAMS);
-  localparam int PortAddrW = $clog2(CntPortCodes);
+  localparam int WireAddrW = $clog2(CntWireEntries);
+  localparam int FwdAddrW = $clog2(CntFwdEntries);
   localparam int SrcW = $clog2(NumCntSrc);
+  localparam int WaitW = $clog2(CntHostWaitLimit + 1);
+  localparam logic [CntSlotW-1:0] LastSlot = CntSlotW'(CntMergeSlots - 1);
 
   // Source queues
   logic       [NumCntSrc-1:0]                queue_push;
@@ -35,6 +39,7 @@ module bf_csr_counters
   logic       [NumCntSrc-1:0]                queue_pop;
   cnt_event_t [NumCntSrc-1:0]                queue_head;
   logic       [NumCntSrc-1:0]                event_legal;
+  logic       [NumCntSrc-1:0]                event_merged;
   logic       [NumCntSrc-1:0][ CntLaneW-1:0] head_lane;
 
   // Bank arbitration
@@ -48,17 +53,22 @@ module bf_csr_counters
   logic       [ CntLanes-1:0]                lane_result_valid;
   logic       [ CntLanes-1:0][         63:0] lane_result_value;
 
+  // Merge registers and their scan
+  logic [CntPortIndices-1:0][CntMergeSlots-1:0][CntMergeW-1:0] merge_value;
+  logic [CntPortIndices-1:0][CntMergeSlots-1:0][CntMergeW-1:0] merge_add;
+  logic [CntPortIndices-1:0][CntMergeSlots-1:0]                merge_taken;
+  logic [CntPortIndices-1:0][     CntSlotW-1:0]                scan_slot;
+  logic [CntPortIndices-1:0]                                   scan_send;
+
   // Sweep
   logic       [ CntAddrW-1:0]                sweep_addr;
 
   // Host operation waiting for its bank
-  localparam int HostWaitLimit = 16;
-
   logic                                      host_held;
   cnt_op_e                                   host_held_kind;
   logic       [ CntLaneW-1:0]                host_held_lane;
   logic       [ CntAddrW-1:0]                host_held_addr;
-  logic       [          4:0]                host_waited;
+  logic       [    WaitW-1:0]                host_waited;
   logic                                      host_asks;
   cnt_op_e                                   host_ask_kind;
   logic       [ CntLaneW-1:0]                host_ask_lane;
@@ -80,13 +90,18 @@ module bf_csr_counters
   // Queue per source
   for (genvar s = 0; s < NumCntSrc; s++) begin : g_source
     cnt_event_t head;
+    logic [5:0] code;
 
-    // Per-port indices above the host and codes past the last per-stream
-    // code have no counter, and such events are discarded.
-    assign event_legal[s] = event_data[s].counter[5]
-        ? (event_data[s].counter < 6'(CntStreamFirst + CntStreamCodes))
-        : (event_data[s].index < StreamW'(CntPortIndices));
-    assign queue_push[s] = event_valid[s] && event_legal[s];
+    assign code = event_data[s].counter;
+
+    // Per-port indices above the host and codes without a counter are
+    // discarded. An owned forwarding code skips the queue.
+    assign event_legal[s] = cnt_is_port(code) ?
+        (event_data[s].index < StreamW'(CntPortIndices)) :
+        (code < 6'(CntStreamFirst + CntStreamCodes));
+    assign event_merged[s] = event_legal[s] && cnt_is_port(code) && !cnt_is_wire(code) &&
+        cnt_owns(s, code);
+    assign queue_push[s] = event_valid[s] && event_legal[s] && !event_merged[s];
 
     // The queue level is not needed, only full and empty
     /* verilator lint_off PINCONNECTEMPTY */
@@ -107,9 +122,16 @@ module bf_csr_counters
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign queue_head[s] = head;
-    assign head_lane[s] = head.counter[5]
-        ? CntLaneW'(CntPortIndices) + CntLaneW'(head.counter[4:0])
-        : CntLaneW'(head.index);
+
+    always_comb begin
+      if (!cnt_is_port(head.counter)) begin
+        head_lane[s] = CntLaneW'(CntStreamLane) + CntLaneW'(head.counter[3:0]);
+      end else if (cnt_is_wire(head.counter)) begin
+        head_lane[s] = CntLaneW'(head.index);
+      end else begin
+        head_lane[s] = CntLaneW'(CntFwdLane) + CntLaneW'(head.index);
+      end
+    end
   end
 
   always_comb begin
@@ -121,9 +143,41 @@ module bf_csr_counters
     end
   end
 
-  // Host operation. It waits while event heads ask for its bank, so that a
-  // bank fed by one source never falls behind it, and goes first once it has
-  // waited HostWaitLimit cycles, so that a saturated bank cannot starve it.
+  // Merge registers
+  // Each register adds the amounts of its owners in the cycle, at most two
+  // for codes 6 and 14, and restarts from them when the scan sends it.
+  always_comb begin
+    for (int i = 0; i < CntPortIndices; i++) begin
+      for (int j = 0; j < CntMergeSlots; j++) begin
+        merge_add[i][j] = '0;
+        for (int s = 0; s < NumCntSrc; s++) begin
+          if (cnt_owns(s, CntMergeCode[j]) && event_valid[s] && event_merged[s] &&
+              event_data[s].counter == CntMergeCode[j] &&
+              event_data[s].index == StreamW'(i)) begin
+            merge_add[i][j] = merge_add[i][j] + CntMergeW'(event_data[s].amount);
+          end
+        end
+        merge_taken[i][j] = scan_send[i] && scan_slot[i] == CntSlotW'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      merge_value <= '0;
+    end else begin
+      for (int i = 0; i < CntPortIndices; i++) begin
+        for (int j = 0; j < CntMergeSlots; j++) begin
+          merge_value[i][j] <= (merge_taken[i][j] ? '0 : merge_value[i][j]) + merge_add[i][j];
+        end
+      end
+    end
+  end
+
+  // Host operation. On a wire or per-stream bank it waits while a head asks
+  // for the bank, so that a queue never falls behind it, and goes first once
+  // it has waited CntHostWaitLimit cycles. On a forwarding bank it goes at
+  // once and the scan waits.
   assign host_asks = host_valid || host_held;
   assign host_ask_kind = host_held ? host_held_kind : host_kind;
   assign host_ask_lane = host_held ? host_held_lane : host_lane;
@@ -139,7 +193,7 @@ module bf_csr_counters
       host_waited <= '0;
     end else if (host_asks) begin
       host_held <= 1'b1;
-      if (host_waited != 5'(HostWaitLimit)) begin
+      if (host_waited != WaitW'(CntHostWaitLimit)) begin
         host_waited <= host_waited + 1'b1;
       end
     end
@@ -176,17 +230,22 @@ module bf_csr_counters
 
   // Banks
   for (genvar l = 0; l < CntLanes; l++) begin : g_lane
-    localparam int Depth = (l < CntPortIndices) ? CntPortCodes : STREAMS;
-    localparam int AddrW = (l < CntPortIndices) ? PortAddrW : StreamAddrW;
+    localparam bit Wire = l < CntFwdLane;
+    localparam bit Forwarding = l >= CntFwdLane && l < CntStreamLane;
+    localparam int Depth = Wire ? CntWireEntries : (Forwarding ? CntFwdEntries : STREAMS);
+    localparam int AddrW = Wire ? WireAddrW : (Forwarding ? FwdAddrW : StreamAddrW);
 
-    cnt_event_t             picked;
-    logic                   op_valid;
-    cnt_op_e                op_kind;
-    logic                   op_report;
-    logic       [AddrW-1:0] op_addr;
-    logic       [     15:0] op_amount;
+    cnt_event_t                  picked;
+    logic                        op_valid;
+    cnt_op_e                     op_kind;
+    logic                        op_report;
+    logic       [     AddrW-1:0] op_addr;
+    logic       [CntAmountW-1:0] op_amount;
+    logic                        merge_busy;
+    logic       [ CntMergeW-1:0] merge_head;
+    logic       [           5:0] merge_code;
 
-    // A per-port bank is back in service after its own 32 entries, so that
+    // The port banks are back in service after their own entries, so that
     // port events right after reset do not wait for the per-stream sweep.
     if (Depth < STREAMS) begin : g_short
       assign lane_sweeping[l] = sweep_busy && (sweep_addr < CntAddrW'(Depth));
@@ -206,9 +265,31 @@ module bf_csr_counters
         .grant_valid(lane_grant_valid[l])
     );
 
-    assign lane_host[l] = host_asks && (host_ask_lane == CntLaneW'(l)) && !lane_sweeping[l] &&
-        (!lane_grant_valid[l] || host_waited == 5'(HostWaitLimit));
-    assign lane_accept[l] = lane_grant_valid[l] && !lane_host[l];
+    if (Forwarding) begin : g_scan
+      localparam int Index = l - CntFwdLane;
+
+      assign merge_head = merge_value[Index][scan_slot[Index]];
+      assign merge_code = CntMergeCode[scan_slot[Index]];
+      assign lane_host[l] = host_asks && (host_ask_lane == CntLaneW'(l)) && !lane_sweeping[l];
+      assign scan_send[Index] = !lane_sweeping[l] && !lane_host[l] && merge_head != '0;
+      assign merge_busy = scan_send[Index];
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          scan_slot[Index] <= '0;
+        end else if (!lane_sweeping[l] && !lane_host[l]) begin
+          scan_slot[Index] <= (scan_slot[Index] == LastSlot) ? '0 : scan_slot[Index] + 1'b1;
+        end
+      end
+    end else begin : g_queue
+      assign merge_head = '0;
+      assign merge_code = '0;
+      assign merge_busy = 1'b0;
+      assign lane_host[l] = host_asks && (host_ask_lane == CntLaneW'(l)) && !lane_sweeping[l] &&
+          (!lane_grant_valid[l] || host_waited == WaitW'(CntHostWaitLimit));
+    end
+
+    assign lane_accept[l] = lane_grant_valid[l] && !lane_host[l] && !merge_busy;
     assign picked = queue_head[lane_grant_index[l]];
 
     always_comb begin
@@ -226,11 +307,17 @@ module bf_csr_counters
         op_kind   = host_ask_kind;
         op_report = 1'b1;
         op_addr   = AddrW'(host_ask_addr);
+      end else if (merge_busy) begin
+        op_valid  = 1'b1;
+        op_amount = merge_head;
+        op_addr   = AddrW'(cnt_fwd_entry(merge_code));
       end else if (lane_accept[l]) begin
         op_valid  = 1'b1;
-        op_amount = picked.amount;
-        if (l < CntPortIndices) begin
+        op_amount = CntAmountW'(picked.amount);
+        if (Wire) begin
           op_addr = AddrW'(picked.counter[4:0]);
+        end else if (Forwarding) begin
+          op_addr = AddrW'(cnt_fwd_entry(picked.counter));
         end else begin
           op_addr = AddrW'(picked.index);
         end

@@ -30,15 +30,63 @@ package bf_csr_pkg;
   localparam int IrqBits = 9;
   localparam logic [15:0] RtagEthertypeReset = 16'hF1C1;
 
-  // Counter lanes: one per port index, one per per-stream code
+  // Counter banks: wire and forwarding banks per port index, one bank per
+  // per-stream code
   localparam int CntPortIndices = 9;
   localparam int CntPortCodes = 32;
+  localparam int CntWireEntries = 32;
+  localparam int CntFwdEntries = 64;
   localparam int CntStreamFirst = 32;
   localparam int CntStreamCodes = 16;
-  localparam int CntLanes = CntPortIndices + CntStreamCodes;
+  localparam int CntClassFirst = 48;
+  localparam int CntClassCodes = 8;
+  localparam int CntFwdLane = CntPortIndices;
+  localparam int CntStreamLane = 2 * CntPortIndices;
+  localparam int CntLanes = CntStreamLane + CntStreamCodes;
   localparam int CntLaneW = $clog2(CntLanes);
   localparam int CntAddrW = StreamW;
   localparam int CntQueueDepth = 8;
+  localparam int CntHostWaitLimit = 64;
+  localparam int CntAmountW = 24;
+
+  // Merge registers of a forwarding bank, one per code that a unit owns
+  localparam int CntMergeSlots = 22;
+  localparam int CntMergeW = CntAmountW;
+  localparam int CntSlotW = $clog2(CntMergeSlots);
+  localparam logic [CntMergeSlots-1:0][5:0] CntMergeCode = {
+    6'd55, 6'd54, 6'd53, 6'd52, 6'd51, 6'd50, 6'd49, 6'd48,
+    6'd30, 6'd29, 6'd28, 6'd27, 6'd26,
+    6'd18, 6'd17, 6'd16, 6'd15, 6'd14, 6'd13, 6'd12, 6'd11,
+    6'd6
+  };
+
+  // Codes that only bf_mac reports
+  function automatic logic cnt_is_wire(logic [5:0] code);
+    return (code <= 6'd5) || (code >= 6'd7 && code <= 6'd10) ||
+        (code >= 6'd19 && code <= 6'd21) || (code >= 6'd23 && code <= 6'd25);
+  endfunction
+
+  function automatic logic cnt_is_port(logic [5:0] code);
+    return !code[5] || (code >= 6'(CntClassFirst) && code < 6'(CntClassFirst + CntClassCodes));
+  endfunction
+
+  function automatic logic [5:0] cnt_fwd_entry(logic [5:0] code);
+    return code[5] ? {3'b100, code[2:0]} : code;
+  endfunction
+
+  // Owners of the merged codes, by the source numbering of bf_bridge
+  function automatic logic cnt_owns(int source, logic [5:0] code);
+    case (code)
+      6'd6, 6'd14: return source == CntSrcMac || source == CntSrcBuf;
+      6'd11, 6'd12, 6'd16: return source == CntSrcFdb;
+      6'd13: return source == CntSrcQm;
+      6'd15, 6'd18: return source == CntSrcBuf;
+      6'd17: return source == CntSrcParse;
+      6'd26, 6'd27, 6'd28, 6'd29, 6'd30: return source == CntSrcEdit;
+      default: return source == CntSrcQm && code >= 6'(CntClassFirst) &&
+          code < 6'(CntClassFirst + CntClassCodes);
+    endcase
+  endfunction
 
   typedef enum logic [1:0] {
     CNT_OP_ADD   = 2'd0,

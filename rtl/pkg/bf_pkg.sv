@@ -464,6 +464,11 @@ package bf_pkg;
     CNT_RX_SMD_ERROR    = 6'd23,
     CNT_RX_ASSEMBLY_OK  = 6'd24,
     CNT_TX_HOLD         = 6'd25,
+    CNT_EDIT_TAG_INSERT = 6'd26,
+    CNT_EDIT_TAG_STRIP  = 6'd27,
+    CNT_EDIT_RTAG_INSERT = 6'd28,
+    CNT_EDIT_RTAG_STRIP = 6'd29,
+    CNT_EDIT_TAG_REWRITE = 6'd30,
     CNT_STREAM_MATCH    = 6'd32,
     CNT_STREAM_PASS     = 6'd33,
     CNT_STREAM_GATE     = 6'd34,
@@ -479,7 +484,8 @@ package bf_pkg;
     CNT_ATS_DISCARD     = 6'd44,
     CNT_STREAM_YELLOW   = 6'd45,
     CNT_FRER_TAGLESS    = 6'd46,
-    CNT_FRER_LATENT_RESET = 6'd47
+    CNT_FRER_LATENT_RESET = 6'd47,
+    CNT_DROP_CLASS0     = 6'd48
   } cnt_e;
 
   // Gate control list entry operations
@@ -491,6 +497,16 @@ package bf_pkg;
 
   // Counter sources, one bf_cnt_if each into bf_csr
   localparam int NumCntSrc = 10;
+  localparam int CntSrcMac = 0;
+  localparam int CntSrcParse = 1;
+  localparam int CntSrcFdb = 2;
+  localparam int CntSrcPsfp = 3;
+  localparam int CntSrcFrer = 4;
+  localparam int CntSrcBuf = 5;
+  localparam int CntSrcQm = 6;
+  localparam int CntSrcSched = 7;
+  localparam int CntSrcEdit = 8;
+  localparam int CntSrcColor = 9;
   // Register windows forwarded by bf_csr, index is window number minus one
   localparam int NumRegWin = 10;
 

@@ -133,7 +133,7 @@ module bf_bridge
     .cfg           (cfg),
     .pstate        (pstate),
     .regs          (regs[0]),
-    .cnt           (cnt[0]),
+    .cnt           (cnt[CntSrcMac]),
     .irq           (irq_mac)
   );
 
@@ -166,7 +166,7 @@ module bf_bridge
     .cfg       (cfg),
     .pstate    (pstate),
     .regs      (regs[2]),
-    .cnt       (cnt[1]),
+    .cnt       (cnt[CntSrcParse]),
     .init_busy (init_busy_parse)
   );
 
@@ -185,7 +185,7 @@ module bf_bridge
     .time_base (time_base),
     .cfg       (cfg),
     .regs      (regs[3]),
-    .cnt       (cnt[2]),
+    .cnt       (cnt[CntSrcFdb]),
     .init_busy (init_busy_fdb)
   );
 
@@ -201,8 +201,8 @@ module bf_bridge
     .time_base (time_base),
     .cfg       (cfg),
     .regs      (regs[4]),
-    .cnt       (cnt[3]),
-    .cnt_color (cnt[9]),
+    .cnt       (cnt[CntSrcPsfp]),
+    .cnt_color (cnt[CntSrcColor]),
     .irq_gate  (irq_psfp),
     .init_busy (init_busy_psfp)
   );
@@ -218,7 +218,7 @@ module bf_bridge
     .time_base (time_base),
     .cfg       (cfg),
     .regs      (regs[5]),
-    .cnt       (cnt[4]),
+    .cnt       (cnt[CntSrcFrer]),
     .init_busy (init_busy_frer),
     .irq       (irq_frer)
   );
@@ -239,7 +239,7 @@ module bf_bridge
     .pstate    (pstate),
     .hold      (hold),
     .regs      (regs[8]),
-    .cnt       (cnt[7]),
+    .cnt       (cnt[CntSrcSched]),
     .init_busy (init_busy_sched),
     .irq       (irq_sched)
   );
@@ -265,7 +265,7 @@ module bf_bridge
     .cfg       (cfg),
     .pstate    (pstate),
     .regs      (regs[6]),
-    .cnt       (cnt[5]),
+    .cnt       (cnt[CntSrcBuf]),
     .init_busy (init_busy_buf)
   );
 
@@ -284,7 +284,7 @@ module bf_bridge
     .cfg       (cfg),
     .pstate    (pstate),
     .regs      (regs[7]),
-    .cnt       (cnt[6]),
+    .cnt       (cnt[CntSrcQm]),
     .init_busy (init_busy_qm)
   );
 
@@ -296,7 +296,7 @@ module bf_bridge
     .tx   (tx),
     .cfg  (cfg),
     .regs (regs[9]),
-    .cnt  (cnt[8])
+    .cnt  (cnt[CntSrcEdit])
   );
 
   // Registers, counters and interrupts

@@ -354,6 +354,7 @@ module tb_csr_axil;
 
   function automatic logic [19:0] count_addr(int code, int index);
     if (code < 32) return 20'hC0000 + 20'(index) * 20'h100 + 20'(code) * 20'h8;
+    if (code >= 48) return 20'hC1000 + 20'(index) * 20'h40 + 20'(code - 48) * 20'h8;
     return 20'hD0000 + 20'(index) * 20'h80 + 20'(code - 32) * 20'h8;
   endfunction
 
@@ -438,10 +439,12 @@ module tb_csr_axil;
     // The model counts what the design samples, so a reset edge between the
     // two cannot make them disagree
     always @(posedge clk) begin
-      // an event without a counter (port index above 8) is dropped by the
-      // design
+      // an event without a counter (port index above 8, codes above 55) is
+      // dropped by the design
       if (!rst && cnt_if[s].valid &&
-          (cnt_if[s].counter[5] ? (cnt_if[s].counter <= 6'd47) : (cnt_if[s].index <= 10'd8))) begin
+          ((cnt_if[s].counter[5] && cnt_if[s].counter <= 6'd47) ||
+           ((!cnt_if[s].counter[5] || cnt_if[s].counter inside {[6'd48 : 6'd55]}) &&
+            cnt_if[s].index <= 10'd8))) begin
         int key;
         key = count_key(int'(cnt_if[s].counter), int'(cnt_if[s].index));
         if (!count_model.exists(key)) count_model[key] = 0;
@@ -694,7 +697,11 @@ module tb_csr_axil;
     read_expect(20'hB0000, 32'h0, SlvErr);
     write_expect(20'hF0010, 32'h1, 4'hF, SlvErr);
     read_expect(20'hC0900, 32'h0, SlvErr);
-    read_expect(20'hC1000, 32'h0, SlvErr);
+    read_expect(20'hC1000, 32'h0, Okay);
+    read_expect(20'hC123C, 32'h0, Okay);
+    read_expect(20'hC1240, 32'h0, SlvErr);
+    read_expect(20'hC2000, 32'h0, SlvErr);
+    read_expect(20'hCF000, 32'h0, SlvErr);
     read_expect(20'hD0068, 32'h0, Okay);
     read_expect(20'hD006C, 32'h0, Okay);
 

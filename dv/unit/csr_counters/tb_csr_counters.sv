@@ -1,4 +1,4 @@
-// Counter banks under sustained traffic to one bank, with and without host reads
+// Counter banks at the worst event rates of each bank kind, with host reads
 module tb_csr_counters;
   import bf_pkg::*;
   import bf_csr_pkg::*;
@@ -6,10 +6,11 @@ module tb_csr_counters;
   localparam int Streams = 1024;
   localparam int RunCycles = 20000;
   localparam int HostGap = 7;
-  localparam int QueueDepth = 8;
   // A source that leaves a gap sends nothing in one cycle of every GapPeriod
   localparam int GapPeriod = 16;
-  localparam int HostWaitLimit = 16;
+  // Longest run of MAC events to one wire bank (scan of one index with hold turns)
+  localparam int MacRun = 52;
+  localparam int HostWaitBound = CntHostWaitLimit + 4;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -46,6 +47,10 @@ module tb_csr_counters;
       .event_lost(event_lost)
   );
 
+  // Codes by bank kind, as in the Counters section of the unit document
+  int wire_codes[$] = '{0, 1, 2, 3, 4, 5, 7, 8, 9, 10, 19, 20, 21, 23, 24, 25};
+  int owned[NumCntSrc][$];
+
   // Model
   longint unsigned expected[string];
   int failures = 0;
@@ -68,31 +73,49 @@ module tb_csr_counters;
     end
   end
 
+  // Lane and bank entry of a counter, written from the register map
+  function automatic bit is_wire(int code);
+    foreach (wire_codes[k]) if (wire_codes[k] == code) return 1;
+    return 0;
+  endfunction
+
+  function automatic int lane_of(int code, int index);
+    if (code >= 32 && code < 48) return 2 * 9 + code - 32;
+    return is_wire(code) ? index : 9 + index;
+  endfunction
+
+  function automatic int addr_of(int code, int index);
+    if (code >= 48) return 32 + code - 48;
+    return code >= 32 ? index : code;
+  endfunction
+
   // Traffic of one phase
+  typedef enum int {
+    PLAN_FIXED,
+    PLAN_MAC_SCAN,
+    PLAN_OWNED,
+    PLAN_BEAT
+  } plan_kind_e;
+
   typedef struct {
     bit active;
+    plan_kind_e kind;
     int code;
     int index_base;
     int index_span;
     int send_every;
     int phase;
     bit leave_gap;
+    int amount_max;
   } source_plan_t;
 
   source_plan_t plan[NumCntSrc];
+  int beat_codes[NumCntSrc][$];
   bit host_on = 0;
-  int host_code = 0;
-  int host_index = 0;
+  int host_codes[$];
+  int host_indices[$];
   int host_reads = 0;
   int host_wait_worst = 0;
-
-  function automatic int lane_of(int code, int index);
-    return code >= 32 ? CntPortIndices + code - 32 : index;
-  endfunction
-
-  function automatic int addr_of(int code, int index);
-    return code >= 32 ? index : code;
-  endfunction
 
   task automatic host_op(bf_csr_pkg::cnt_op_e kind, int code, int index,
                          output longint unsigned value);
@@ -107,13 +130,49 @@ module tb_csr_counters;
     while (!host_done) begin
       @(negedge clk);
       waited++;
-      if (waited > 100) begin
-        fail("host operation not answered in 100 cycles");
+      if (waited > 200) begin
+        fail("host operation not answered in 200 cycles");
         break;
       end
     end
     if (waited > host_wait_worst) host_wait_worst = waited;
     value = host_value;
+  endtask
+
+  // One event of a source in this cycle
+  task automatic make_event(int s, output bit valid, output int code, output int index,
+                            output int amount);
+    longint t = cycle + longint'(plan[s].phase);
+    int wire_count = wire_codes.size();
+    int list_count = beat_codes[s].size();
+    int pick;
+    valid = 0;
+    code = plan[s].code;
+    index = plan[s].index_base + int'(t % plan[s].index_span);
+    amount = plan[s].amount_max > 1 ? $urandom_range(1, plan[s].amount_max) : 1;
+    if (t % plan[s].send_every != 0) return;
+    if (plan[s].leave_gap && cycle % GapPeriod == 0) return;
+    valid = 1;
+    unique case (plan[s].kind)
+      PLAN_FIXED: ;
+      PLAN_MAC_SCAN: begin
+        // Every wire pair of one index in turn, then the next index
+        index = int'((t / MacRun) % 9);
+        pick  = int'(t % longint'(wire_count));
+        code  = wire_codes[pick];
+      end
+      PLAN_OWNED: begin
+        code  = owned[s][$urandom_range(0, owned[s].size() - 1)];
+        index = $urandom_range(0, 3) == 0 ? plan[s].index_base : $urandom_range(0, 8);
+      end
+      PLAN_BEAT: begin
+        // One code of the list per cycle, each code at most every other cycle
+        pick  = int'((t / longint'(plan[s].send_every)) % longint'(list_count));
+        code  = beat_codes[s][pick];
+        index = $urandom_range(plan[s].index_base, plan[s].index_base + plan[s].index_span - 1);
+      end
+      default: ;
+    endcase
   endtask
 
   // Sources drive at the negative edge
@@ -123,34 +182,49 @@ module tb_csr_counters;
     forever begin
       @(negedge clk);
       for (int s = 0; s < NumCntSrc; s++) begin
+        bit valid;
+        int code;
+        int index;
+        int amount;
         event_valid[s] = 1'b0;
-        if (!rst && plan[s].active && (cycle + plan[s].phase) % plan[s].send_every == 0 &&
-            !(plan[s].leave_gap && cycle % GapPeriod == 0)) begin
-          int index = plan[s].index_base + int'(cycle % plan[s].index_span);
-          event_valid[s] = 1'b1;
-          event_data[s].counter = 6'(plan[s].code);
-          event_data[s].index = StreamW'(index);
-          event_data[s].amount = 16'd1;
-          expected[key_of(plan[s].code, index)] += 1;
+        if (!rst && plan[s].active) begin
+          make_event(s, valid, code, index, amount);
+          if (valid) begin
+            event_valid[s] = 1'b1;
+            event_data[s].counter = 6'(code);
+            event_data[s].index = StreamW'(index);
+            event_data[s].amount = 16'(amount);
+            expected[key_of(code, index)] += longint'(amount);
+          end
         end
       end
     end
   end
 
-  // Host reads of the loaded bank, one every HostGap cycles at most
+  // Host reads, one every HostGap cycles at most
   initial begin
     forever begin
       longint unsigned value;
+      int pick;
       wait (host_on);
-      host_op(bf_csr_pkg::CNT_OP_READ, host_code, host_index, value);
+      pick = $urandom_range(0, host_codes.size() - 1);
+      host_op(bf_csr_pkg::CNT_OP_READ, host_codes[pick], host_indices[pick], value);
       host_reads++;
       repeat (HostGap - 3) @(negedge clk);
     end
   end
 
+  task automatic host_reads_of(int code, int index);
+    host_codes.push_back(code);
+    host_indices.push_back(index);
+    host_on = 1;
+  endtask
+
   task automatic stop_all();
     for (int s = 0; s < NumCntSrc; s++) plan[s].active = 0;
     host_on = 0;
+    host_codes.delete();
+    host_indices.delete();
     repeat (200) @(negedge clk);
   endtask
 
@@ -184,11 +258,16 @@ module tb_csr_counters;
     first_loss = -1;
     host_reads = 0;
     host_wait_worst = 0;
+    dut.u_counters_chk.overload_expected = expect_loss;
     repeat (RunCycles) @(negedge clk);
     stop_all();
+    dut.u_counters_chk.overload_expected = 1'b0;
     if (!expect_loss && lost_events != 0) begin
       fail($sformatf("%s: %0d events lost, first after %0d cycles", name, lost_events,
                      first_loss - start));
+    end
+    if (!expect_loss && host_wait_worst > HostWaitBound) begin
+      fail($sformatf("%s: host waited %0d cycles", name, host_wait_worst));
     end
     if (expect_loss && lost_events == 0) fail($sformatf("%s: no event lost", name));
     if (expect_loss && lost_events != 0 && first_loss - start < min_first_loss) begin
@@ -202,51 +281,120 @@ module tb_csr_counters;
     clear_counts();
   endtask
 
+  function automatic source_plan_t fixed(int code, int base, int span, int every, int phase,
+                                         bit gap);
+    return '{1, PLAN_FIXED, code, base, span, every, phase, gap, 1};
+  endfunction
+
+  // Worst load of every bank kind, as derived in the unit document
+  task automatic plan_mac_scan();
+    plan[CntSrcMac] = '{1, PLAN_MAC_SCAN, 0, 0, 1, 1, 0, 0, 4000};
+  endtask
+
+  task automatic plan_forwarding(int hot_index);
+    foreach (owned[s]) begin
+      if (s != CntSrcMac && owned[s].size() != 0) begin
+        plan[s] = '{1, PLAN_OWNED, 0, hot_index, 1, 1, 0, 0, 65535};
+      end
+    end
+  endtask
+
+  task automatic plan_streams();
+    plan[CntSrcParse] = '{1, PLAN_BEAT, 32, 0, Streams, 2, 0, 0, 1};
+    plan[CntSrcPsfp] = '{1, PLAN_BEAT, 33, 0, Streams, 2, 1, 0, 1};
+    plan[CntSrcFrer] = '{1, PLAN_BEAT, 38, 0, Streams, 1, 0, 0, 1};
+    plan[CntSrcSched] = '{1, PLAN_BEAT, 44, 0, Streams, 2, 0, 0, 1};
+    plan[CntSrcColor] = '{1, PLAN_BEAT, 45, 0, Streams, 2, 1, 0, 1};
+  endtask
+
   initial begin
     host_valid = 1'b0;
     host_kind = bf_csr_pkg::CNT_OP_READ;
     host_lane = '0;
     host_addr = '0;
-    foreach (plan[s]) plan[s] = '{0, 0, 0, 1, 1, 0, 0};
+    foreach (plan[s]) plan[s] = '{0, PLAN_FIXED, 0, 0, 1, 1, 0, 0, 1};
+    owned[CntSrcMac] = '{6, 14};
+    owned[CntSrcParse] = '{17};
+    owned[CntSrcFdb] = '{11, 12, 16};
+    owned[CntSrcBuf] = '{6, 14, 15, 18};
+    owned[CntSrcQm] = '{13, 48, 49, 50, 51, 52, 53, 54, 55};
+    owned[CntSrcEdit] = '{26, 27, 28, 29, 30};
+    beat_codes[CntSrcParse] = '{32};
+    beat_codes[CntSrcPsfp] = '{33, 34, 35, 36, 37};
+    // Two events per beat, first and second, each code every other cycle
+    beat_codes[CntSrcFrer] = '{38, 42};
+    beat_codes[CntSrcSched] = '{44};
+    beat_codes[CntSrcColor] = '{45};
     repeat (5) @(negedge clk);
     rst = 1'b0;
     while (sweep_busy) @(negedge clk);
 
     // One source at 15 events in 16 cycles to one per-stream bank, host reads
-    // of that bank as fast as the register engine asks. Nothing is lost,
-    // because the host takes the cycles without an event.
-    plan[3] = '{1, 33, 0, 64, 1, 0, 1};
-    host_on = 1;
-    host_code = 33;
-    host_index = 7;
+    // of that bank as fast as the register engine asks
+    plan[CntSrcPsfp] = fixed(33, 0, 64, 1, 0, 1);
+    host_reads_of(33, 7);
     run_phase("one source at 15 events in 16 cycles, host reads", 0, 0);
 
-    // The same on a per-port bank, spread over its codes
-    plan[0] = '{1, 0, 4, 1, 1, 0, 1};
-    host_on = 1;
-    host_code = 1;
-    host_index = 4;
-    run_phase("per-port bank at 15 events in 16 cycles, host reads", 0, 0);
+    // The same on a wire bank
+    plan[CntSrcMac] = fixed(0, 4, 1, 1, 0, 1);
+    host_reads_of(1, 4);
+    run_phase("wire bank at 15 events in 16 cycles, host reads", 0, 0);
 
     // Two sources sharing one bank at one event every two cycles each, which
     // is exactly one per cycle together
-    plan[3] = '{1, 36, 0, 32, 2, 0, 0};
-    plan[5] = '{1, 36, 100, 32, 2, 1, 0};
+    plan[CntSrcPsfp] = fixed(36, 0, 32, 2, 0, 0);
+    plan[CntSrcBuf] = fixed(36, 100, 32, 2, 1, 0);
     run_phase("two sources at one event per cycle together", 0, 0);
 
-    // Loss begins above one operation per cycle. One source at one event per
-    // cycle with host reads: each read waits HostWaitLimit cycles and then
-    // takes a cycle from the source, so the queue fills after QueueDepth reads.
-    plan[3] = '{1, 34, 0, 16, 1, 0, 0};
-    host_on = 1;
-    host_code = 34;
-    host_index = 2;
-    run_phase("one source at one event per cycle, host reads", 1, QueueDepth * HostWaitLimit);
+    // MAC scan at one event per cycle in runs of MacRun per index, host reads
+    // of the wire counters of two indices
+    plan_mac_scan();
+    host_reads_of(0, 3);
+    host_reads_of(25, 3);
+    host_reads_of(8, 8);
+    run_phase("MAC scan at one event per cycle, host reads", 0, 0);
 
-    // Two sources at 1.5 events per cycle together
-    plan[3] = '{1, 35, 0, 16, 1, 0, 0};
-    plan[5] = '{1, 35, 16, 16, 2, 0, 0};
-    run_phase("two sources at 1.5 events per cycle together", 1, 2 * QueueDepth);
+    // Every owner of a forwarding code at one event per cycle with amounts up
+    // to 65,535, a quarter to index 5, host reads of that bank
+    plan_forwarding(5);
+    host_reads_of(6, 5);
+    host_reads_of(14, 5);
+    host_reads_of(53, 5);
+    host_reads_of(30, 5);
+    run_phase("forwarding owners at one event per cycle each, host reads", 0, 0);
+
+    // Per-stream sources at one event per beat and code, two for FRER
+    plan_streams();
+    host_reads_of(38, 17);
+    host_reads_of(42, 17);
+    host_reads_of(33, 900);
+    run_phase("per-stream sources at the pipeline rate, host reads", 0, 0);
+
+    // All of the above at once, host reads across the bank kinds
+    plan_mac_scan();
+    plan_forwarding(2);
+    plan_streams();
+    host_reads_of(1, 2);
+    host_reads_of(13, 2);
+    host_reads_of(50, 8);
+    host_reads_of(44, 3);
+    host_reads_of(27, 7);
+    run_phase("every source at its worst rate together, host reads", 0, 0);
+
+    // Overload, which the units never offer. One source at one event per
+    // cycle with host reads: each read waits CntHostWaitLimit cycles and then
+    // takes a cycle from the source, so the queue fills after about
+    // CntQueueDepth reads.
+    plan[CntSrcPsfp] = fixed(34, 0, 16, 1, 0, 0);
+    host_reads_of(34, 2);
+    run_phase("overload: one source at one event per cycle, host reads", 1,
+              (CntQueueDepth - 1) * CntHostWaitLimit);
+
+    // Two sources at 1.5 events per cycle together on one per-stream bank
+    plan[CntSrcPsfp] = fixed(35, 0, 16, 1, 0, 0);
+    plan[CntSrcBuf] = fixed(35, 16, 16, 2, 0, 0);
+    run_phase("overload: two sources at 1.5 events per cycle together", 1,
+              2 * (CntQueueDepth - 1));
 
     if (failures == 0) $display("PASS csr_counters");
     $finish;
