@@ -333,34 +333,86 @@ module bf_qm
       .shared_used (shared_used)
   );
 
-  // Admission drop counts, one destination per cycle in turn
-  logic [15:0] drop_pending[NumDest];
-  logic [$clog2(NumDest)-1:0] drop_turn;
+  // Drop counts
+  // Group 0 is the total and group k + 1 class k. The destination turns
+  // fastest, so consecutive events go to different destinations.
+  localparam int DropGroups = NumClasses + 1;
+  localparam int DestW = $clog2(NumDest);
+  localparam int GroupW = $clog2(DropGroups);
+  localparam int ClassDropW = 8;
+
+  class_t s2_class[NumDest];
+  logic [15:0] drop_total[NumDest];
+  logic [ClassDropW-1:0] drop_class[NumDest][NumClasses];
+  logic [DestW-1:0] drop_dest;
+  logic [GroupW-1:0] drop_group;
+  logic [15:0] drop_value;
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      for (int d = 0; d < NumDest; d++) begin
+        s2_class[d] <= copy_class[d];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      drop_turn <= '0;
-      cnt.valid <= 1'b0;
+      drop_dest  <= '0;
+      drop_group <= '0;
+    end else begin
+      if (drop_dest == DestW'(NumDest - 1)) begin
+        drop_dest  <= '0;
+        drop_group <= (drop_group == GroupW'(DropGroups - 1)) ? '0 : drop_group + 1'b1;
+      end else begin
+        drop_dest <= drop_dest + 1'b1;
+      end
+    end
+  end
+
+  assign drop_value = (drop_group == '0) ? drop_total[drop_dest] :
+      16'(drop_class[drop_dest][drop_group-1'b1]);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
       for (int d = 0; d < NumDest; d++) begin
-        drop_pending[d] <= '0;
+        drop_total[d] <= '0;
+        for (int c = 0; c < NumClasses; c++) begin
+          drop_class[d][c] <= '0;
+        end
       end
     end else begin
-      drop_turn <= (drop_turn == $clog2(NumDest)'(NumDest - 1)) ? '0 : drop_turn + 1'b1;
-      cnt.valid <= drop_pending[drop_turn] != '0;
       for (int d = 0; d < NumDest; d++) begin
-        if (drop_turn == $clog2(NumDest)'(d)) begin
-          drop_pending[d] <= 16'(refused[d]);
+        if (drop_group == '0 && drop_dest == DestW'(d)) begin
+          drop_total[d] <= 16'(refused[d]);
         end else begin
-          drop_pending[d] <= drop_pending[d] + 16'(refused[d]);
+          drop_total[d] <= drop_total[d] + 16'(refused[d]);
+        end
+        for (int c = 0; c < NumClasses; c++) begin
+          if (drop_group == GroupW'(c + 1) && drop_dest == DestW'(d)) begin
+            drop_class[d][c] <= ClassDropW'(refused[d] && s2_class[d] == class_t'(c));
+          end else begin
+            drop_class[d][c] <= drop_class[d][c] +
+                ClassDropW'(refused[d] && s2_class[d] == class_t'(c));
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    cnt.counter <= CNT_DROP_ADMISSION;
-    cnt.index   <= StreamW'(drop_turn);
-    cnt.amount  <= drop_pending[drop_turn];
+    if (rst) begin
+      cnt.valid <= 1'b0;
+    end else begin
+      cnt.valid <= drop_value != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cnt.counter <= (drop_group == '0) ? CNT_DROP_ADMISSION :
+        6'(CNT_DROP_CLASS0) + 6'(drop_group - 1'b1);
+    cnt.index   <= StreamW'(drop_dest);
+    cnt.amount  <= drop_value;
   end
 
   // The entry pools hand out never-used entries from a counter first, so

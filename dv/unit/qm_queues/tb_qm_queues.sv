@@ -201,6 +201,9 @@ module tb_qm_queues;
   int last_pop[NumDest];
   int refused[NumDest];
   longint counted[NumDest];
+  int refused_class[NumDest][NumClasses];
+  longint counted_class[NumDest][NumClasses];
+  int class_events;
   int admitted_total;
   int refused_total;
   int trims;
@@ -251,6 +254,7 @@ module tb_qm_queues;
       entries_used[d] = 0;
       port_max[d] = 8192;
       for (int c = 0; c < NumClasses; c++) begin
+        refused_class[d][c] = 0;
         queue[d][c].delete();
         class_used[d][c] = 0;
         last_deq_cycle[d][c] = -10;
@@ -278,10 +282,17 @@ module tb_qm_queues;
   // Counter events
   always @(negedge clk) begin
     if (!rst && cnt.valid) begin
-      if (cnt.counter != CNT_DROP_ADMISSION) fail($sformatf("unexpected counter %0d", cnt.counter));
       if (int'(cnt.index) >= NumDest) fail($sformatf("counter index %0d", cnt.index));
       if (cnt.amount == 0) fail("counter event of amount zero");
-      counted[int'(cnt.index)] <= counted[int'(cnt.index)] + longint'(cnt.amount);
+      if (cnt.counter == CNT_DROP_ADMISSION) begin
+        counted[int'(cnt.index)] <= counted[int'(cnt.index)] + longint'(cnt.amount);
+      end else if (cnt.counter >= 6'd48 && cnt.counter <= 6'd55 && int'(cnt.index) < NumDest) begin
+        counted_class[int'(cnt.index)][int'(cnt.counter)-48] <=
+            counted_class[int'(cnt.index)][int'(cnt.counter)-48] + longint'(cnt.amount);
+        class_events <= class_events + 1;
+      end else begin
+        fail($sformatf("unexpected counter %0d", cnt.counter));
+      end
     end
   end
 
@@ -513,6 +524,7 @@ module tb_qm_queues;
               admitted_total++;
             end else begin
               refused[d]++;
+              refused_class[d][c]++;
               refused_total++;
             end
           end
@@ -635,6 +647,10 @@ module tb_qm_queues;
       last_pop[d] = -1;
       refused[d] = 0;
       counted[d] = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        refused_class[d][c] = 0;
+        counted_class[d][c] = 0;
+      end
       port_used[d] = 0;
       entries_used[d] = 0;
       for (int c = 0; c < NumClasses; c++) begin
@@ -714,7 +730,10 @@ module tb_qm_queues;
     deq_valid = '0;
     model_reset();
     repeat (3) @(negedge clk);
-    for (int d = 0; d < NumDest; d++) counted[d] = 0;
+    for (int d = 0; d < NumDest; d++) begin
+      counted[d] = 0;
+      for (int c = 0; c < NumClasses; c++) counted_class[d][c] = 0;
+    end
     rst = 1'b0;
     #1;
     regs.req = 1'b1;
@@ -757,6 +776,12 @@ module tb_qm_queues;
         fail($sformatf("dest %0d: %0d admission drops counted, model %0d", d, counted[d], refused[d]
              ));
       end
+      for (int c = 0; c < NumClasses; c++) begin
+        if (counted_class[d][c] != longint'(refused_class[d][c])) begin
+          fail($sformatf("dest %0d class %0d: %0d refused copies counted, model %0d", d, c,
+                         counted_class[d][c], refused_class[d][c]));
+        end
+      end
       reg_expect(16'(d * 256 + 'h44), 32'd0);
       reg_expect(16'(d * 256 + 'h48), 32'd0);
       for (int c = 0; c < NumClasses; c++) begin
@@ -767,6 +792,15 @@ module tb_qm_queues;
 
     if (admitted_total < Descriptors) fail($sformatf("only %0d copies admitted", admitted_total));
     if (refused_total < Descriptors / 10) fail($sformatf("only %0d copies refused", refused_total));
+    begin
+      int pairs = 0;
+      for (int d = 0; d < NumDest; d++) begin
+        for (int c = 0; c < NumClasses; c++) pairs += (refused_class[d][c] != 0);
+      end
+      if (pairs < 16) fail($sformatf("refusals in only %0d destination and class pairs", pairs));
+      $display("qm_queues: refusals in %0d of %0d destination and class pairs, %0d class events",
+               pairs, NumDest * NumClasses, class_events);
+    end
     if (trims < 500) fail($sformatf("only %0d trims", trims));
     if (resets != 1) fail("the reset in mid-traffic did not happen");
     if (pool_full_refusals < 50)
