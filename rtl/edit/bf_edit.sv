@@ -2,6 +2,7 @@
 // context passing frames through unchanged, and the PCP remap registers.
 module bf_edit
   import bf_pkg::*;
+  import bf_edit_pkg::*;
 (
     input logic         clk,
     input logic         rst,
@@ -13,6 +14,11 @@ module bf_edit
 );
 
   logic [NumPorts-1:0][NumClasses-1:0][2:0] remap;
+  // The host context reports nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumEgCtx-1:0] report_valid;
+  logic [NumEgCtx-1:0][EditCodes-1:0] report;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < NumEgCtx; c++) begin : g_ctx
     localparam bit Host = (c == HostCtx);
@@ -44,7 +50,9 @@ module bf_edit
         .out_ct        (tx[c].ct),
         .out_ts_request(tx[c].ts_request),
         .out_ts_tag    (tx[c].ts_tag),
-        .out_host_rec  (tx[c].host_rec)
+        .out_host_rec  (tx[c].host_rec),
+        .report_valid  (report_valid[c]),
+        .report        (report[c])
     );
   end
 
@@ -62,10 +70,70 @@ module bf_edit
       .remap(remap)
   );
 
-  // The edit unit has no counters yet
-  assign cnt.valid   = 1'b0;
-  assign cnt.counter = '0;
-  assign cnt.index   = '0;
-  assign cnt.amount  = '0;
+  // Edit counts
+  // One register per port and code gathers the reports of both contexts of
+  // the port. The port turns fastest, so consecutive events go to
+  // different ports, and each register is sent every 40 cycles.
+  localparam int CountW = 8;
+  localparam int CodeW = $clog2(EditCodes);
+
+  logic [NumPorts-1:0][EditCodes-1:0][CountW-1:0] edit_count;
+  logic [NumPorts-1:0][EditCodes-1:0][1:0] edit_add;
+  logic [PortW-1:0] send_port;
+  logic [CodeW-1:0] send_code;
+  logic [CountW-1:0] send_value;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < EditCodes; k++) begin
+        edit_add[p][k] = 2'(report_valid[2*p] && report[2*p][k]) +
+            2'(report_valid[2*p+1] && report[2*p+1][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      send_port <= '0;
+      send_code <= '0;
+    end else if (send_port == PortW'(NumPorts - 1)) begin
+      send_port <= '0;
+      send_code <= (send_code == CodeW'(EditCodes - 1)) ? '0 : send_code + 1'b1;
+    end else begin
+      send_port <= send_port + 1'b1;
+    end
+  end
+
+  assign send_value = edit_count[send_port][send_code];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      edit_count <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < EditCodes; k++) begin
+          if (send_port == PortW'(p) && send_code == CodeW'(k)) begin
+            edit_count[p][k] <= CountW'(edit_add[p][k]);
+          end else begin
+            edit_count[p][k] <= edit_count[p][k] + CountW'(edit_add[p][k]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cnt.valid <= 1'b0;
+    end else begin
+      cnt.valid <= send_value != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cnt.counter <= 6'(CNT_EDIT_TAG_INSERT) + 6'(send_code);
+    cnt.index   <= StreamW'(send_port);
+    cnt.amount  <= 16'(send_value);
+  end
 
 endmodule

@@ -32,7 +32,9 @@ module bf_edit_ctx
     output logic                            out_ct,
     output logic                            out_ts_request,
     output logic      [          15:0]      out_ts_tag,
-    output host_rec_t                       out_host_rec
+    output host_rec_t                       out_host_rec,
+    output logic                            report_valid,
+    output logic      [ EditCodes-1:0]      report
 );
 
   // Input skid buffer. The realigners pass out_ready and the splice decision
@@ -168,6 +170,23 @@ module bf_edit_ctx
               host_rec: word_host_rec
           }
       };
+
+  // Edit report at sop
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      report_valid <= 1'b0;
+    end else begin
+      report_valid <= !PASS_THROUGH && word_valid && word_ready && word_sop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report[EditTagInsert]  <= vlan_splice == SPLICE_INSERT;
+    report[EditTagStrip]   <= vlan_splice == SPLICE_REMOVE;
+    report[EditRtagInsert] <= word_meta.rtag_op == RTAG_INSERT;
+    report[EditRtagStrip]  <= word_meta.rtag_op == RTAG_STRIP && strip_ok;
+    report[EditTagRewrite] <= tag_in && tag_out;
+  end
 
   // Kept tag rewritten in place
   logic [1:0] word_seen;

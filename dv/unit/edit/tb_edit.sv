@@ -58,6 +58,35 @@ module tb_edit;
   longint latency_min = -1;
   longint latency_max = -1;
 
+  // Counter events, and the counts expected from the counter rules of the
+  // register map
+  longint counted[int];
+  longint count_events = 0;
+  longint count_amount_max = 0;
+
+  always @(posedge clk) begin : count_monitor
+    if (!rst && cnt.valid) begin
+      if (cnt.counter < 6'd26 || cnt.counter > 6'd30) begin
+        fail($sformatf("counter event of code %0d", cnt.counter));
+      end
+      if (int'(cnt.index) != Port) fail($sformatf("counter event of index %0d", cnt.index));
+      if (cnt.amount == 0) fail("counter event of amount zero");
+      counted[int'(cnt.counter)] += longint'(cnt.amount);
+      count_events++;
+      if (longint'(cnt.amount) > count_amount_max) count_amount_max = longint'(cnt.amount);
+    end
+  end
+
+  function automatic void expect_counts(input frame_t f, inout longint want[int]);
+    bit tag_in = f.meta.vlan_valid;
+    bit tag_out = !f.meta.untag;
+    if (!tag_in && tag_out) want[26]++;
+    if (tag_in && !tag_out) want[27]++;
+    if (tag_in && tag_out) want[30]++;
+    if (f.meta.rtag_op == RTAG_INSERT) want[28]++;
+    if (f.meta.rtag_op == RTAG_STRIP && int'(f.meta.l2_len) >= (tag_in ? 24 : 20)) want[29]++;
+  endfunction
+
   // Expected frame from the edit rules, on the byte list of the received frame
   function automatic void model(input frame_t f, output byte unsigned want[$]);
     int length;
@@ -516,6 +545,24 @@ module tb_edit;
     end
     $display("checked %0d edit frames, %0d of them on the preemptable context, and %0d host frames",
              port_frames.size() + pre_frames.size(), pre_frames.size(), host_frames.size());
+
+    // Edit counts, read after every register has been sent
+    repeat (512) @(posedge clk);
+    begin
+      longint want[int];
+      want.delete();
+      for (int k = 26; k <= 30; k++) want[k] = 0;
+      foreach (port_frames[i]) expect_counts(port_frames[i], want);
+      foreach (pre_frames[i]) expect_counts(pre_frames[i], want);
+      for (int k = 26; k <= 30; k++) begin
+        longint got;
+        got = counted.exists(k) ? counted[k] : 0;
+        if (got != want[k]) fail($sformatf("code %0d counts %0d, expected %0d (%0d events)", k, got, want[k], count_events));
+        if (want[k] == 0) fail($sformatf("code %0d never counted", k));
+      end
+      $display("edit counts: %0d, %0d, %0d, %0d, %0d (codes 26 to 30) in %0d events, amounts up to %0d",
+               want[26], want[27], want[28], want[29], want[30], count_events, count_amount_max);
+    end
     pass();
   end
 
