@@ -271,7 +271,8 @@ last run are in the table below.
        ownerless completions, refused commands
      - pass
    * - nine sources on shared counters, bursts of nine events on one
-       counter, random counters, per-port events during the sweep
+       counter, random counters (the class block at 0xC1000 included),
+       per-port events during the sweep
      - pass
    * - 64-bit reads of a counter climbing past 2\ :sup:`32` while read
      - pass
@@ -283,26 +284,38 @@ last run are in the table below.
 
 ``make unit-csr_counters`` drives ``bf_csr_counters`` alone for 20,000
 cycles per case, with every count checked after each case that must not
-lose an event. The last run gave these results.
+lose an event, and host reads as fast as the register engine makes them
+(one every 7 cycles). The worst cases follow the table of the derivation
+above: the MAC at one event per cycle in runs of 52 to one wire bank, every
+owner of a forwarding code at one event per cycle with amounts up to 65,535,
+and the per-stream sources at one event per beat and code. The last two
+cases overload a per-stream bank on purpose, which no unit does, to show
+where the flag rises. ``bf_csr_counters_chk`` is told to expect the loss in
+those two only. The last run gave these results.
 
 .. list-table::
    :header-rows: 1
 
-   * - load on one bank
+   * - load
      - result
-   * - one source at 15 events in 16 cycles, host reads of that bank
+   * - one source at 15 events in 16 cycles to one per-stream bank, host
+       reads of that bank
      - nothing lost, host wait at most 10 cycles
-   * - the same on a per-port bank, spread over its codes
+   * - the same on a wire bank
+     - nothing lost, host wait at most 13 cycles
+   * - two sources at one event in two cycles each on one per-stream bank
      - nothing lost
-   * - two sources at one event in two cycles each
-     - nothing lost
-   * - one source at one event per cycle, host reads of that bank
-     - events lost, the first after 170 cycles (each read waits 16 cycles)
-   * - two sources at 1.5 events per cycle together
-     - events lost, the first after 16 cycles
-
-Not built yet
--------------
-
-A counter event lost to a full queue is flagged but cannot be recovered.
-The registers of the other units live in their own windows.
+   * - MAC scan at one event per cycle, runs of 52 per index, host reads of
+       the scanned banks
+     - nothing lost, host wait at most 54 cycles
+   * - every forwarding owner at one event per cycle, host reads of the
+       forwarding bank of the busiest index
+     - nothing lost, host wait at most 2 cycles
+   * - per-stream sources at the pipeline rate, two codes per beat for FRER
+     - nothing lost, host wait at most 3 cycles
+   * - all of the above together
+     - nothing lost, host wait at most 53 cycles
+   * - overload: one source at one event per cycle, host reads of its bank
+     - events lost, the first after 506 cycles (each read waits 64 cycles)
+   * - overload: two sources at 1.5 events per cycle on one bank
+     - events lost, the first after 15 cycles

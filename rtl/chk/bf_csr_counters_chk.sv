@@ -6,6 +6,10 @@ module bf_csr_counters_chk
     input logic                 clk,
     input logic                 rst,
     input logic                 event_lost,
+    input logic [NumCntSrc-1:0] event_valid,
+    input cnt_event_t [NumCntSrc-1:0] event_data,
+    input logic [NumCntSrc-1:0] event_legal,
+    input logic [NumCntSrc-1:0] event_merged,
     input logic [NumCntSrc-1:0] queue_valid,
     input logic [NumCntSrc-1:0] queue_pop,
     input logic                 host_valid,
@@ -20,6 +24,20 @@ module bf_csr_counters_chk
   a_no_event_lost :
   assert property (@(posedge clk) disable iff (rst || overload_expected) !event_lost)
   else $error("bf_csr_counters: counter event lost");
+
+  // In the bridge every forwarding code comes from its owner, which the
+  // derivation of the unit document needs. Unit tests that send any code
+  // from any source clear this.
+  bit owners_only = 1'b1;
+
+  for (genvar s = 0; s < NumCntSrc; s++) begin : g_source
+    a_forwarding_owned :
+    assert property (@(posedge clk) disable iff (rst || !owners_only)
+        event_valid[s] && event_legal[s] && cnt_is_port(event_data[s].counter) &&
+        !cnt_is_wire(event_data[s].counter) |-> event_merged[s])
+    else $error("bf_csr_counters: source %0d sent forwarding code %0d that it does not own", s,
+                event_data[s].counter);
+  end
 
   // Queue handshake
   a_pop_only_valid :

@@ -33,7 +33,6 @@ package bf_csr_pkg;
   // Counter banks: wire and forwarding banks per port index, one bank per
   // per-stream code
   localparam int CntPortIndices = 9;
-  localparam int CntPortCodes = 32;
   localparam int CntWireEntries = 32;
   localparam int CntFwdEntries = 64;
   localparam int CntStreamFirst = 32;

@@ -347,6 +347,7 @@ module bf_qm
   logic [DestW-1:0] drop_dest;
   logic [GroupW-1:0] drop_group;
   logic [15:0] drop_value;
+  class_t drop_class_index;
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
@@ -370,8 +371,9 @@ module bf_qm
     end
   end
 
+  assign drop_class_index = class_t'(drop_group - 1'b1);
   assign drop_value = (drop_group == '0) ? drop_total[drop_dest] :
-      16'(drop_class[drop_dest][drop_group-1'b1]);
+      16'(drop_class[drop_dest][drop_class_index]);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -410,7 +412,7 @@ module bf_qm
 
   always_ff @(posedge clk) begin
     cnt.counter <= (drop_group == '0) ? CNT_DROP_ADMISSION :
-        6'(CNT_DROP_CLASS0) + 6'(drop_group - 1'b1);
+        6'(CNT_DROP_CLASS0) + 6'(drop_class_index);
     cnt.index   <= StreamW'(drop_dest);
     cnt.amount  <= drop_value;
   end

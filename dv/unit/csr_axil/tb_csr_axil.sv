@@ -90,6 +90,9 @@ module tb_csr_axil;
       .irq           (irq)
   );
 
+  // Random sources send forwarding codes they do not own in the bridge
+  initial dut.u_counters.u_counters_chk.owners_only = 1'b0;
+
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     fail($sformatf(
