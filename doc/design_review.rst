@@ -366,3 +366,46 @@ top level.
        ready reaches it in the same cycle.
      - ``unit-edit``, ``unit-mac_host``, ``unit-mac_top``, layout of
        ``bf_edit_ctx`` in ``make pnr``
+   * - 41
+     - A per-port bank takes events from six units. While ``bf_mac`` scans
+       one port and sends 16 events in 26 cycles to its bank, the buffer,
+       lookup, admission and edit units report drops of the same port, and
+       a source queue stuck behind that bank fills while its later events
+       wait for other banks. The loss was bounded only by one operation per
+       cycle.
+     - medium
+     - Per-port counters are split into wire banks fed by ``bf_mac`` alone
+       and forwarding banks fed by 24-bit merge registers per index and
+       owned code, scanned one register per cycle, so every queue feeds banks
+       of its own source. The derivation is in the ``bf_csr`` unit document,
+       section Why no event is lost.
+     - ``unit-csr_counters`` (every source at its worst rate together),
+       ``unit-csr_axil``, and ``bf_csr_counters_chk`` in every top-level test
+   * - 42
+     - A ``hold`` turn of the port being scanned stops the MAC scan for a
+       cycle, so the MAC asks for one wire bank in runs of up to 52 cycles.
+       A host read that waits only 32 cycles would then take a cycle from
+       the MAC queue, and a host polling that bank would fill it.
+     - medium
+     - The host waits up to 64 cycles on a wire or per-stream bank, and a
+       counter access is answered within 80 cycles.
+     - ``unit-csr_counters`` (runs of 52 with host reads, wait at most 54)
+   * - 43
+     - A forwarding code sent by a unit that does not own it takes the queue
+       path and gets its bank only in a cycle whose scanned register is
+       zero. Owners that keep all 22 registers of an index non-zero would
+       starve it.
+     - low
+     - None needed in the bridge, where every forwarding code comes from its
+       owner. ``bf_csr_counters_chk`` asserts that in every test except
+       ``unit-csr_axil``, whose random sources send any code.
+     - ``unit-csr_axil``, top-level tests
+   * - 44
+     - ``bf_edit`` sent no counter events, and refused copies were counted
+       per destination only, so a class filled until its copies are refused
+       could not be told from the others.
+     - low
+     - ``bf_edit`` counts tag and R-TAG edits per port at sop, and ``bf_qm``
+       counts refused copies per destination and class in the block at
+       0xC1000.
+     - ``unit-edit``, ``unit-qm_queues``, ``unit-csr_axil``

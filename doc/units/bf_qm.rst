@@ -307,7 +307,9 @@ Tests
        frame with trims, random pops in any order the heads allow, reader
        decrements and a slow free side. The model checks every head and
        popped entry, the order per class, every admission decision, every
-       usage counter in every cycle, the drop counts, the reference counts
+       usage counter in every cycle, the drop counts per destination and per
+       destination and class (the last run refused copies in 58 of the 72
+       pairs), the reference counts
        and every free, and that all use registers read zero at the end.
        Halfway through, a core reset in mid-traffic is followed by a
        descriptor and a register read in the first cycle after it.

@@ -81,6 +81,7 @@ slice of a unit under 40,000 cells, as listed in `syn/pnr/blocks.txt`.
 | stream gates, 200 ns entries | judged at arrival | every frame | `top-psfp_gate_short` |
 | timestamps, every lane | 3.2 ns | 1.911 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 66 whole, 1 truncated and stomped, 5 dropped, every cell back | `top-err_no_cell` |
+| counter events at each bank's worst rate, host reads every 7 cycles | none lost | none lost in 7 cases, host wait at most 54 cycles (unit run, not the CI run) | `unit-csr_counters` |
 | protocol models | no error, bugs caught | both (earlier run, models unchanged) | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
 | line, branch coverage, cover points | 90 %, all | 98.6 %, 98.2 %, 18 of 18 | `coverage` |
@@ -108,9 +109,9 @@ Synthesis, layout and gate level:
 - `make gl` has no result after two attempts, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist.
 
 Not built (unit documents):
-- `bf_edit` counter events, inner VLAN tag edits, `tx_enable`, and a receive start in the word of the previous terminate.
-- A shared-pool charge per multicast frame rather than per copy, and refused-copy counters.
-- Captures older than the time history, and counter events lost to a full queue.
+- Inner VLAN tag edits in `bf_edit`, `tx_enable`, and a receive start in the word of the previous terminate.
+- A shared-pool charge per multicast frame rather than per copy.
+- Captures older than the time history.
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
@@ -128,7 +129,6 @@ Limits in use:
 - Gate list entries of two ports must not be interleaved, because word 0 is staged once for all ports.
 - `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
 - New sources at line rate on every port lose learns, because each context has two slots and the queue 16.
-- Counter loss per bank is bounded only by one operation a cycle, because no other bound is specified.
 - A core reset can cut a frame after one word and loses a preemptable frame between fragments, as specified.
 - A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
 - `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake, which no assertion checks.
