@@ -133,12 +133,12 @@ the bridge's source numbering.
    * - 15, 18
      - ``bf_buf``
    * - 17
-     - ``bf_parse``
+     - ``bf_parse`` and ``bf_fdb``
    * - 26 to 30
      - ``bf_edit``
 
 A merge register is 24 bits wide and adds the amounts of both owners in one
-cycle. Each forwarding bank has a scan pointer over its 22 registers that
+cycle (codes 6, 14 and 17 have two). Each forwarding bank has a scan pointer over its 22 registers that
 moves one register per cycle and turns a non-zero register into one add of
 its whole value, while the register restarts from that cycle's amounts. A
 forwarding code from a unit that does not own it (only the unit tests send

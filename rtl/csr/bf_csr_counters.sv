@@ -144,8 +144,8 @@ module bf_csr_counters
   end
 
   // Merge registers
-  // Each register adds the amounts of its owners in the cycle, at most two
-  // for codes 6 and 14, and restarts from them when the scan sends it.
+  // Each register adds the amounts of its owners in the cycle, two for codes
+  // 6, 14 and 17, and restarts from them when the scan sends it.
   always_comb begin
     for (int i = 0; i < CntPortIndices; i++) begin
       for (int j = 0; j < CntMergeSlots; j++) begin

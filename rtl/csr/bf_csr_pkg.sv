@@ -80,7 +80,7 @@ package bf_csr_pkg;
       6'd11, 6'd12, 6'd16: return source == CntSrcFdb;
       6'd13: return source == CntSrcQm;
       6'd15, 6'd18: return source == CntSrcBuf;
-      6'd17: return source == CntSrcParse;
+      6'd17: return source == CntSrcParse || source == CntSrcFdb;
       6'd26, 6'd27, 6'd28, 6'd29, 6'd30: return source == CntSrcEdit;
       default: return source == CntSrcQm && code >= 6'(CntClassFirst) &&
           code < 6'(CntClassFirst + CntClassCodes);

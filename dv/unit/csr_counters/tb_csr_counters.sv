@@ -315,7 +315,7 @@ module tb_csr_counters;
     foreach (plan[s]) plan[s] = '{0, PLAN_FIXED, 0, 0, 1, 1, 0, 0, 1};
     owned[CntSrcMac] = '{6, 14};
     owned[CntSrcParse] = '{17};
-    owned[CntSrcFdb] = '{11, 12, 16};
+    owned[CntSrcFdb] = '{11, 12, 16, 17};
     owned[CntSrcBuf] = '{6, 14, 15, 18};
     owned[CntSrcQm] = '{13, 48, 49, 50, 51, 52, 53, 54, 55};
     owned[CntSrcEdit] = '{26, 27, 28, 29, 30};
