@@ -36,7 +36,7 @@ as follows.
        not answer
    * - 0xC to 0xE
      - counter read or clear through the counter bank
-     - 7 when the bank is free
+     - 7 when the bank is free, at most 75
    * - others
      - SLVERR
      - 3
@@ -114,7 +114,7 @@ merge registers that cannot overflow.
      - one of 32 to 47
      - queue of the one unit that reports the code
 
-Each of the ten sources has an eight-entry queue for its wire and per-stream
+Each of the ten sources has a 16-entry queue for its wire and per-stream
 events. A forwarding event of a code that its source owns goes to a merge
 register instead, which adds it to what it holds. The owners are fixed by
 the bridge's source numbering.
@@ -137,9 +137,9 @@ the bridge's source numbering.
    * - 26 to 30
      - ``bf_edit``
 
-A merge register is 24 bits wide and adds the amounts of both owners in one
-cycle (codes 6, 14 and 17 have two). Each forwarding bank has a scan pointer over its 22 registers that
-moves one register per cycle and turns a non-zero register into one add of
+A merge register is 24 bits wide and adds the amounts of all its owners in
+one cycle (codes 6, 14 and 17 have two). Each forwarding bank has a scan
+pointer over its 22 registers that moves one register per cycle and turns a non-zero register into one add of
 its whole value, while the register restarts from that cycle's amounts. A
 forwarding code from a unit that does not own it (only the unit tests send
 one) takes the queue path and gets the bank in a cycle whose scanned register
@@ -170,7 +170,40 @@ data beats, 9 cycles a frame), every frame multicast to all ports, express
 frames that cut preemptable ones into 64-byte fragments, and every
 per-stream code counted for every frame. The ingress pipeline takes one beat
 every two cycles, so no more than 0.5 frames per cycle reach the per-stream
-and forwarding codes.
+and forwarding codes. The events then arrive at these rates, in events per
+core cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - events
+     - worst rate
+     - merged before the bank by
+   * - receive of one port: frames, bytes or one error code, continuation
+       mPackets, reassembly
+     - 4 per 21 cycles (host index 2 per 9)
+     - the MAC's registers, scanned every 234 cycles
+   * - transmit of one port: frames, bytes, stomps, underruns, continuation
+       mPackets, ``hold``
+     - 4 per 21 cycles, plus ``hold``
+     - the same
+   * - ingress drops of one port (VLAN, no destination, learn, init, no
+       cell, truncated, bad frame)
+     - 2 per 21 cycles (host index 2 per 9)
+     - the sources' own registers and the merge registers
+   * - refused copies of one destination, multicast to all ports
+     - 0.5, each counted twice (total and class)
+     - 81 registers in ``bf_qm``
+   * - edits of one port, both contexts back to back at 60 bytes
+     - 2 frames per 8 cycles, two codes each
+     - 40 registers in ``bf_edit``
+   * - one per-stream code
+     - 0.5
+     - nothing, one event per beat
+
+The merging is what keeps the banks below one operation per cycle. Without
+it, the events of one port at line rate with every frame refused on every
+port would come to well over one per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -208,8 +241,10 @@ cycles and never has to take one, so a queue never holds more than the event
 of the cycle and the one behind it.
 
 During the sweep after reset, events for a bank wait. A wire bank is done
-after 32 cycles. A frame that starts as the reset ends takes 21 cycles on the
-wire, so fewer than eight of its events can wait for the sweep. A per-stream
+after 32 cycles. The MAC drops frames while the core is in reset, so it
+counts only frames received whole after it, and a frame with its preamble
+takes 72 bytes or 18 cycles. At most the 14 events of cycles 18 to 31 can
+wait, and the 16-entry queue holds them. A per-stream
 bank is done after 1,024 cycles, and the ingress drops every frame until the
 table sweep of ``bf_fdb`` (4,096 entries) has ended, so no per-stream event
 waits for it.

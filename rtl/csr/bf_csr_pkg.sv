@@ -44,7 +44,7 @@ package bf_csr_pkg;
   localparam int CntLanes = CntStreamLane + CntStreamCodes;
   localparam int CntLaneW = $clog2(CntLanes);
   localparam int CntAddrW = StreamW;
-  localparam int CntQueueDepth = 8;
+  localparam int CntQueueDepth = 16;
   localparam int CntHostWaitLimit = 64;
   localparam int CntAmountW = 24;
 
