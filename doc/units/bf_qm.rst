@@ -224,6 +224,22 @@ the cycle of the fetch that needs it is taken from the write instead of the
 RAM. A trim written in the cycle of a fetch of the same entry is forwarded in
 the same way.
 
+Drop counters
+-------------
+
+A refused copy counts twice, in ``CNT_DROP_ADMISSION`` of its destination
+and in ``CNT_DROP_CLASS0 + c`` for its class c there. We keep one register
+per destination for the total and one per destination and class, 81 in all,
+each adding the refusals of its cycle (at most one, because a slice judges
+one copy per descriptor). A slot counter runs over the 81 registers, one per
+cycle, destination fastest, and sends a non-zero register as one event with
+its value as the amount, and that register restarts from the refusal of the
+same cycle. Slot s is destination s mod 9 and, for s / 9 = 0, the total,
+otherwise class s / 9 - 1. A register is therefore sent at most every 81
+cycles and never holds more than 41 (descriptors are two cycles apart), so
+eight bits are enough for the class registers. Consecutive events go to nine
+different destinations.
+
 Hazards
 -------
 
@@ -291,7 +307,9 @@ Tests
        frame with trims, random pops in any order the heads allow, reader
        decrements and a slow free side. The model checks every head and
        popped entry, the order per class, every admission decision, every
-       usage counter in every cycle, the drop counts, the reference counts
+       usage counter in every cycle, the drop counts per destination and per
+       destination and class (the last run refused copies in 58 of the 72
+       pairs), the reference counts
        and every free, and that all use registers read zero at the end.
        Halfway through, a core reset in mid-traffic is followed by a
        descriptor and a register read in the first cycle after it.
@@ -301,5 +319,4 @@ Not built yet
 
 * The admission rule counts a multicast frame once per copy, including in
   the shared pool. A pool charge per frame is not built.
-* No counter reports refused copies per class or the high-water mark of the
-  update queue.
+* No counter reports the high-water mark of the update queue.
