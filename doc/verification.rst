@@ -784,6 +784,67 @@ wire plus 20 core cycles).
      - The worked example of the Interface document.
      - 2 residence-time discards
 
+Stream gates at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-psfp_gates_all`` drives ``bf_psfp_gates`` on its own through its
+ports, with all 32 gates of 16 entries, and compares every frame's drop and
+IPV and every list read and gate register with ``bf_ref_sgate_list`` in
+``dv/model/bf_ref_psfp_pkg.sv``. The model is written from the Interface
+document (Stream gates, Gate control lists, Configuration change, and Phase
+steps and time sets). It is advanced once per core cycle on the look-ahead
+PHC that the testbench drives, so it runs four cycles ahead of the unit. It
+records every change and every pass of an entry with its tick, and it judges
+a frame by the newest change at or before its capture tick. The testbench
+presents a frame as ``bf_psfp`` does, with the capture tick in cycle 0 and the
+check in cycle 1, and takes the answer to a list command in cycle 6 and to a
+register request in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - what shows that it happened
+   * - all gates at the shortest interval
+     - every gate runs 64 ns entries from one base time, with lists of 2 to
+       16 entries, octet budgets on nine gates and a latch on two. Frames
+       are captured at every tick of every gate's cycle, also across the
+       wrap of the PHC low word.
+     - every capture phase of every gate reached, entry starts of all 32
+       gates in the same core cycle
+   * - list change with extension
+     - a new list on gate 5 from a base time in the past, armed so that the
+       last cycle end before the change lies after T0, while gate 6 gets a
+       change that cuts its cycle short
+     - frames inside the extended entry, every tick around both changes,
+       both lists read back swapped
+   * - changes during planning
+     - gates 10 and 14 in turn, and gate 11 rearmed 2 to 20 cycles after
+       them, then gate 13 armed 1 to 150 cycles before the change of gate 11
+     - every tick around each change judged by the new list from the
+       change time on
+   * - phase steps
+     - a step of -3,011 ns and one of +5,003 ns in mid-cycle, the first
+       while gate 20 has a change pending whose time equals its restart
+     - frames captured before the step and checked after it, frames held,
+       every gate restarted at entry 0, the change time computed again
+   * - refusals
+     - an entry below the shortest interval, a write to the operational
+       list or while a change is pending, and changes with length 0 or 17,
+       a cycle time below 128 ns, or while one is pending
+     - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
+
+A frame is only sent where the Interface document decides its outcome. At
+most 10 changes lie between its capture and its check, and where an open
+entry or the pass in force at the check has an octet budget, both lie in the
+same pass. The document does not say whether the length of a frame captured
+in an earlier pass is compared with what is left of the newer pass. Capture
+phases of the first case that can only be checked across such a pass start
+are counted apart, and more than one in ten fails the test. ``SGATE_CHANGE``
+is read back no sooner than 1,500 cycles after an arm or a step, because the
+document does not say when the new change time becomes readable.
+
 Time, counter and host port tests
 ---------------------------------
 

@@ -294,6 +294,15 @@ Verification
        older than the 16-bit tick wrap, refused list writes and
        configuration changes, list reads of both lists, per-gate drop counts
        and their clear. Random frames are kept 40 ns clear of every change.
+   * - ``psfp_gates_all``
+     - ``make unit-psfp_gates_all``
+     - ``bf_psfp_gates`` alone at full size against the stream gate list
+       model: all 32 gates on entries of the shortest interval, changing in
+       the same core cycles, with frames at every capture phase, a list
+       change with cycle time extension and one that cuts a cycle short,
+       changes of gates armed a few cycles apart or while another gate is
+       planned, a backward and a forward phase step, refused entries and
+       changes, list reads of both lists and every gate register
    * - ``psfp_meter``
      - ``make unit-psfp_meter``
      - meters against an independent model of the Interface rules: bucket
