@@ -821,7 +821,8 @@ register request in the next cycle.
        both lists read back swapped
    * - changes during planning
      - gates 10 and 14 in turn, and gate 11 rearmed 2 to 20 cycles after
-       them, then gate 13 armed 1 to 150 cycles before the change of gate 11
+       them, then gate 13 armed between 2 and 151 cycles before the change of
+       gate 11
      - every tick around each change judged by the new list from the
        change time on
    * - phase steps
@@ -835,13 +836,14 @@ register request in the next cycle.
        a cycle time below 128 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
 
-A frame is only sent where the Interface document decides its outcome. At
-most 10 changes lie between its capture and its check, and where an open
-entry or the pass in force at the check has an octet budget, both lie in the
-same pass. The document does not say whether the length of a frame captured
-in an earlier pass is compared with what is left of the newer pass. Capture
-phases of the first case that can only be checked across such a pass start
-are counted apart, and more than one in ten fails the test. ``SGATE_CHANGE``
+A frame is sent only where the Interface document decides its outcome. At
+most 10 changes may lie between its capture and its check. A frame that
+meets an open gate must also be captured in the pass in force at its check
+whenever that pass or the pass of its capture has an octet budget, because
+the document does not say whether the length of a frame captured in an
+earlier pass is compared with what is left of the newer one. Capture phases
+of the first case that can be checked only across such a pass start are
+counted apart, and more than one in ten fails the test. ``SGATE_CHANGE``
 is read back no sooner than 1,500 cycles after an arm or a step, because the
 document does not say when the new change time becomes readable.
 
