@@ -768,8 +768,8 @@ module tb_psfp_gates_all;
         make_entry(1, 0, 0, 3 * ShortNs, 900)
     };
     configure(ExtendGate, base_ns + 100, 10 * ShortNs, 0, entries);
-    entries = '{make_entry(0, 0, 0, 96, 0), make_entry(1, 1, 1, 160, 0)};
-    configure(CutGate, base_ns + 36, 256, 0, entries);
+    entries = '{make_entry(0, 0, 0, ShortNs * 3 / 2, 0), make_entry(1, 1, 1, ShortNs * 5 / 2, 0)};
+    configure(CutGate, base_ns + 36, 4 * ShortNs, 0, entries);
 
     // The cycle end before the change must come after T0 to be extended,
     // so we arm early in the admin cycle. The old list's extension is its
