@@ -827,9 +827,13 @@ register request in the next cycle.
        change time on
    * - phase steps
      - a step of -3,011 ns and one of +5,003 ns in mid-cycle, the first
-       while gate 20 has a change pending whose time equals its restart
+       while gate 20 has a change pending whose time equals its restart.
+       Then all 32 gates are armed back to back from a base time long past,
+       and a step of -1,237 ns comes while their change times are still
+       being worked out.
      - frames captured before the step and checked after it, frames held,
-       every gate restarted at entry 0, the change time computed again
+       every gate restarted at entry 0, the change times computed again
+       and every tick at each change
    * - refusals
      - an entry below the shortest interval, a write to the operational
        list or while a change is pending, and changes with length 0 or 17,

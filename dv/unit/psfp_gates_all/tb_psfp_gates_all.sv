@@ -1001,6 +1001,66 @@ module tb_psfp_gates_all;
       fail($sformatf("case 5: %0d list writes and %0d changes refused", list_refused, arms_refused));
     traffic(3000);
 
+    // All 32 gates armed back to back from a base time long past, and a
+    // backward step while their change times are still being worked out.
+    // Each new list has the cycle of the running one, so its change time
+    // after the step equals the restart time, where the change wins.
+    begin
+      automatic longint step_at;
+      automatic int done = 0;
+      automatic int count = 0;
+      automatic bit probed[Gates];
+      logic [31:0] rdata;
+      foreach (model[g]) begin
+        short_list(length[g], g % 4 == 0 || g == OctetsGate, entries);
+        configure(g, base_ns, model[g].oper_cycle, 0, entries);
+      end
+      foreach (model[g]) arm_accepted(g);
+      idle(200);
+      @(negedge clk);
+      idle_slot();
+      step_amount = -1237;
+      step_request = 1'b1;
+      idle(1);
+      step_at = step_tick;
+      traffic_until_tick(step_at + ChangeSettle);
+      foreach (model[g]) begin
+        if (!model[g].pending || model[g].recomputed == 0)
+          fail($sformatf("case 4: change of gate %0d not pending at the step", g));
+        expect_reg(g, RegChangeLo, model[g].change_ns, "SGATE_CHANGE_LO");
+        expect_reg(g, RegChangeHi, model[g].change_ns >>> 32, "SGATE_CHANGE_HI");
+        change_reads++;
+      end
+      foreach (model[g]) begin
+        read_reg(g, RegStatus, rdata);
+        if (rdata[3] !== 1'b1) fail($sformatf("case 4: gate %0d not pending after the step", g));
+        write_reg(g, RegStatus, 32'h10);
+      end
+
+      // Each change probed as soon as it has been shown
+      probed = '{default: 1'b0};
+      while (done < Gates) begin
+        automatic bit any = 1'b0;
+        foreach (model[g]) begin
+          if (probed[g] || model[g].pending || model[g].change_tick + 1 > cycle) continue;
+          probe_around(g, model[g].change_tick, 1, 0, count);
+          probed[g] = 1'b1;
+          any = 1'b1;
+          done++;
+        end
+        if (!any) random_frame($urandom_range(0, Gates - 1));
+        if (cycle > step_at + 20_000) fail("case 4: changes after the step not taken");
+      end
+      // Frames of the gates with octet budgets that were captured in the held
+      // pass are often undecided
+      if (count < 3 * Gates / 2)
+        fail($sformatf("case 4: %0d of %0d frames at the changes after the step decided", count,
+                       2 * Gates));
+      $display("case 4: 32 changes pending at a step of -1237 ns, %0d frames at their change ticks",
+               count);
+      traffic(3000);
+    end
+
     // Every gate's registers and drop count at the end
     clear_latches();
     foreach (model[g]) check_registers(g);
