@@ -840,16 +840,14 @@ register request in the next cycle.
        a cycle time below 128 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
 
-A frame is sent only where the Interface document decides its outcome. At
-most 10 changes may lie between its capture and its check. A frame that
-meets an open gate must also be captured in the pass in force at its check
-whenever that pass or the pass of its capture has an octet budget, because
-the document does not say whether the length of a frame captured in an
-earlier pass is compared with what is left of the newer one. Capture phases
-of the first case that can be checked only across such a pass start are
-counted apart, and more than one in ten fails the test. ``SGATE_CHANGE``
-is read back no sooner than 1,500 cycles after an arm or a step, because the
-document does not say when the new change time becomes readable.
+A frame is sent only where the Interface document decides its outcome, with
+at most 10 changes between its capture and its check. A frame captured in an
+earlier pass than the one in force at its check is judged by the gate state
+alone. Because the check cycle belongs to the unit, a frame whose budgeted
+pass ended in the two cycles before its check is left out. ``SGATE_CHANGE``
+is read back 202 cycles or more after an arm or a step, since the document
+gives the new change time 200 cycles to appear and the arm may be taken in
+the cycle after its request.
 
 Time, counter and host port tests
 ---------------------------------

@@ -598,26 +598,21 @@ package bf_ref_psfp_pkg;
       return admin_view();
     endfunction
 
-    // Whether the Interface document decides the outcome of such a frame. An
-    // open frame that arrived before the pass in force at its check, where
-    // either pass has an octet budget, is left out. The document does not
-    // say whether its length is compared with what is left of the newer pass.
+    // Whether the Interface document decides the outcome of such a frame.
+    // Which pass is in force at the check depends on the unit's own check
+    // cycle, so a frame whose budgeted pass ended in the two cycles before
+    // its check is left out.
     function automatic bit decided(longint arrival, longint check_tick);
       bit exact;
       int arrived_in;
-      int checked_in;
       sgate_view_t view;
       if (!enable || invalid_latch || octets_latch) return 1;
       view = view_at(arrival, check_tick, exact);
       if (!exact) return 0;
       if (!view.open) return 1;
       arrived_in = pass_index(arrival);
-      checked_in = pass_index(check_tick);
-      if (arrived_in != checked_in) begin
-        if (arrived_in >= 0 && passes[arrived_in].budget != 0) return 0;
-        if (checked_in >= 0 && passes[checked_in].budget != 0) return 0;
-      end
-      return 1;
+      if (arrived_in < 0 || passes[arrived_in].budget == 0) return 1;
+      return arrived_in == pass_index(check_tick) || arrived_in != pass_index(check_tick - 2);
     endfunction
 
     // Gate check of a frame: 1 passes, 0 drops, with the IPV of a frame
@@ -642,8 +637,10 @@ package bf_ref_psfp_pkg;
         closed_drops++;
         return 0;
       end
+      // A frame of an earlier pass is not compared with the octets left
       pass_at = pass_index(arrival);
-      if (view.running && pass_at >= 0 && passes[pass_at].budget != 0) begin
+      if (view.running && pass_at >= 0 && pass_at == pass_index(check_tick) &&
+          passes[pass_at].budget != 0) begin
         if (passes[pass_at].tick != octets_pass_tick) begin
           octets_pass_tick = passes[pass_at].tick;
           octets_left = passes[pass_at].budget;

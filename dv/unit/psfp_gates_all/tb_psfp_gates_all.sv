@@ -24,10 +24,9 @@ module tb_psfp_gates_all;
   localparam longint IncFrac = 64'h3333_3333;
   localparam int HistoryMask = 'h1_FFFF;
   localparam int WatchdogCycles = 600_000;
-  // The Interface document does not say how soon after an arm or a step
-  // SGATE_CHANGE shows the new change time. We read it only after this many
-  // cycles, well before the change itself.
-  localparam longint ChangeSettle = 1500;
+  // SGATE_CHANGE shows a new change time within 200 cycles of the arm or
+  // step. Two more cover the arm being taken in the answer cycle.
+  localparam longint ChangeSettle = 202;
   localparam int MaxPhaseTicks = int'(16 * ShortNs * 5 / 16) + 1;
 
   // Register offsets within a gate
@@ -222,7 +221,6 @@ module tb_psfp_gates_all;
   bit phase_active = 1'b0;
   int phases_left = 0;
   int phases_all = 0;
-  int phases_undecided = 0;
 
   // Shown view of a gate in the cycle of a tick, as a string for messages
   function automatic string view_text(sgate_view_t view);
@@ -374,18 +372,7 @@ module tb_psfp_gates_all;
       int phase;
       if (arrival < phase_origin[g]) break;
       phase = int'((arrival - phase_origin[g]) % phase_ticks[g]);
-      if (phase_seen[g][phase]) continue;
-
-      // A frame is checked two cycles after its capture at the earliest. One
-      // that is not decided then is not decided later either, so its phase
-      // is counted apart.
-      if (!model[g].decided(arrival, arrival + 2)) begin
-        phase_seen[g][phase] = 1'b1;
-        phases_left--;
-        phases_undecided++;
-        continue;
-      end
-      if (model[g].decided(arrival, check_tick)) begin
+      if (!phase_seen[g][phase] && model[g].decided(arrival, check_tick)) begin
         frame_slot(g, arrival, $urandom_range(64, 1500));
         return;
       end
@@ -545,14 +532,14 @@ module tb_psfp_gates_all;
   endtask
 
   // Every register of a gate against the model
-  task automatic check_registers(int g, bit skip_error = 1'b0);
+  task automatic check_registers(int g);
     logic [31:0] rdata;
     sgate_view_t now;
     idle(3);
     expect_reg(g, RegCtrl, ctrl_value(g), "SGATE_CTRL");
     read_reg(g, RegStatus, rdata);
     if (rdata[1] !== model[g].invalid_latch || rdata[2] !== model[g].octets_latch ||
-        rdata[3] !== model[g].pending || (!skip_error && rdata[4] !== model[g].config_error))
+        rdata[3] !== model[g].pending || rdata[4] !== model[g].config_error)
       fail($sformatf("gate %0d SGATE_STATUS reads 0x%02h, model latches %b%b pending %b error %b", g,
                      rdata[4:0], model[g].octets_latch, model[g].invalid_latch, model[g].pending,
                      model[g].config_error));
@@ -750,11 +737,9 @@ module tb_psfp_gates_all;
       end
     end
     phase_active = 1'b0;
-    $display("case 1: %0d frames at %0d capture phases of 32 gates, %0d phases left out as undecided",
-             frames, phases_all - phases_undecided, phases_undecided);
+    $display("case 1: %0d frames at all %0d capture phases of 32 gates", frames, phases_all);
     $display("case 1: %0d gates at most starting an entry in one cycle, %0d cycles with 24 or more, %0d with all 32",
              most_starts, crowded_cycles, full_cycles);
-    if (phases_undecided * 10 > phases_all) fail("case 1: too many undecided capture phases");
     if (full_cycles < 100) fail("case 1: entry starts of all gates not in the same cycles");
     if (low_wrap_frames < 100) fail("case 1: no frames across the wrap of the PHC low word");
     clear_latches();
@@ -920,13 +905,10 @@ module tb_psfp_gates_all;
         probe_around(g, step_at, 1, 0, count);
       end
       if (direction == 0) begin
-        // Which status bit a step that meets a pending change sets is not
-        // specified for stream gates, so its error bit is cleared unread
         if (model[StepPendingGate].recomputed != 1) fail("case 4: pending change not recomputed");
         traffic_until_tick(step_at + ChangeSettle);
         if (!model[StepPendingGate].pending) fail("case 4: change taken before the read");
-        check_registers(StepPendingGate, 1'b1);
-        write_reg(StepPendingGate, RegStatus, 32'h10);
+        check_registers(StepPendingGate);
       end
 
       // Each gate's restart, probed as soon as it has been shown
@@ -1033,8 +1015,8 @@ module tb_psfp_gates_all;
       end
       foreach (model[g]) begin
         read_reg(g, RegStatus, rdata);
-        if (rdata[3] !== 1'b1) fail($sformatf("case 4: gate %0d not pending after the step", g));
-        write_reg(g, RegStatus, 32'h10);
+        if (rdata[4:3] !== 2'b01)
+          fail($sformatf("case 4: gate %0d status 0x%02h after the step", g, rdata[4:0]));
       end
 
       // Each change probed as soon as it has been shown
