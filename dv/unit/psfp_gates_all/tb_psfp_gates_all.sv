@@ -24,9 +24,11 @@ module tb_psfp_gates_all;
   localparam longint IncFrac = 64'h3333_3333;
   localparam int HistoryMask = 'h1_FFFF;
   localparam int WatchdogCycles = 600_000;
+
   // SGATE_CHANGE shows a new change time within 200 cycles of the arm or
   // step. Two more cover the arm being taken in the answer cycle.
   localparam longint ChangeSettle = 202;
+
   localparam int MaxPhaseTicks = int'(16 * ShortNs * 5 / 16) + 1;
 
   // Register offsets within a gate
