@@ -1000,7 +1000,14 @@ module tb_psfp_gates_all;
         configure(g, base_ns, model[g].oper_cycle, 0, entries);
       end
       foreach (model[g]) arm_accepted(g);
-      idle(200);
+
+      // Every change time readable 200 cycles after the last arm
+      idle(int'(ChangeSettle));
+      foreach (model[g]) begin
+        expect_reg(g, RegChangeLo, model[g].change_ns, "SGATE_CHANGE_LO");
+        expect_reg(g, RegChangeHi, model[g].change_ns >>> 32, "SGATE_CHANGE_HI");
+        change_reads++;
+      end
       @(negedge clk);
       idle_slot();
       step_amount = -1237;
