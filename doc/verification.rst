@@ -812,7 +812,8 @@ register request in the next cycle.
        are captured at every tick of every gate's cycle, also across the
        wrap of the PHC low word.
      - every capture phase of every gate reached, entry starts of all 32
-       gates in the same core cycle
+       gates in the same core cycle, every change time read 200 cycles after
+       the last of 32 arms
    * - list change with extension
      - a new list on gate 5 from a base time in the past, armed so that the
        last cycle end before the change lies after T0, while gate 6 gets a
@@ -829,8 +830,7 @@ register request in the next cycle.
      - a step of -3,011 ns and one of +5,003 ns in mid-cycle, the first
        while gate 20 has a change pending whose time equals its restart.
        Then all 32 gates are armed back to back from a base time long past,
-       and a step of -1,237 ns comes while their change times are still
-       being worked out.
+       and a step of -1,237 ns comes 60 cycles after the last arm.
      - frames captured before the step and checked after it, frames held,
        every gate restarted at entry 0, the change times computed again
        and every tick at each change

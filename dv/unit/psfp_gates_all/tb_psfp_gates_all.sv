@@ -704,8 +704,14 @@ module tb_psfp_gates_all;
       write_reg(g, RegBaseHi, 32'(base_ns >>> 32));
     end
     foreach (model[g]) arm_accepted(g);
+
+    // Every change time readable 200 cycles after the last arm
+    idle(int'(ChangeSettle));
     foreach (model[g]) begin
       if (model[g].change_ns != base_ns) fail($sformatf("gate %0d change time off", g));
+      expect_reg(g, RegChangeLo, model[g].change_ns, "SGATE_CHANGE_LO");
+      expect_reg(g, RegChangeHi, model[g].change_ns >>> 32, "SGATE_CHANGE_HI");
+      change_reads++;
     end
     check_registers(0);
     check_registers(Gates - 1);
@@ -1000,14 +1006,7 @@ module tb_psfp_gates_all;
         configure(g, base_ns, model[g].oper_cycle, 0, entries);
       end
       foreach (model[g]) arm_accepted(g);
-
-      // Every change time readable 200 cycles after the last arm
-      idle(int'(ChangeSettle));
-      foreach (model[g]) begin
-        expect_reg(g, RegChangeLo, model[g].change_ns, "SGATE_CHANGE_LO");
-        expect_reg(g, RegChangeHi, model[g].change_ns >>> 32, "SGATE_CHANGE_HI");
-        change_reads++;
-      end
+      idle(60);
       @(negedge clk);
       idle_slot();
       step_amount = -1237;
