@@ -785,6 +785,71 @@ wire plus 20 core cycles).
      - The worked example of the Interface document.
      - 2 residence-time discards
 
+Stream gates at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make unit-psfp_gates_all`` drives ``bf_psfp_gates`` on its own through its
+ports, with all 32 gates of 16 entries, and compares every frame's drop and
+IPV and every list read and gate register with ``bf_ref_sgate_list`` in
+``dv/model/bf_ref_psfp_pkg.sv``. The model is written from the Interface
+document (Stream gates, Gate control lists, Configuration change, and Phase
+steps and time sets). It is advanced once per core cycle on the look-ahead
+PHC that the testbench drives, so it runs four cycles ahead of the unit. It
+records every change and every pass of an entry with its tick, and it judges
+a frame by the newest change at or before its capture tick. The testbench
+presents a frame as ``bf_psfp`` does, with the capture tick in cycle 0 and the
+check in cycle 1, and takes the answer to a list command in cycle 6 and to a
+register request in the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - what shows that it happened
+   * - all gates at the shortest interval
+     - every gate runs 64 ns entries from one base time, with lists of 2 to
+       16 entries, octet budgets on nine gates and a latch on two. Frames
+       are captured at every tick of every gate's cycle, also across the
+       wrap of the PHC low word.
+     - every capture phase of every gate reached, entry starts of all 32
+       gates in the same core cycle, every change time read 200 cycles after
+       the last of 32 arms
+   * - list change with extension
+     - a new list on gate 5 from a base time in the past, armed so that the
+       last cycle end before the change lies after T0, while gate 6 gets a
+       change that cuts its cycle short
+     - frames inside the extended entry, every tick around both changes,
+       both lists read back swapped
+   * - changes during planning
+     - gates 10 and 14 in turn, and gate 11 rearmed 2 to 20 cycles after
+       them, then gate 13 armed between 2 and 151 cycles before the change of
+       gate 11
+     - every tick around each change judged by the new list from the
+       change time on
+   * - phase steps
+     - a step of -3,011 ns and one of +5,003 ns in mid-cycle, the first
+       while gate 20 has a change pending whose time equals its restart.
+       Then all 32 gates are armed back to back from a base time long past,
+       and a step of -1,237 ns comes 60 cycles after the last arm.
+     - frames captured before the step and checked after it, frames held,
+       every gate restarted at entry 0, the change times computed again
+       and every tick at each change
+   * - refusals
+     - an entry below the shortest interval, a write to the operational
+       list or while a change is pending, and changes with length 0 or 17,
+       a cycle time below 128 ns, or while one is pending
+     - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
+
+A frame is sent only where the Interface document decides its outcome, with
+at most 10 changes between its capture and its check. A frame captured in an
+earlier pass than the one in force at its check is judged by the gate state
+alone. Because the check cycle belongs to the unit, a frame whose budgeted
+pass ended in the two cycles before its check is left out. ``SGATE_CHANGE``
+is read back 202 cycles or more after an arm or a step, since the document
+gives the new change time 200 cycles to appear and the arm may be taken in
+the cycle after its request.
+
 Time, counter and host port tests
 ---------------------------------
 
