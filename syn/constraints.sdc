@@ -8,15 +8,34 @@ set top [expr {[llength [get_ports -quiet clk_core]] == 1}]
 set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 
 # Clocks. A layout block of the MAC that runs on an XGMII clock is named
-# by make pnr (PNR_CLOCK=xgmii) and gets that period on its clk.
-set unit_clock clk_core
-set unit_period $core_period
-if {!$top && [info exists ::env(PNR_CLOCK)] && $::env(PNR_CLOCK) eq "xgmii"} {
-  set unit_clock xgmii_clk
-  set unit_period $xgmii_period
+# by make pnr (PNR_CLOCK=xgmii) and gets that period on its clk. A block
+# with a write and a read clock (a clock-crossing FIFO) gets one clock per
+# side, PNR_CLOCK naming the domains as write:read (core:xgmii, for example).
+set unit_clocks {}
+if {$top} {
+  create_clock -name clk_core -period $core_period [get_ports clk_core]
+  lappend unit_clocks clk_core $core_period *
+} else {
+  set domains {core}
+  if {[info exists ::env(PNR_CLOCK)] && $::env(PNR_CLOCK) ne ""} {
+    set domains [split $::env(PNR_CLOCK) :]
+  }
+  set sides [expr {[llength $domains] == 2 ? {wr rd} : {{}}}]
+  foreach domain $domains side $sides {
+    set name [expr {$domain eq "xgmii" ? "xgmii_clk" : "clk_core"}]
+    set period [expr {$domain eq "xgmii" ? $xgmii_period : $core_period}]
+    set port [expr {$side eq "" ? "clk" : "${side}_clk"}]
+    if {$side ne ""} {
+      append name _$side
+    }
+    create_clock -name $name -period $period [get_ports $port]
+    lappend unit_clocks $name $period [expr {$side eq "" ? "*" : "${side}_*"}]
+  }
 }
-create_clock -name $unit_clock -period $unit_period [get_ports [expr {$top ? "clk_core" : "clk"}]]
-set group_args [list -group [get_clocks $unit_clock]]
+set group_args {}
+foreach {name period pattern} $unit_clocks {
+  lappend group_args -group [get_clocks $name]
+}
 for {set port 0} {$xgmii && $port < $ports} {incr port} {
   create_clock -name xgmii_rx_clk_$port -period $xgmii_period [get_ports "xgmii_rx_clk\[$port\]"]
   create_clock -name xgmii_tx_clk_$port -period $xgmii_period [get_ports "xgmii_tx_clk\[$port\]"]
@@ -44,23 +63,27 @@ if {$top} {
   set_output_delay -min -100 -clock clk_core $core_outputs
 } else {
   # A path between two units gets half a period in each
-  set budget [expr {$unit_period / 2}]
-  set core_inputs {}
-  set core_outputs {}
-  foreach port [all_inputs] {
-    if {![string match clk [get_name $port]] && ![string match xgmii_* [get_name $port]]} {
-      lappend core_inputs $port
+  foreach {name period pattern} $unit_clocks {
+    set budget [expr {$period / 2}]
+    set inputs {}
+    set outputs {}
+    foreach port [all_inputs] {
+      set port_name [get_name $port]
+      if {[string match $pattern $port_name] && ![string match *clk $port_name] &&
+          ![string match xgmii_* $port_name]} {
+        lappend inputs $port
+      }
     }
-  }
-  foreach port [all_outputs] {
-    if {![string match xgmii_* [get_name $port]]} {
-      lappend core_outputs $port
+    foreach port [all_outputs] {
+      if {[string match $pattern [get_name $port]] && ![string match xgmii_* [get_name $port]]} {
+        lappend outputs $port
+      }
     }
+    set_input_delay  -max $budget -clock $name $inputs
+    set_input_delay  -min 0 -clock $name $inputs
+    set_output_delay -max $budget -clock $name $outputs
+    set_output_delay -min 0 -clock $name $outputs
   }
-  set_input_delay  -max $budget -clock $unit_clock $core_inputs
-  set_input_delay  -min 0 -clock $unit_clock $core_inputs
-  set_output_delay -max $budget -clock $unit_clock $core_outputs
-  set_output_delay -min 0 -clock $unit_clock $core_outputs
 }
 
 # XGMII ports, each on its own clock. The packed per-port buses are flat
