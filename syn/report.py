@@ -15,6 +15,8 @@ TNS = re.compile(r"^tns (WC|BC) (setup|hold) (\S+) (-?[\d.]+) (\d+)$")
 VIA = re.compile(r"^via (\d+) (\S+)$")
 PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
 REPAIR = re.compile(r"^(\S+) repair (\d+) (\d+) (\d+) (\d+) (\d+)$")
+WHOLE_SIZE = re.compile(r"^instances (\d+)$")
+WHOLE_MEMORY = re.compile(r"^memory (WC|BC) ([\d.]+|unknown) (\d+) (\d+) (\S+)$")
 CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
               "processes", "cells", "submodules"}
 
@@ -62,6 +64,76 @@ def parse_stat(path, module):
     return cells, types, area
 
 
+def whole_timing(folder):
+    """Prints the slack of the whole netlist, and returns why it fails, if it does."""
+    instances = None
+    memory = {}
+    for line in read(f"{folder}/size"):
+        match = WHOLE_SIZE.match(line)
+        if match:
+            instances = int(match.group(1))
+            continue
+        match = WHOLE_MEMORY.match(line)
+        if match:
+            memory[match.group(1)] = match.groups()[1:]
+            continue
+        fail(f"unparsed line in {folder}/size: {line}")
+    if instances is None:
+        fail(f"no instance count in {folder}/size")
+    print(f"whole netlist, {instances} instances, one OpenSTA run per corner:")
+    problems = []
+    rows = []
+    for corner in ("WC", "BC"):
+        if corner not in memory:
+            problems.append(f"whole-netlist timing at {corner} did not run")
+            continue
+        peak, limit, status, elapsed = memory[corner]
+        print(f"  {corner}: peak {peak} GB within a limit of {limit} GB, exit status {status}, "
+              f"{elapsed}")
+        if status != "0":
+            problems.append(f"whole-netlist timing at {corner} failed with exit status {status}, "
+                            f"peak {peak} GB within {limit} GB")
+            continue
+        lines = read(f"{folder}/bf_bridge_{corner}.rpt")
+        if not lines or lines[-1] != "end":
+            problems.append(f"whole-netlist report at {corner} is incomplete")
+            continue
+        slacks = {}
+        totals = {}
+        for line in lines[:-1]:
+            match = SLACK.match(line)
+            if match:
+                slacks[match.groups()[:3]] = match.group(4)
+                continue
+            match = TNS.match(line)
+            if match:
+                totals[match.groups()[:3]] = (float(match.group(4)), int(match.group(5)))
+                continue
+            if not (CROSSINGS.match(line) or PATH.match(line) or VIA.match(line)):
+                fail(f"unparsed line in {folder}/bf_bridge_{corner}.rpt: {line}")
+        if not slacks:
+            problems.append(f"no slack in the whole-netlist report at {corner}")
+        for key in sorted(slacks, key=lambda key: (key[1], key[2])):
+            if key not in totals:
+                fail(f"no total negative slack for {' '.join(key)} of the whole netlist")
+            rows.append((key, slacks[key], *totals[key]))
+            if slacks[key] == "none":
+                problems.append(f"{' '.join(key)} found no path")
+            elif float(slacks[key]) < 0:
+                problems.append(f"{' '.join(key)} slack {slacks[key]} ps")
+    if rows:
+        print(f"{'corner':<6} {'check':<6} {'clock':<17} {'worst slack ps':>14} {'TNS ps':>12} "
+              f"{'failing':>8}")
+        for (corner, check, clock), slack, total, failing in rows:
+            print(f"{corner:<6} {check:<6} {clock:<17} {slack:>14} {total:>12.1f} {failing:>8}")
+    print()
+    for problem in problems:
+        print(f"whole netlist: {problem}")
+    if problems:
+        return f"{len(problems)} problems in the whole-netlist timing"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts", required=True, help="partition list of the split step")
@@ -71,6 +143,7 @@ def main():
     parser.add_argument("--units", required=True, help="unit list of the split step")
     parser.add_argument("--repair", required=True, nargs="+",
                         help="repair reports of syn/repair.tcl, one per unit")
+    parser.add_argument("--whole", required=True, help="folder of the whole-netlist timing")
     args = parser.parse_args()
 
     # Partitions: name, instances in the design, RTLIL lines, first instance
@@ -239,8 +312,12 @@ def main():
                 print(f"{'':33}via {' '.join(path[7]) or '-'}")
         print()
 
+    whole_failed = whole_timing(args.whole)
+
     if missing:
         fail(f"{missing} clock and corner checks found no path")
+    if whole_failed:
+        fail(whole_failed)
     if left:
         fail(f"{left} slew, capacitance or fanout violations left after the repair")
     if negative:

@@ -7,7 +7,8 @@
 # SYNTH_TIMING_JOBS and SYNTH_TIMING_GB (units repaired and timed at once,
 # and the memory they may hold together), SYNTH_CORES, SYNTH_PARAMS
 # (top-level parameters as "NAME VALUE ...", empty for full size), SYNTH_STOP
-# (netlist to end after the stitch), OPENROAD, OPENSTA, PYTHON.
+# (netlist to end after the stitch), SYNTH_WHOLE_GB (memory of the
+# whole-netlist timing), OPENROAD, OPENSTA, PYTHON.
 set -u -o pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -197,8 +198,14 @@ while [ ${#holding[@]} -gt 0 ]; do
   finish_one
 done
 [ $failed -eq 0 ] || fail "repair or timing of a unit (see $SYNTH_DIR/steps.log)"
+
+# 6. The repaired units stitched under the top and timed whole
+stamp "whole-netlist timing"
+SYNTH_DIR=$SYNTH_DIR OPENSTA=$OPENSTA bash "$here/whole.sh" ||
+  stamp "  FAILED whole-netlist timing (see $SYNTH_DIR/whole)"
 stamp "report"
 
-# 6. Report
+# 7. Report
 "$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --stats "$SYNTH_DIR/reports/$base" \
-  --units "$SYNTH_DIR/units.txt" --repair "$SYNTH_DIR"/timing/*.repair --timing "$SYNTH_DIR"/timing/*.rpt
+  --units "$SYNTH_DIR/units.txt" --repair "$SYNTH_DIR"/timing/*.repair --timing "$SYNTH_DIR"/timing/*.rpt \
+  --whole "$SYNTH_DIR/whole"
