@@ -39,7 +39,7 @@ TOP_TESTS  :=
 -include dv/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
-        formal synth gl pnr clean coverage coverage-report vlib
+        formal synth gl gl-bridge pnr clean coverage coverage-report vlib
 
 all: lint test elab
 
@@ -132,14 +132,21 @@ synth:
 	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
 	  OPENROAD=$(OPENROAD) OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
 
-# Gate-level run of the reduced-size netlist from make synth SYNTH_SIZE=small
-# in Icarus, as described under Gate-level in Synthesis and timing. Needs
-# FLOW_HOME for the cell models.
-gl:
-	@GL_NETLIST=$(abspath $(BUILD)/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v) \
-	  GL_DIR=$(abspath $(BUILD)/gl) bash dv/gl/run.sh
+# Gate-level runs of the routed layout blocks of make pnr, as described under
+# Gate-level in Synthesis and timing. GL_BLOCKS picks blocks (all of
+# syn/pnr/blocks.txt by default). Needs FLOW_HOME for the cell models.
+GL_BLOCKS ?=
 
-# Layout of the reduced build block by block, as described under Layout in
+gl:
+	@GL_BLOCKS="$(GL_BLOCKS)" PNR_DIR=$(abspath $(BUILD)/pnr) GL_DIR=$(abspath $(BUILD)/gl) \
+	  VERILATOR=$(VERILATOR) PYTHON=$(PYTHON) JOBS=$(JOBS) bash dv/gl/run.sh
+
+# The whole netlist of make synth SYNTH_SIZE=small in Icarus, which needs far
+# more memory than a block
+gl-bridge:
+	@GL_NETLIST=$(abspath $(BUILD)/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v) \
+	  GL_DIR=$(abspath $(BUILD)/gl-bridge) bash dv/gl/bridge.sh
+
 # Synthesis and timing. PNR_BLOCKS picks blocks of syn/pnr/blocks.txt (all by
 # default), each laid out with PNR_CORES threads into build/pnr/<block>.
 # The flow runs outside CI and needs FLOW_HOME.

@@ -56,14 +56,24 @@ partitions, one Yosys process each:
    each run. Units go largest first, ``SYNTH_TIMING_JOBS`` (2) at once, and
    each holds 1 GB plus 6 KB per cell of ``SYNTH_TIMING_GB`` (12) until it
    is done, so the largest unit runs beside small ones only.
-7. ``syn/report.py`` prints them with the cells of each partition, of each
+7. ``syn/whole.sh`` puts the top partition and the repaired netlist of
+   every unit into one netlist and times it whole with the SDC of the top,
+   one OpenSTA run per corner, so that a path from one unit to another is
+   timed as it is. Each run may hold ``SYNTH_WHOLE_GB`` of memory (by
+   default what is free when it starts), and a run that does not fit fails
+   with its peak memory. It can also be run alone on a synthesis folder
+   whose units are timed (``SYNTH_DIR=<folder> bash syn/whole.sh``).
+8. ``syn/report.py`` prints them with the cells of each partition, of each
    unit (its partitions multiplied by their instance counts), the macros by
    kind and the buffers inserted per unit. It fails when a report or a
    section is missing or incomplete, when a line cannot be parsed, when the
    instance counts of the stitched netlist differ from those of the split,
    when a unit has no repair report or no timing report at either corner,
    when the repair left a slew, capacitance or fanout violation, when a
-   clock has no timed path, or when any slack is negative.
+   clock has no timed path, or when any slack is negative. The worst setup
+   and hold slack and the total negative slack of every clock of the whole
+   netlist at both corners follow, with the peak memory of each run. A whole
+   run that failed or is missing fails the report.
 
 The partitions depart from the stock flow, which synthesizes the whole
 design in one process. That process was stopped after about two hours, and
@@ -80,20 +90,20 @@ directly. ``SYNTH_MEMORY_MAX_BITS`` is 9,216, because the clock-crossing
 FIFOs of the MACs (up to 64 x 111 bits) and the group registers of the cell
 RAM read (16 x 576 bits) are flop arrays.
 
-The whole netlist cannot be timed in one OpenSTA run on the shared machine.
-At 3.95 million cells it would need about 12 GB, going by the 3 KB per cell
-that OpenSTA took on ``bf_csr`` alone, and the repair about 24 GB at the
-6 KB per cell that OpenROAD took on ``bf_buf`` and ``bf_qm``. Every unit is
-therefore linked, repaired and timed alone with its child partitions. The
-SDC then sees the unit's ports: ``clk`` is ``clk_core``,
-the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
+The repair of the whole netlist would need about 24 GB at the 6 KB per cell
+that OpenROAD took on ``bf_buf`` and ``bf_qm``, more than the shared
+machine can spare. Every unit is therefore linked, repaired and timed alone
+with its child partitions, which is also the quick check of a unit. The
+timing of the whole repaired netlist should take about 12 GB per corner, at
+the 3 KB per cell that OpenSTA took on ``bf_csr`` alone. In the unit runs
+the SDC sees the unit's ports: ``clk`` is ``clk_core``, the XGMII ports of ``bf_mac`` keep their top-level clocks and delays, and
 every other input and output gets a maximum delay of half a core period
 (1,600 ps) and a minimum of 0. A path from one unit to another passes when
 each half fits its budget, which is sufficient but not necessary, so a unit
 port can show a failure that the whole netlist would not have. A
 combinational path from a unit input to a unit output always fails this way.
 The top level itself holds a tie cell and two OR4 gates, which gather the
-units' ``init_busy`` flags, and these are not timed.
+units' ``init_busy`` flags, and these are timed only in the whole netlist.
 
 Electrical repair
 ~~~~~~~~~~~~~~~~~
@@ -467,67 +477,78 @@ FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 Gate-level
 ----------
 
-``make gl`` simulates the netlist of ``make synth SYNTH_SIZE=small``
-(``build/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v``) from X in
-Icarus Verilog 13. The netlist is compiled with the ASAP7 RVT cell models and
-``empty.v`` of the platform, the register file wrappers of ``dv/models`` and
-a line store from ``dv/gl`` that starts unknown. A macro write with an
-unknown enable or address makes every line it could reach unknown. Cells
-have zero delay, because Icarus ignores their specify blocks, so the
-testbench samples every output at the falling edge of its clock. The target
-fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp`` or the netlist
-is missing, or when the netlist is older than the RTL.
+``make gl`` simulates the routed netlist of each layout block
+(``6_final.v`` of ``make pnr`` in ``build/pnr/<block>``). ``GL_BLOCKS``
+picks blocks, all of ``syn/pnr/blocks.txt`` by default. Each block gets two
+runs:
 
-The testbench ``tb_gl`` first checks that the bridge leaves reset known and
-quiet, and prints the first failing output as ``FAIL gl reset``.
+1. A reset check from X in Icarus Verilog 13. ``dv/gl/reset_bench.py``
+   writes a testbench from the netlist's port list. The netlist is compiled
+   with the ASAP7 RVT cell models and ``empty.v`` of the platform, the
+   register file wrappers of ``dv/models`` and a line store from ``dv/gl``
+   that starts unknown. Every flop and macro line starts unknown, every
+   input other than a clock or a reset is held at 0, and each reset is
+   released 0.4 ns after the 16th rising edge of its clock. From then on
+   every output of the block must be known at every falling edge of its
+   clock for 256 cycles. Cells have zero delay, because Icarus ignores their
+   specify blocks, which is why outputs are sampled at the falling edge. A
+   macro write with an unknown enable or address makes every line it could
+   reach unknown.
+2. The unit tests of ``dv/gl/units.txt`` on the same netlist. Icarus cannot
+   build our unit testbenches (it has no interface ports, no unpacked
+   structures and no ``inside``), so these run in Verilator, from random
+   initial state as ``make test`` runs them. ``dv/gl/netlist_wrapper.py``
+   writes a module with the name and ports of the RTL module that runs the
+   netlist in its place, and the module's own source and the bound checkers
+   are left out of the build (the checkers look at RTL signals that the
+   netlist no longer has). An instance whose parameters differ from those
+   the block was cut with keeps the RTL. The host context of ``bf_edit``,
+   for example, passes words through and is not ``bf_edit_ctx`` with
+   ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
+   own ``PASS`` line, exits with 0 and ran at least one netlist instance.
 
-.. list-table:: Reset check
+The target fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp``,
+``verilator`` or a listed block's routed netlist is missing, when a netlist
+is older than the newest RTL source, and when either run of a block fails.
+Icarus runs within the free memory (``GL_MEMORY_GB``).
+
+.. list-table:: Unit tests on the routed netlists
    :header-rows: 1
 
-   * - item
-     - value
-   * - clocks
-     - core 3.2 ns, XGMII 6.4 ns, each with its own phase and an offset of up
-       to 87.5 ppm
-   * - resets
-     - asserted from time 0, each released 0.4 ns after the 32nd rising edge
-       of its own clock
-   * - inputs
-     - idle XGMII, no AXI4-Lite or AXI4-Stream request, ``m_axis_tready``
-       high
-   * - window
-     - 3,000 core cycles after ``rst_core`` falls, and 1,500 cycles of each
-       ``xgmii_tx_clk`` after its own reset falls
-   * - known in every core cycle
-     - ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``,
-       ``s_axil_wready``, ``s_axil_arready``, ``irq``, ``pps_out``
-   * - low in every core cycle
-     - ``s_axil_bvalid`` and ``s_axil_rvalid``
-   * - every cycle of each port
-     - ``xgmii_txc`` 0xFF and ``xgmii_txd`` 0x07 in every lane
+   * - block
+     - unit test
+     - netlist instances in the test
+   * - ``bf_edit_ctx``
+     - ``edit``
+     - the 16 port contexts (the host context keeps the RTL)
+   * - ``bf_sched_port``
+     - ``sched_port``
+     - the eight ports
+   * - ``bf_frer``
+     - ``frer_seqgen``, and ``frer_recovery`` built with 64 streams
+     - the unit
+   * - ``bf_time_phc``, ``bf_time_pps``, ``bf_time_map``, ``bf_time_txts``,
+       ``bf_time_regs``
+     - ``time_phc``, ``time_pps``, ``time_map``, ``time_map``, ``time_phc``
+     - the part inside ``bf_time`` (both capture maps for ``bf_time_map``)
 
-It then runs one main-path test. The host reads ``ID``, waits for
-``INIT_STATUS`` to clear and writes VLAN 1 through the table access
-registers, with ports 0 to 7 as untagged members, FID 1 and learning on.
-Every port keeps its reset PVID of 1 and has cut-through off. Eight frames of
-64, 65, 127, 300, 1,518, 64, 1,000 and 71 bytes go into port 0 to a station
-that is never learned. The testbench expects each on ports 1 to 7, in order
-and byte for byte, and nothing on port 0, and checks every FCS with its own
-CRC-32.
+The other blocks have no unit test that builds their module at the
+parameters they were cut with, so only the reset check runs on them.
 
-``make gl`` has no result in this release. One run of it compiled the
-reduced netlist of 4,739,542 cells, which then held all 32 stream gates,
-with ``GL_MEMORY_GB=6``, and Icarus stopped on an allocation failure after 30
-seconds. The reduced build now sets ``STREAM_GATES=2``, but the port, context
-and queue slice counts are fixed in ``bf_pkg``, so the netlist is still
-expected at about 2.7 million cells. That netlist has not been synthesized
-yet. Icarus took 10.5 KB per instance to compile the reduced ``bf_fdb``
-netlist (569 MB for 54,374 instances) and a Verilator build 25 KB, so the
-whole would need about 28 GB or 68 GB, more than the shared machine has free.
-Neither the reset check nor the main-path test has run on the whole netlist.
-``make gl`` caps Icarus at the free memory (``GL_MEMORY_GB``) so that it
-fails instead of pushing the machine into swap.
+The whole bridge
+~~~~~~~~~~~~~~~~
 
+``make gl-bridge`` runs ``tb_gl`` on the whole netlist of ``make synth
+SYNTH_SIZE=small`` instead. It checks that the bridge leaves reset known and
+quiet, then sends eight frames of 64 to 1,518 bytes into port 0 after the
+host has set up VLAN 1 through the table access registers, and expects each
+on ports 1 to 7, in order and byte for byte. This run does not fit on the
+shared machine. Icarus took 10.5 KB per instance to compile the reduced
+``bf_fdb`` netlist (569 MB for 54,374 instances), so the reduced netlist of
+about 2.7 million cells needs about 28 GB. One attempt on the earlier
+reduced netlist of 4,739,542 cells stopped on an allocation failure after 30
+seconds within 6 GB. Neither the reset check nor the main-path test has run
+on the whole netlist.
 
 Layout
 ------
@@ -662,9 +683,22 @@ Blocks
    * - ``bf_frer``
      - ``u_frer``
      - the whole unit
-   * - ``bf_time``
-     - ``u_time``
-     - the whole unit
+   * - ``bf_time_phc``
+     - ``u_time.u_phc``
+     - the PHC with its look-ahead time
+   * - ``bf_time_pps``
+     - ``u_time.u_pps``
+     - the PPS output
+   * - ``bf_time_map``
+     - ``u_time.u_rx_map``
+     - each of the two capture maps (receive and transmit have the same
+       parameters)
+   * - ``bf_time_txts``
+     - ``u_time.u_txts``
+     - the two-step timestamp queues
+   * - ``bf_time_regs``
+     - ``u_time.u_regs``
+     - the registers of ``bf_time``
    * - ``bf_sched_port``
      - ``u_sched.g_dest[0].g_port.u_port``
      - the guard band, credit and start decision of each of the eight ports
@@ -716,6 +750,20 @@ Blocks
    * - ``bf_mac_merge_tx``
      - ``u_mac.g_port[0].u_port.u_merge_tx``
      - the transmit merge sublayer of each port, on the XGMII transmit clock
+   * - ``bf_mac_rx_fifo``
+     - ``u_mac.g_port[0].u_port.u_rx_fifo``
+     - each of the two receive FIFOs of a port, from the XGMII receive clock
+       to the core clock
+   * - ``bf_mac_rx_core``
+     - ``u_mac.g_port[0].u_port.g_rx_ctx[0].u_rx_core``
+     - the core side of each receive context
+   * - ``bf_mac_tx_core``
+     - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_core``
+     - the core side of each transmit context
+   * - ``bf_mac_tx_fifo``
+     - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_fifo``
+     - each of the two transmit FIFOs of a port, from the core clock to the
+       XGMII transmit clock
    * - ``bf_parse_extract``
      - ``u_parse.g_ctx[0].u_extract``
      - each of the 17 header extractors
@@ -740,6 +788,16 @@ A block of the MAC runs on an XGMII clock. Its row in ``blocks.txt`` ends in
 names the block's ``clk`` ``xgmii_clk`` with the 6,400 ps period. Its ports
 get half of that (3,200 ps) as their maximum delay and 0 as their minimum.
 
+A clock-crossing FIFO has a write clock (``wr_clk``) and a read clock
+(``rd_clk``). Its row names the two domains as write and read
+(``xgmii:core`` for a receive FIFO), and the SDC creates one clock per side
+(``xgmii_clk_wr`` and ``clk_core_rd``, for example) with that domain's
+period. The ``wr_`` ports get the budget of the write clock and the ``rd_``
+ports that of the read clock. The two clocks are asynchronous groups, and
+the crossing exceptions of Constraints apply as in the whole design: a
+3,200 ps data-path limit into every first synchronizer stage and out of the
+FIFO storage, and no hold check between the two clocks.
+
 The blocks of the MAC, ``bf_parse``, ``bf_psfp``, ``bf_fdb``, ``bf_csr`` and
 of the shared logic of the other units were chosen from Yosys gate counts of
 the elaborated reduced bridge (``build/pnr/elab``). Each instance was
@@ -747,8 +805,9 @@ flattened, its memories mapped and its cells mapped to Yosys' own gates
 (``techmap``) without ABC. That count is only a guide to the count after
 synthesis: it is 36,330 for ``bf_time`` against 37,867 cells in the flow's
 synthesis, and 27,951 for ``bf_sched_port`` against 15,873 cells after
-routing. Every block above was cut with the steps of ``run.sh`` and has a
-single clock port ``clk``.
+routing. Every block above was cut with the steps of ``run.sh``. The FIFOs
+have their two clock ports, and every other block has a single clock port
+``clk``.
 
 .. list-table:: Gate counts after ``techmap`` of the new blocks
    :header-rows: 1
@@ -821,9 +880,50 @@ single clock port ``clk``.
      - 2,635
      - 219
      - 0
+   * - ``bf_time_phc``
+     - 4,013
+     - 855
+     - 0
+   * - ``bf_time_pps``
+     - 4,265
+     - 335
+     - 0
+   * - ``bf_time_map``
+     - 5,436
+     - 826
+     - 16
+   * - ``bf_time_txts``
+     - 6,381
+     - 2,816
+     - 0
+   * - ``bf_time_regs``
+     - 12,635
+     - 1,445
+     - 0
+   * - ``bf_mac_rx_fifo``
+     - 2,257
+     - 981
+     - 0
+   * - ``bf_mac_rx_core``
+     - 1,649
+     - 123
+     - 0
+   * - ``bf_mac_tx_core``
+     - 337
+     - 38
+     - 0
+   * - ``bf_mac_tx_fifo``
+     - 6,309
+     - 2,917
+     - 0
+   * - ``bf_fdb_regs``
+     - 1,449
+     - 162
+     - 0
 
 Some parts of the bridge still have no block. They are larger than 40,000
-gates at the same count, have no clock or have two:
+gates at the same count or have no clock, and a cut of them needs their
+RTL split into modules first:
 
 .. list-table:: Parts without a layout block
    :header-rows: 1
@@ -833,31 +933,35 @@ gates at the same count, have no clock or have two:
      - why
    * - ``u_mac.g_port[0].u_port``
      - 60,108
-     - too large. Its receive side (MAC, merge sublayer, two receive cores
-       and two FIFOs) comes to about 32,600 gates and its transmit side to
-       about 25,600, but neither is a single instance
-   * - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_fifo``
-     - 6,259
-     - two clocks (``wr_clk`` and ``rd_clk``), which the unit branch of the
-       SDC does not constrain. The same holds for the receive FIFOs
+     - too large. Its XGMII side is cut as the four MAC and merge sublayer
+       blocks and its core side as the two FIFO and two core blocks, which
+       leaves the synchronizers, the verify handshake and the port's own
+       logic outside every block
    * - ``u_mac.u_cnt``
      - 41,148
-     - too large
+     - too large, and ``bf_mac_cnt`` holds the counters of every port and
+       code in one module with no instance below it
    * - ``u_parse.u_sid``
      - 42,194
      - too large. Its four ways are 4,158 gates together, so the
-       stream identification logic itself is about 38,000
+       stream identification logic itself is about 38,000. The key build,
+       the hashes and the cuckoo lookup with its stash are all local logic
+       of ``bf_parse_sid``, so no instance stands for one of them
    * - ``u_psfp.u_gates.g_gate[0].u_engine``
      - 52,189
      - too large (each of the two stream gates of the reduced build)
    * - ``u_fdb``
      - 53,790
-     - too large as a whole. ``u_fdb.u_bucket`` (7,849) and
-       ``u_fdb.u_decide`` (2,111) have no clock
+     - too large as a whole. Learning and aging (``bf_fdb_learn``) and the
+       register window (``bf_fdb_regs``) are blocks. The lookup and the
+       table access pipeline are local logic of ``bf_fdb``, and
+       ``u_fdb.u_bucket`` (7,849) and ``u_fdb.u_decide`` (2,111) have no
+       clock
    * - ``u_csr.u_counters``
      - 105,868
      - too large as a whole. One of its 25 lanes is a block
-       (``bf_csr_cnt_lane``)
+       (``bf_csr_cnt_lane``). The event queues and the arbiter in front of
+       the lanes are small instances of the shared FIFO and arbiter
    * - ``u_sched.u_regs``
      - 118,052
      - too large

@@ -1,54 +1,147 @@
 #!/usr/bin/env bash
-# Gate-level run of the reduced-size netlist in Icarus, called by make gl
+# Gate-level runs of the routed layout blocks, called by make gl
 set -u -o pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-: "${GL_NETLIST:?}" "${GL_DIR:?}"
+: "${PNR_DIR:?}" "${GL_DIR:?}"
 IVERILOG=${IVERILOG:-iverilog}
 VVP=${VVP:-vvp}
+VERILATOR=${VERILATOR:-verilator}
+PYTHON=${PYTHON:-python3}
+JOBS=${JOBS:-2}
 GL_MEMORY_GB=${GL_MEMORY_GB:-$(awk '/^MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)}
+
+table=$(grep -v '^#' "$root/syn/pnr/blocks.txt")
+units=$(grep -v '^#' "$here/units.txt")
+blocks=${GL_BLOCKS:-$(echo "$table" | awk '{print $1}')}
 
 fail() {
   echo "FAIL gl: $*"
   exit 1
 }
 
-# Tools, cell models and netlist
+# Tools and cell models
 [ -n "${FLOW_HOME:-}" ] && [ -d "$FLOW_HOME" ] || fail "FLOW_HOME is not set"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 cell_models=("$cells"/*RVT*.v "$cells/empty.v")
 for model in "${cell_models[@]}"; do
   [ -f "$model" ] || fail "no cell model $model"
 done
-for tool in "$IVERILOG" "$VVP"; do
+for tool in "$IVERILOG" "$VVP" "$VERILATOR" "$PYTHON"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
-[ -f "$GL_NETLIST" ] || fail "no netlist $GL_NETLIST (run make synth SYNTH_SIZE=small)"
-newer=$(find "$root/rtl" -name '*.sv' -newer "$GL_NETLIST" | head -1)
-[ -z "$newer" ] || fail "netlist is older than $newer (run make synth SYNTH_SIZE=small)"
+regfiles=("$root"/dv/models/fakeregfile_*.sv)
+newest_rtl=$(find "$root/rtl" -name '*.sv' -printf '%T@ %p\n' | sort -n | tail -1 | cut -d' ' -f2)
 
-# Compile
-# The macro wrappers come from dv/models, the line storage from dv/gl, which
-# starts unknown instead of random. Icarus takes about 10 KB per cell
-# instance, so both steps are capped at GL_MEMORY_GB (the free memory by
-# default) and fail rather than push a shared machine into swap.
+# The unit file lists name other lists with -f, and a gate-level build
+# needs them flat
+expand_list() {
+  local line
+  while read -r line; do
+    case "$line" in
+      '' | '#'*) ;;
+      -f\ *) expand_list "$root/${line#-f }" ;;
+      *) echo "$line" ;;
+    esac
+  done < "$1"
+}
+
+status=0
+passed=0
 mkdir -p "$GL_DIR"
-ulimit -v $((GL_MEMORY_GB * 1048576))
-start=$(date +%s)
-"$IVERILOG" -g2012 -o "$GL_DIR/sim.vvp" -s tb_gl "${cell_models[@]}" "$GL_NETLIST" \
-  "$root"/dv/models/fakeregfile_*.sv "$here/bf_regfile_model.sv" "$here/tb_gl.sv" \
-  > "$GL_DIR/compile.log" 2>&1 || fail "compile within $GL_MEMORY_GB GB (see $GL_DIR/compile.log)"
-compiled=$(date +%s)
+for block in $blocks; do
+  row=$(echo "$table" | awk -v block="$block" '$1 == block')
+  [ -n "$row" ] || fail "$block is not in syn/pnr/blocks.txt"
+  clock=$(echo "$row" | awk '{print $3}')
+  clock=${clock:-core}
+  netlist=$PNR_DIR/$block/results/asap7/$block/base/6_final.v
+  work=$GL_DIR/$block
+  rm -rf "$work"
+  mkdir -p "$work"
+  if [ ! -f "$netlist" ]; then
+    echo "FAIL gl $block: no routed netlist (run make pnr PNR_BLOCKS=$block)"
+    status=1
+    continue
+  fi
+  if [ "$newest_rtl" -nt "$netlist" ]; then
+    echo "FAIL gl $block: the routed netlist is older than $newest_rtl"
+    status=1
+    continue
+  fi
 
-# Run
-"$VVP" -n "$GL_DIR/sim.vvp" +frames > "$GL_DIR/run.log" 2>&1
-status=$?
-finished=$(date +%s)
-grep -E '^(PASS|FAIL|main path)' "$GL_DIR/run.log"
-echo "gl: compile $((compiled - start)) s, simulation $((finished - compiled)) s"
-[ $status -eq 0 ] || fail "vvp exit status $status (see $GL_DIR/run.log)"
-grep -q '^FAIL' "$GL_DIR/run.log" && exit 1
-grep -q '^PASS gl reset' "$GL_DIR/run.log" || fail "no reset result (see $GL_DIR/run.log)"
-grep -q '^PASS gl main path' "$GL_DIR/run.log" || fail "no main path result (see $GL_DIR/run.log)"
-echo "PASS gl"
+  # Reset from unknown state, in Icarus
+  # Every flop and macro line starts unknown, the inputs other than the
+  # clocks and resets are held at 0, and every output must be known from the
+  # first falling clock edge after reset on
+  "$PYTHON" "$here/reset_bench.py" --netlist "$netlist" --block "$block" --clock "$clock" \
+    --output "$work/tb_gl_reset.sv" > "$work/bench.log" 2>&1 ||
+    { echo "FAIL gl $block: no reset testbench (see $work/bench.log)"; status=1; continue; }
+  if ! (ulimit -v $((GL_MEMORY_GB * 1048576)) &&
+    "$IVERILOG" -g2012 -o "$work/reset.vvp" -s tb_gl_reset "${cell_models[@]}" "$netlist" \
+      "${regfiles[@]}" "$here/bf_regfile_model.sv" "$work/tb_gl_reset.sv") > "$work/reset_compile.log" 2>&1; then
+    echo "FAIL gl $block: reset testbench compile within $GL_MEMORY_GB GB (see $work/reset_compile.log)"
+    status=1
+    continue
+  fi
+  "$VVP" -n "$work/reset.vvp" > "$work/reset.log" 2>&1
+  grep -E '^(PASS|FAIL) ' "$work/reset.log"
+  if ! grep -q "^PASS gl $block reset$" "$work/reset.log" || grep -q '^FAIL' "$work/reset.log"; then
+    grep -q '^FAIL' "$work/reset.log" || echo "FAIL gl $block reset: no result (see $work/reset.log)"
+    status=1
+  fi
+
+  # Unit tests on the netlist, in Verilator
+  tests=$(echo "$units" | awk -v block="$block" '$1 == block {print $2}')
+  if [ -z "$tests" ]; then
+    echo "gl $block: no unit testbench of its module"
+  fi
+  for test in $tests; do
+    unit_row=$(echo "$units" | awk -v block="$block" -v test="$test" '$1 == block && $2 == test')
+    module=$(echo "$unit_row" | awk '{print $3}')
+    params=$(echo "$unit_row" | awk '{print $4}')
+    overrides=$(echo "$unit_row" | awk '{$1 = $2 = $3 = $4 = ""; print}')
+    build=$work/$test
+    mkdir -p "$build"
+
+    # The module's own source gives way to the netlist, and the checkers,
+    # which are bound to RTL signals that the netlist no longer has, stay out
+    expand_list "$root/dv/unit/$test/$test.f" > "$build/rtl.f"
+    source_file=$(grep -v '^+' "$build/rtl.f" | while read -r file; do
+      grep -lE "^module $module\b" "$root/$file" 2> /dev/null
+    done | head -1)
+    [ -n "$source_file" ] || { echo "FAIL gl $block $test: no source of $module"; status=1; continue; }
+    grep -v -e '^rtl/chk/' -e '/bind.sv$' -e "^${source_file#"$root"/}$" "$build/rtl.f" |
+      sed "s|^\([^+]\)|$root/\1|; s|^+incdir+|+incdir+$root/|" > "$build/files.f"
+    "$PYTHON" "$here/netlist_wrapper.py" --netlist "$netlist" --block "$block" --source "$source_file" \
+      --module "$module" --params "$params" --output "$build/wrapper.sv" > "$build/wrapper.log" 2>&1 ||
+      { echo "FAIL gl $block $test: no wrapper (see $build/wrapper.log)"; status=1; continue; }
+
+    # shellcheck disable=SC2086
+    if ! "$VERILATOR" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
+        --x-initial unique -O1 -j "$JOBS" --Mdir "$build/obj" --top-module "tb_$test" \
+        -f "$build/files.f" "$build/wrapper.sv" "${cell_models[@]}" "${regfiles[@]}" \
+        "$root/dv/models/bf_regfile_model.sv" $overrides -o Vtb > "$build/build.log" 2>&1; then
+      echo "FAIL gl $block $test: build (see $build/build.log)"
+      status=1
+      continue
+    fi
+    (cd "$build" && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1)
+    rc=$?
+    grep -E '^(PASS|FAIL) ' "$build/run.log" | sed "s/^/gl $block: /"
+    instances=$(sed -n 's/^gl netlist instance //p' "$build/run.log" | wc -l)
+    if [ $rc -ne 0 ] || ! grep -q "^PASS $test$" "$build/run.log"; then
+      echo "FAIL gl $block $test: unit test on the netlist (see $build/run.log)"
+      status=1
+    elif [ "$instances" -eq 0 ]; then
+      echo "FAIL gl $block $test: the testbench used no instance of the netlist"
+      status=1
+    else
+      echo "PASS gl $block $test ($instances netlist instances)"
+    fi
+  done
+  passed=$((passed + 1))
+done
+
+[ $status -eq 0 ] || exit 1
+echo "PASS gl $passed blocks"

@@ -3,7 +3,7 @@ module tb_frer_recovery;
   import bf_pkg::*;
   import bf_unit_beat_pkg::*;
 
-  localparam int Streams = 1024;
+  parameter int Streams = 1024;
   localparam longint Latency = 4;
   localparam int WatchdogCycles = 3000000;
   localparam int UnitCycles = 4096;

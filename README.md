@@ -49,12 +49,13 @@ make mutants    # deliberate test bugs against their tests
 make model      # Murphi protocol models
 make synth      # ASAP7 synthesis and timing at full size
 make pnr        # ASAP7 layout of reduced-size blocks
-make gl         # reduced-size netlist in Icarus from X
+make gl         # routed layout blocks from X and under their unit tests
+make gl-bridge  # whole reduced-size netlist in Icarus, about 28 GB
 ```
 
 CI runs `.ci/run`, which installs tshark and scapy and runs the first six
 targets with Verilator 5, Yosys with `read_slang`, slang and SymbiYosys from
-the path. `make model` needs rumur, and the last three the OpenROAD flow in
+the path. `make model` needs rumur, and the last four the OpenROAD flow in
 `FLOW_HOME`. Tests in `dv/known_failures.txt` run but do not fail
 `make test`.
 
