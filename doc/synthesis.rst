@@ -522,7 +522,7 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
      - ``edit``
      - the 16 port contexts (the host context keeps the RTL)
    * - ``bf_sched_port``
-     - ``sched_port``
+     - ``sched_select``
      - the eight ports
    * - ``bf_frer``
      - ``frer_seqgen``, and ``frer_recovery`` built with 64 streams
@@ -531,9 +531,19 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
        ``bf_time_regs``
      - ``time_phc``, ``time_pps``, ``time_map``, ``time_map``, ``time_phc``
      - the part inside ``bf_time`` (both capture maps for ``bf_time_map``)
+   * - ``bf_mac_rx_fifo``, ``bf_mac_rx_core``
+     - ``mac_rx``
+     - both receive FIFOs and both receive cores of the port
+   * - ``bf_mac_tx_core``, ``bf_mac_tx_fifo``
+     - ``mac_tx``
+     - the express transmit core (the preemptable one has no look-ahead and
+       keeps the RTL) and both transmit FIFOs
 
 The other blocks have no unit test that builds their module at the
-parameters they were cut with, so only the reset check runs on them.
+parameters they were cut with, so only the reset check runs on them. The
+``sched_port`` test is not run on ``bf_sched_port`` either, because it
+compares the credit registers inside the block with its model, and the
+netlist has no such signal.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~
