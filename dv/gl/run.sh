@@ -119,7 +119,8 @@ for block in $blocks; do
 
     # shellcheck disable=SC2086
     if ! "$VERILATOR" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
-        --x-initial unique -O1 -j "$JOBS" --Mdir "$build/obj" --top-module "tb_$test" \
+        --x-initial unique -O1 -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+        --Mdir "$build/obj" --top-module "tb_$test" \
         -f "$build/files.f" "$build/wrapper.sv" "${cell_models[@]}" "${regfiles[@]}" \
         "$root/dv/models/bf_regfile_model.sv" $overrides -o Vtb > "$build/build.log" 2>&1; then
       echo "FAIL gl $block $test: build (see $build/build.log)"
