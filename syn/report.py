@@ -113,7 +113,7 @@ def whole_timing(folder):
                 fail(f"unparsed line in {folder}/bf_bridge_{corner}.rpt: {line}")
         if not slacks:
             problems.append(f"no slack in the whole-netlist report at {corner}")
-        for key in sorted(slacks, key=lambda key: (key[1], key[2])):
+        for key in sorted(slacks, key=lambda key: (key[1] != "setup", key[2])):
             if key not in totals:
                 fail(f"no total negative slack for {' '.join(key)} of the whole netlist")
             rows.append((key, slacks[key], *totals[key]))
