@@ -991,6 +991,13 @@ run of ``bf_edit_ctx``) or 5 (the others). Slacks are in ps after routing, with
 parasitics from OpenRCX, and cover every path of the block, including the
 port paths. The area of the ``bf_frer`` run was not kept.
 
+The last runs were made with ``PNR_CORES`` of 3 while a full-size ``make
+synth`` and other builds loaded the machine (load average 17 to 20, and at
+times less than 1 GB of memory free), so they took two to four times as
+long as on a quiet machine. ``bf_edit_ctx`` was laid out once more that way
+and gave exactly the figures of its first passing run, in 65 minutes from
+the cut to the signoff report.
+
 .. list-table:: ``make pnr``
    :header-rows: 1
 
@@ -1054,6 +1061,18 @@ port paths. The area of the ``bf_frer`` run was not kept.
      - 0
      - 0
      - PASS
+   * - ``bf_mac_tx_core``
+     - 273
+     - 0
+     - 38.5
+     - 39.5 %
+     - -128.4
+     - -2.7
+     - -62.9
+     - -1.6
+     - 0
+     - 0
+     - FAIL, setup and hold at port-to-port paths
    * - ``bf_sched_port``, before the registered outputs
      - 15,873
      - 0
@@ -1096,7 +1115,21 @@ the eight bits of ``may_start``, then combinational from the block's
 inputs. The worst path started at ``tick[0]`` and passed 21 cells (842 ps at
 the slow corner) to ``may_start[4]``.
 
-``bf_time`` has no result. Its first run had 43,474 cells after global
+``bf_mac_tx_core`` fails only on paths from a block input to a block
+output, which have no time left under the half-period budgets. For setup
+these are the six outputs ``fifo_valid``, ``ready`` and ``active``, each
+combinational from ``rst``, ``fifo_level``, ``fifo_ready`` or
+``fifo_active`` (worst 128.4 ps short from ``rst`` to ``fifo_valid`` at the
+slow corner). For hold they are the 86 bits of the transmit word, which
+pass from ``data`` and the frame flags straight to ``fifo_data``. Such a
+path has zero minimum delay at both ends and the clock tree insertion
+between the two reference pins, and the resizer left it 2.7 ps short. In
+the bridge the same bits run from a register of ``bf_edit`` to the storage
+of the transmit FIFO, so the block alone says nothing about them. A
+register on the word, or a budget agreed with ``bf_edit``, would clear
+these failures. It took 12 minutes from the cut to the signoff report.
+
+``bf_time`` has no result as one block. Its first run had 43,474 cells after global
 routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
 synthesis and 2,816 tie cells from the floorplan. Detailed routing took
 14 GB and was stopped after 21 minutes in its first iteration, to give the
@@ -1105,5 +1138,10 @@ gates at the count of Blocks above), ``u_rx_map`` and ``u_tx_map`` (5,418
 gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 ``u_phc`` (3,819).
 
-``bf_gate_engine``, ``bf_buf_writer``, ``bf_buf_reader``, ``bf_qm_slice``
-and the blocks chosen from the gate counts have no result yet.
+It is now laid out as its five parts (see Blocks).
+
+Every other block of ``blocks.txt`` has not been laid out on the current
+RTL: ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
+their earlier runs), ``bf_gate_engine``, ``bf_buf_writer``,
+``bf_buf_reader``, ``bf_qm_slice``, the five parts of ``bf_time``, the
+other MAC blocks and the blocks chosen from the gate counts.
