@@ -545,6 +545,23 @@ parameters they were cut with, so only the reset check runs on them. The
 compares the credit registers inside the block with its model, and the
 netlist has no such signal.
 
+.. list-table:: ``make gl GL_BLOCKS=<block>`` on the routed netlists
+   :header-rows: 1
+
+   * - block
+     - reset from X
+     - unit test on the netlist
+   * - ``bf_edit_ctx``
+     - PASS
+     - ``edit`` PASS, 16 netlist instances, 11,012 frames checked in 415 us
+       of simulated time (259 s)
+   * - ``bf_mac_tx_core``
+     - PASS
+     - ``mac_tx`` PASS, the express context's core from the netlist
+
+The other blocks have no routed netlist yet, so ``make gl`` over all of
+``blocks.txt`` fails on them.
+
 The whole bridge
 ~~~~~~~~~~~~~~~~
 
