@@ -474,6 +474,12 @@ in the output of ``make synth``. The crossing exceptions of the SDC matched
 2,568 flops of synchronizer stages (both stages, see Constraints), 62,624
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 
+The timing of the whole netlist (step 7 of Flow) is newer than these
+results and has not run on the full-size netlist yet, so the bridge has no
+whole-netlist slack and no measured memory figure for it. It ran once on a
+two-cell test netlist to check the stitch, the report and a run that fails
+on its memory limit.
+
 Gate-level
 ----------
 
