@@ -149,6 +149,8 @@ module bf_buf
   logic [NumEgCtx-1:0] copy_end;
   logic [NumEgCtx-1:0] copy_unknown_len;
   len_t copy_len[NumEgCtx];
+  logic [NumEgCtx-1:0] length_found;
+  len_t found_length[NumEgCtx];
   logic [NumEgCtx-1:0] tx_discard;
 
   // Accounting
@@ -552,6 +554,8 @@ module bf_buf
         .copy_end(copy_end[ctx]),
         .copy_unknown_len(copy_unknown_len[ctx]),
         .copy_len(copy_len[ctx]),
+        .length_found(length_found[ctx]),
+        .found_length(found_length[ctx]),
         .tx_discard(tx_discard[ctx])
     );
   end
@@ -563,11 +567,15 @@ module bf_buf
       assign egress[dest].copy_end = {1'b0, copy_end[HostCtx]};
       assign egress[dest].copy_unknown_len = {1'b0, copy_unknown_len[HostCtx]};
       assign egress[dest].copy_len = {len_t'(0), copy_len[HostCtx]};
+      assign egress[dest].length_found = {1'b0, length_found[HostCtx]};
+      assign egress[dest].found_length = {len_t'(0), found_length[HostCtx]};
     end else begin : g_port
       assign egress[dest].reader_idle = reader_idle[2*dest+:2];
       assign egress[dest].copy_end = copy_end[2*dest+:2];
       assign egress[dest].copy_unknown_len = copy_unknown_len[2*dest+:2];
       assign egress[dest].copy_len = {copy_len[2*dest+1], copy_len[2*dest]};
+      assign egress[dest].length_found = length_found[2*dest+:2];
+      assign egress[dest].found_length = {found_length[2*dest+1], found_length[2*dest]};
     end
   end
 

@@ -70,6 +70,8 @@ module bf_buf_reader
     output logic copy_end,
     output logic copy_unknown_len,
     output len_t copy_len,
+    output logic length_found,
+    output len_t found_length,
     output logic tx_discard
 );
 
@@ -238,10 +240,12 @@ module bf_buf_reader
       carry_count <= '0;
       sent_sop <= 1'b0;
       copy_end <= 1'b0;
+      length_found <= 1'b0;
       tx_discard <= 1'b0;
     end else begin
-      copy_end   <= 1'b0;
-      tx_discard <= 1'b0;
+      copy_end     <= 1'b0;
+      length_found <= 1'b0;
+      tx_discard   <= 1'b0;
 
       if (take && !busy) begin
         busy <= 1'b1;
@@ -271,6 +275,11 @@ module bf_buf_reader
           complete   <= 1'b1;
           frame_len  <= status_rdata.len;
           frame_good <= status_rdata.good;
+        end
+        // The scheduler counted a copy without length as the maximum frame
+        if (!complete && !copy.len_valid && (done_hit || status_arrive)) begin
+          length_found <= 1'b1;
+          found_length <= status_arrive ? status_rdata.len : done_len[source];
         end
 
         // Start rule

@@ -20,11 +20,14 @@ interface bf_egress_if;
   logic [1:0] copy_end;
   logic [1:0] copy_unknown_len;
   len_t [1:0] copy_len;
+  logic [1:0] length_found;
+  len_t [1:0] found_length;
 
   modport qm(output head_valid, head, out_valid, out_preemptable, out_entry, out_host,
              input deq_valid, deq_class, deq_preemptable);
   modport sched(input head_valid, head, reader_idle, copy_end, copy_unknown_len, copy_len,
-                output deq_valid, deq_class, deq_preemptable);
+                length_found, found_length, output deq_valid, deq_class, deq_preemptable);
   modport reader(input out_valid, out_preemptable, out_entry, out_host,
-                 output reader_idle, copy_end, copy_unknown_len, copy_len);
+                 output reader_idle, copy_end, copy_unknown_len, copy_len, length_found,
+                 found_length);
 endinterface

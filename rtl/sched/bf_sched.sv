@@ -255,6 +255,8 @@ module bf_sched
           .deq_preemptable    (egress[d].deq_preemptable),
           .copy_end           (egress[d].copy_end),
           .copy_len           (egress[d].copy_len),
+          .length_found       (egress[d].length_found),
+          .found_length       (egress[d].found_length),
           .tick               (time_base.tick),
           .may_start          (may_start),
           .credit             (port_status[d].credit),

@@ -27,6 +27,8 @@ module bf_sched_port
     input  logic                                   deq_preemptable,
     input  logic   [             1:0]              copy_end,
     input  len_t   [             1:0]              copy_len,
+    input  logic   [             1:0]              length_found,
+    input  len_t   [             1:0]              found_length,
     input  tick_t                                  tick,
     output logic   [  NumClasses-1:0]              may_start,
     output logic   [  NumClasses-1:0][CreditW-1:0] credit,
@@ -217,6 +219,74 @@ module bf_sched_port
 
   assign counted = deq_valid && tx_active;
 
+  // Length correction. A counted copy of unknown length waits in its
+  // context until the reader finds the frame's length, and the excess over
+  // the maximum frame then waits for a cycle without a request, so that the
+  // subtract never meets the request's add.
+  logic [1:0] length_open;
+  logic signed [4:0] open_delta[2];
+  logic [1:0] trim_valid;
+  logic [BacklogW-1:0] trim_bytes[2];
+  logic trim_now;
+  logic trim_express;
+  logic [BacklogW-1:0] trim_amount;
+  logic [BacklogW-1:0] trim_part;
+  logic [BacklogW-1:0] trim_other;
+  logic [BacklogW-1:0] trimmed_part;
+  logic [BacklogW-1:0] trimmed_all;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      length_open <= '0;
+      trim_valid  <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (length_found[k] || copy_end[k]) begin
+          length_open[k] <= 1'b0;
+        end
+        if (counted && deq_preemptable == k[0] && !known[deq_class]) begin
+          length_open[k] <= 1'b1;
+          open_delta[k]  <= delta[deq_class];
+        end
+        if (trim_now && trim_express == (k == 0)) begin
+          trim_valid[k] <= 1'b0;
+        end
+        if (length_open[k] && length_found[k]) begin
+          trim_valid[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Counted M + 20, sent S + 24. A frame that the edits make longer than the
+  // maximum is left at the count it had.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (length_open[k] && length_found[k]) begin
+        logic [BytesW:0] excess;
+        excess = (BytesW + 1)'(max_frame_len) - (BytesW + 1)'(4) -
+            (BytesW + 1)'(sent_of(found_length[k], open_delta[k]));
+        trim_bytes[k] <= excess[BytesW] ? '0 : BacklogW'(excess[BytesW-1:0]);
+      end
+    end
+  end
+
+  // The trimmed part goes down to zero at most, and the sum by what the
+  // part lost, which is the larger of the sum less the excess and the
+  // other part
+  always_comb begin
+    logic [BacklogW:0] all_less;
+    trim_now = !deq_valid && trim_valid != '0;
+    trim_express = trim_valid[0];
+    trim_amount = trim_express ? trim_bytes[0] : trim_bytes[1];
+    trim_part = trim_express ? drained_express : idle_preemptable;
+    trim_other = trim_express ? idle_preemptable : drained_express;
+    trimmed_part = (trim_part > trim_amount) ? trim_part - trim_amount : '0;
+    all_less = {1'b0, idle_all} - {1'b0, trim_amount};
+    trimmed_all = (all_less[BacklogW] || all_less[BacklogW-1:0] < trim_other) ? trim_other :
+        all_less[BacklogW-1:0];
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       backlog_all <= '0;
@@ -226,7 +296,11 @@ module bf_sched_port
       backlog_express_used <= '0;
       hold_recent <= '0;
     end else begin
-      if (!counted) begin
+      if (trim_now) begin
+        backlog_all <= trimmed_all;
+        backlog_express <= trim_express ? trimmed_part : drained_express;
+        backlog_preemptable <= trim_express ? idle_preemptable : trimmed_part;
+      end else if (!counted) begin
         backlog_all <= idle_all;
         backlog_express <= drained_express;
         backlog_preemptable <= idle_preemptable;

@@ -74,6 +74,8 @@ module tb_qm_queues;
     assign egress[d].copy_end = '0;
     assign egress[d].copy_unknown_len = '0;
     assign egress[d].copy_len = '{default: '0};
+    assign egress[d].length_found = '0;
+    assign egress[d].found_length = '{default: '0};
     for (genvar c = 0; c < NumClasses; c++) begin : g_class
       assign head_entry[d][c] = egress[d].head[c];
     end

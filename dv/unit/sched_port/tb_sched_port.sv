@@ -105,6 +105,8 @@ module tb_sched_port;
   logic [1:0] reader_idle;
   logic [1:0] copy_end;
   len_t copy_len[2];
+  logic [1:0] length_found;
+  len_t found_length[2];
 
   for (genvar d = 0; d < NumDest; d++) begin : g_egress
     if (d == 0) begin : g_traffic
@@ -114,6 +116,9 @@ module tb_sched_port;
       assign egress[d].copy_unknown_len = '0;
       assign egress[d].copy_len[0] = copy_len[0];
       assign egress[d].copy_len[1] = copy_len[1];
+      assign egress[d].length_found = length_found;
+      assign egress[d].found_length[0] = found_length[0];
+      assign egress[d].found_length[1] = found_length[1];
       for (genvar c = 0; c < NumClasses; c++) begin : g_class
         assign egress[d].head[c] = head[c];
       end
@@ -123,6 +128,8 @@ module tb_sched_port;
       assign egress[d].copy_end = '0;
       assign egress[d].copy_unknown_len = '0;
       assign egress[d].copy_len = '{default: '0};
+      assign egress[d].length_found = '0;
+      assign egress[d].found_length = '{default: '0};
       for (genvar c = 0; c < NumClasses; c++) begin : g_class
         assign egress[d].head[c] = '0;
       end
@@ -271,6 +278,7 @@ module tb_sched_port;
   frame_t queue[NumClasses][$];
   int next_cell;
   int busy_left[2];
+  int found_left[2];
   int idle_delay[2];
   frame_t in_reader[2];
   bit reader_has[2];
@@ -320,6 +328,10 @@ module tb_sched_port;
   bit charge_pending[2];
   int charge_class[2];
   frame_t charge_frame[2];
+  bit length_open[2];
+  frame_t open_frame[2];
+  bit trim_pending[2];
+  longint trim_amount[2];
   logic [NumClasses-1:0] tracked[3];
   logic [1:0] issued_last;
   bit issued_before;
@@ -344,6 +356,7 @@ module tb_sched_port;
   int express_cuts;
   int held_waits;
   int discards;
+  int trims;
   int add_frag_size;
   int picked_class;
   longint unsigned picked_at;
@@ -400,17 +413,25 @@ module tb_sched_port;
     queue[c].push_back(frame);
   endtask
 
-  // Reader: idle falls two cycles after a request and rises after the copy
+  // Reader: idle falls two cycles after a request and rises after the copy.
+  // A copy without length finds it at a random point, at the latest with
+  // its end.
   task automatic drive_readers();
     for (int k = 0; k < 2; k++) begin
       copy_end[k] = 1'b0;
       copy_len[k] = '0;
+      length_found[k] = 1'b0;
+      found_length[k] = '0;
       if (idle_delay[k] > 0) begin
         idle_delay[k]--;
         reader_idle[k] = 1'b1;
       end else if (busy_left[k] > 0) begin
         reader_idle[k] = 1'b0;
         busy_left[k]--;
+        if (busy_left[k] == found_left[k] && reader_has[k] && !in_reader[k].known) begin
+          length_found[k] = 1'b1;
+          found_length[k] = len_t'(in_reader[k].len);
+        end
         if (busy_left[k] == 0 && reader_has[k]) begin
           reader_has[k] = 0;
           if (!in_reader[k].known) begin
@@ -603,6 +624,34 @@ module tb_sched_port;
       if (hold_now && !hold_recent[0]) hold_cuts++;
       else express_cuts++;
     end
+    // A found length takes the excess over the maximum frame off its part
+    // in the next cycle without a request, express first, down to zero
+    if (chosen < 0 && (trim_pending[0] || trim_pending[1])) begin
+      if (trim_pending[0]) begin
+        backlog_express = (backlog_express > trim_amount[0]) ? backlog_express - trim_amount[0] : 0;
+        trim_pending[0] = 0;
+      end else begin
+        backlog_preemptable = (backlog_preemptable > trim_amount[1]) ?
+            backlog_preemptable - trim_amount[1] : 0;
+        trim_pending[1] = 0;
+      end
+      trims++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (length_found[k] && length_open[k]) begin
+        trim_pending[k] = 1;
+        trim_amount[k] = MaxFrame - 4 - sent_length(
+            found_length[k],
+            open_frame[k].vlan_valid,
+            open_frame[k].untag,
+            open_frame[k].rtag_op,
+            open_frame[k].l2_len
+        );
+        if (trim_amount[k] < 0) trim_amount[k] = 0;
+      end
+      if (length_found[k] || copy_end[k]) length_open[k] = 0;
+    end
+
     hold_recent = {hold_recent[6:0], hold_now};
     tracked[2]  = tracked[1];
     tracked[1]  = tracked[0];
@@ -619,6 +668,10 @@ module tb_sched_port;
       end else begin
         backlog_preemptable += wire_bytes(queue[chosen][0]);
       end
+      if (pstate.state[0].tx_active && !queue[chosen][0].known) begin
+        length_open[context_of] = 1;
+        open_frame[context_of]  = queue[chosen][0];
+      end
       if (!queue[chosen][0].known && slope[chosen] != 0) begin
         charge_pending[context_of] = 1;
         charge_class[context_of]   = chosen;
@@ -630,6 +683,9 @@ module tb_sched_port;
       reader_has[context_of] = 1;
       idle_delay[context_of] = 1;
       busy_left[context_of] = $urandom_range(3, 24);
+      // Mostly before the end, sometimes with it
+      found_left[context_of] = ($urandom_range(0, 9) == 0) ? 0 :
+          $urandom_range(1, busy_left[context_of] - 1);
       queue_pop[chosen] = 1;
     end
 
@@ -773,6 +829,8 @@ module tb_sched_port;
       sending[c] = 0;
     end
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
@@ -843,6 +901,8 @@ module tb_sched_port;
       sending[c] = 0;
     end
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
@@ -910,6 +970,8 @@ module tb_sched_port;
     reader_idle = 2'b11;
     copy_end = '0;
     copy_len = '{default: '0};
+    length_found = '0;
+    found_length = '{default: '0};
     for (int c = 0; c < NumClasses; c++) begin
       head[c] = '0;
       credit[c] = 0;
@@ -937,12 +999,16 @@ module tb_sched_port;
     list_operation0 = '{2'd0, 2'd0};
     list_operation1 = '{2'd0, 2'd0};
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
     busy_left = '{0, 0};
+    found_left = '{0, 0};
+    trims = 0;
     idle_delay = '{0, 0};
     reader_has = '{0, 0};
     next_cell = 1;
@@ -1086,12 +1152,13 @@ module tb_sched_port;
              selections, preemptable_picks, guard_waits, credit_waits, elig_waits);
     $display("%0d charges at the end of unknown frames, %0d selections near the change",
              unknown_charges, tolerated);
+    $display("%0d backlog trims of copies whose length was found after selection", trims);
     $display("%0d cuts by hold, %0d by express selections, %0d cycles a preemptable head waited for a held rest",
              hold_cuts, express_cuts, held_waits);
     $display("CQF frames steered to class 2: %0d, to class 3: %0d", steered[0], steered[1]);
     if (selections < 1000 || guard_waits < 100 || credit_waits < 100 || elig_waits < 100 ||
         preemptable_picks < 100 || unknown_charges < 10 || steered[0] < 50 || steered[1] < 50 ||
-        express_cuts < 20 || held_waits < 100) begin
+        express_cuts < 20 || held_waits < 100 || trims < 50) begin
       fail("a case of the plan was seldom reached");
     end
     $display("PASS sched_port");

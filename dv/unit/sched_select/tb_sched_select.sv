@@ -74,6 +74,8 @@ module tb_sched_select;
     assign egress[d].copy_end = '0;
     assign egress[d].copy_unknown_len = '0;
     assign egress[d].copy_len = '{default: '0};
+    assign egress[d].length_found = '0;
+    assign egress[d].found_length = '{default: '0};
     assign egress[d].out_valid = 1'b0;
     assign egress[d].out_preemptable = 1'b0;
     assign egress[d].out_entry = '0;
