@@ -1625,6 +1625,21 @@ in the same cycle add 24 bytes once. An express frame is tested with the
 express part as ``B`` and a preemptable frame with the sum of both parts.
 The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
 
+A copy that was selected with an unknown length is corrected once its
+length is known, as its admission charge is. Its part then loses
+``M - 4 - S`` bytes, the difference between the ``M + 20`` that it added
+and its own ``S + 24``, with ``S`` from the frame's length at its end. The
+part goes down to zero at most, and the sum loses what the part lost.
+Nothing changes when ``S + 24`` is ``M + 20`` or more, and a copy discarded
+at dequeue added nothing and is not corrected. The correction is made in a
+cycle in which the port does not select, for the express context first
+when both wait. It comes no earlier than the third cycle after the
+selection and no later than 120 core cycles (384 ns) after the later of the
+selection and the sampling of the frame's terminate character on the
+receive XGMII. For example, with ``M`` = 1,522 a copy of 200 bytes as sent
+that was selected before its frame ended adds 1,542 bytes and later loses
+1,318 of them, so a stream of such copies counts its own 224 bytes each.
+
 For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
 and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
 0.8 x 1,512 = 1,209.6 ns and may start, but not in any cycle with

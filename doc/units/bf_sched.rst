@@ -409,12 +409,38 @@ selected before the reset keep their bytes in the backlog, which drains at
 every few cycles while in reset, each adding up to 1,542 bytes, and the
 16-bit counters wrapped within about 200 cycles. The counters also
 saturate at 65,535 rather than wrap, because a wrapped backlog would let a
-frame pass its test. Saturation does happen in normal traffic: a copy of
-unknown length adds ``M + 20`` bytes and is never corrected, so a run of
-short cut-through frames raises the backlog by about 1,450 bytes per frame
-(``make top-cut_through_latency`` reaches 65,535 at port 1). For a
-horizon of more than 52 µs a saturated backlog is smaller than ``B`` of
-the rules, and a frame can pass a test that the rules fail.
+frame pass its test. For a horizon of more than 52 µs a saturated backlog
+is smaller than ``B`` of the rules, and a frame can pass a test that the
+rules fail.
+
+A copy of unknown length adds ``M + 20`` bytes. Left alone, a run of short
+cut-through frames raised the backlog by about 1,450 bytes per frame and
+held scheduled frames out of their windows, so each such copy is trimmed
+once its length is known. The egress reader learns the length of every
+copy, from the writer's release when the frame ends after the take or from
+the status read when it has already ended, and reports it once on
+``length_found`` and ``found_length`` of ``bf_egress_if``. This covers
+copies whose release went past while they were still deep in the queue,
+which the head length copy (Head lengths) cannot see. Per context the port
+keeps one open copy, armed by a counted request without length and closed
+by ``length_found`` or ``copy_end``. The excess ``M - 4 - S`` is registered
+and waits in ``trim_valid`` for a cycle without a request, so the subtract
+never shares a cycle with the adds of a request and stays out of the
+request path. The part is lowered to zero at most. The sum is lowered to
+the larger of itself less the excess and the other part, which is the same
+as lowering it by what the part lost and needs no second subtract in
+series. At most one request comes in two cycles, so a trim waits one cycle,
+or three when both contexts have one.
+
+The latest trim follows from the reader. A frame that has already ended is
+found by a status read, which waits for the round robin of 17 readers (up
+to 16 cycles) and takes 2 more, so with the take, the pulse and the wait
+for a free cycle the trim lands within about 25 cycles of the request. A
+frame that ends later is found from its release in the cycle after it. The
+Interface document allows 120 cycles after the later of the request and
+the receive terminate character, which leaves room for the receive MAC,
+its FIFO and the wheel slot of the last cell. That margin is argued, not
+measured.
 
 For a preemptable head, ``W`` follows the port's ``addFragSize`` from the
 port configuration. A head of at least ``124 + 64 x addFragSize`` bytes
@@ -462,8 +488,9 @@ The scheduler keeps its own copy of each class head's length. The copy is
 taken when a head appears and is dropped when the class is popped. A head
 whose length was unknown at enqueue gets it from the writer's release on
 ``bf_eof_if`` when the head cell matches. An entry that was still deeper in
-the queue when its release went past keeps an unknown length, and the guard
-band counts it as the port's maximum frame.
+the queue when its release went past keeps an unknown length, is selected
+as the port's maximum frame and is trimmed after its reader has read the
+frame's status (Guard band).
 
 Registers and state
 -------------------
@@ -646,8 +673,7 @@ Limits of the tests:
   ended bad, can add about 1,500 bytes every few cycles. No test makes this
   happen.
 * The checker covers backlog saturation but does not assert against it,
-  because copies of unknown length saturate it in normal cut-through
-  traffic (above).
+  because a run of copies discarded as bad (above) can reach it.
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.

@@ -99,8 +99,7 @@ module bf_sched_port_chk
   else $error("bf_sched_port: backlog sum differs from its two parts");
 
   // The backlog adds saturate rather than wrap. Saturation is not an error,
-  // because a copy of unknown length counts the maximum frame and is never
-  // corrected, so a run of short cut-through frames passes 65,535 bytes.
+  // because copies that their reader discards as bad still count.
   c_backlog_saturated :
   cover property (@(posedge clk) disable iff (rst)
                   backlog_all == '1 || backlog_express == '1 || backlog_preemptable == '1);
