@@ -366,3 +366,17 @@ top level.
        ready reaches it in the same cycle.
      - ``unit-edit``, ``unit-mac_host``, ``unit-mac_top``, layout of
        ``bf_edit_ctx`` in ``make pnr``
+   * - 41
+     - A stream of 64 to 200-byte cut-through frames shares a port with a
+       scheduled class. Every copy selected before its frame has ended, or
+       selected after its release went past while it was deep in the queue,
+       counts ``M + 20`` (1,542) bytes in the guard band backlog. The backlog
+       grows by about 1,450 bytes per copy, saturates, and the scheduled
+       frames fail their guard band test for whole windows.
+     - high
+     - The egress reader reports the length it learns from the writer's
+       release or the status read, and the port lowers the part of the
+       copy's context by ``M - 4 - S`` in the next cycle without a request,
+       down to zero at most (Interface document, Guard band).
+     - ``unit-sched_port`` (random trims against the model, which failed
+       before the fix at cycle 2,273)
