@@ -341,6 +341,7 @@ module tb_sched_port;
   logic [NumClasses-1:0] express_class;
   int tolerant_until;
   bit traffic_on;
+  bit paced_readers;
   int held_left;
   bit queue_pop[NumClasses];
 
@@ -532,6 +533,14 @@ module tb_sched_port;
       if (egress[0].deq_valid !== (|ready)) begin
         $display("cycle %0d t %0d deq_valid %b expected %b allowed %b", cycle, t,
                  egress[0].deq_valid, |ready, allowed);
+        $display("class %0d, backlog %0d express %0d, model %0d express %0d, heads %b settled %b gates %b",
+                 egress[0].deq_class, u_dut.g_dest[0].g_port.u_port.backlog_all,
+                 u_dut.g_dest[0].g_port.u_port.backlog_express, backlog_all_before,
+                 backlog_express_before, head_valid, settled, gates);
+        $display("model tracked %b %b %b, dut %b %b %b, queue %0d, idle %b",
+                 tracked[0], tracked[1], tracked[2], u_dut.g_dest[0].u_select.tracked,
+                 u_dut.g_dest[0].g_port.u_port.tracked_1, u_dut.g_dest[0].g_port.u_port.tracked_2,
+                 queue[0].size(), reader_idle);
         fail("selection");
       end
       if (|ready && (context_of != (ready[0] ? 0 : 1) || chosen != pick[ready[0]?0 : 1])) begin
@@ -682,7 +691,13 @@ module tb_sched_port;
       in_reader[context_of] = queue[chosen][0];
       reader_has[context_of] = 1;
       idle_delay[context_of] = 1;
-      busy_left[context_of] = $urandom_range(3, 24);
+      busy_left[context_of] = paced_readers ? (sent_length(
+          queue[chosen][0].len,
+          queue[chosen][0].vlan_valid,
+          queue[chosen][0].untag,
+          queue[chosen][0].rtag_op,
+          queue[chosen][0].l2_len
+      ) + 24) / 4 : $urandom_range(3, 24);
       // Mostly before the end, sometimes with it
       found_left[context_of] = ($urandom_range(0, 9) == 0) ? 0 :
           $urandom_range(1, busy_left[context_of] - 1);
@@ -934,6 +949,108 @@ module tb_sched_port;
     end
   endtask
 
+  // Scheduled frame behind cut-through copies. Entry 0 opens a stream class
+  // for 3,000 ns and entry 1 opens it and a higher scheduled class for
+  // 1,600 ns. The stream class is kept fed with 64 to 200-byte copies of
+  // unknown length, and the readers take as long as the wire, as in the
+  // bridge. A scheduled frame of 1,500 bytes waits for the window of the
+  // third cycle. Each stream copy is trimmed to its own wire bytes once its
+  // length is found, so the scheduled frame fits behind the copy in flight.
+  // Untrimmed, the copies would hold about 1,300 bytes each and the frame
+  // would miss its window. The earlier cases emptied their queues without
+  // a dequeue, which leaves the selector's length copy of those heads in
+  // place, so the case begins with a reset.
+  task automatic cut_through_case();
+    longint unsigned base;
+    longint unsigned window_at;
+    longint unsigned scheduled_at;
+    bit queued_scheduled;
+    int trims_before;
+    int stream_class;
+    int scheduled_class;
+
+    preempt_active = 0;
+    express_class = '1;
+    pstate.state[0].preempt_active = 1'b0;
+    cfg.port_cfg[0].express_class = '1;
+    cqf_send = 0;
+    beat_in.valid = 1'b0;
+    repeat (10) @(negedge clk);
+    beats_sent.delete();
+    beats_cycle.delete();
+    settle(200);
+    rst = 1'b1;
+    repeat (8) @(negedge clk);
+    rst = 1'b0;
+    while (init_busy) @(negedge clk);
+    for (int c = 0; c < NumClasses; c++) slope[c] = 0;
+    list_start[1] = '1;
+    stream_class = 2;
+    scheduled_class = 6;
+    base = time_base.phc_ns + 64'd20_000;
+    program_list(0, 8'(1 << stream_class), 8'((1 << stream_class) | (1 << scheduled_class)), 3000,
+                 1600, base);
+    while (time_base.phc_ns < base + 64'd500) settle(1);
+
+    backlog_express = 0;
+    backlog_preemptable = 0;
+    backlog_all_before = 0;
+    backlog_express_before = 0;
+    hold_recent = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c]  = 0;
+      sending[c] = 0;
+    end
+    charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
+    tracked = '{default: '0};
+    issued_last = '0;
+    issued_before = 0;
+    active_used = 0;
+    express_used = '1;
+    tolerant_until = 0;
+    picked_class = -1;
+    cqf_send = 0;
+    paced_readers = 1;
+    trims_before = trims;
+
+    window_at = base + 64'd2 * 64'd4600 + 64'd3000;
+    queued_scheduled = 0;
+    scheduled_at = 0;
+    while (time_base.phc_ns < window_at + 64'd2000) begin
+      @(negedge clk);
+      if (queue[stream_class].size() < 3) begin
+        frame_t frame;
+        frame = plain_frame($urandom_range(64, 200));
+        frame.known = 0;
+        queue[stream_class].push_back(frame);
+      end
+      if (!queued_scheduled && time_base.phc_ns >= window_at - 64'd2000) begin
+        queue[scheduled_class].push_back(plain_frame(1500));
+        queued_scheduled = 1;
+      end
+      drive_heads();
+      drive_readers();
+      cqf_cycle();
+      #1;
+      model_cycle();
+      if (picked_class == scheduled_class && scheduled_at == 0) scheduled_at = picked_at;
+    end
+    $display("cut-through case: stream class %0d, class %0d selected %0d ns into its window, %0d trims",
+             stream_class, scheduled_class, scheduled_at - window_at, trims - trims_before);
+    if (scheduled_at < window_at || scheduled_at >= window_at + 64'd1600) begin
+      fail("cut-through case: scheduled frame not selected in its window");
+    end
+    paced_readers = 0;
+    for (int c = 0; c < NumClasses; c++) queue[c].delete();
+    head_valid = '0;
+    settle(400);
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the cut-through case");
+    end
+  endtask
+
   // Test
 
   initial begin
@@ -1008,6 +1125,7 @@ module tb_sched_port;
     express_used = '1;
     busy_left = '{0, 0};
     found_left = '{0, 0};
+    paced_readers = 0;
     trims = 0;
     idle_delay = '{0, 0};
     reader_has = '{0, 0};
@@ -1147,6 +1265,9 @@ module tb_sched_port;
       end
     join
     reg_expect(16'h003C, 32'd1, "change error counter");
+
+    // Scheduled frame behind trimmed cut-through copies
+    cut_through_case();
 
     $display("%0d selections (%0d preemptable), waits: %0d guard band, %0d credit, %0d eligibility",
              selections, preemptable_picks, guard_waits, credit_waits, elig_waits);

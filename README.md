@@ -123,7 +123,7 @@ Limits in use:
 - A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end.
 - `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no specified bound.
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
-- The guard band backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes.
+- A cut-through copy counts 1,542 bytes in the guard band backlog until its reader finds its length, because the count is corrected only then (bound argued, not measured at the top level).
 - A frame checked after more than 11 later stream gate changes is judged by the oldest, because a gate keeps 12.
 - Gate list entries of two ports must not be interleaved, because word 0 is staged once for all ports.
 - `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
