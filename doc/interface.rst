@@ -1682,8 +1682,12 @@ from that cut until the last fragment of the frame has ended, also across
 further cuts. The stop covers every core cycle that begins from 6.4 ns after the
 terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
 a core cycle that begins between 3.2 ns before and 6.4 ns after the
-terminate character of the last fragment is sampled. A frame cut only by an
-express frame does not stop the preemptable context, and the express
+terminate character of the last fragment is sampled. From the first cycle
+that the stop does not cover, a preemptable head is a candidate by the
+rules above, so a head that meets them is selected in that cycle when no
+copy of its context is still being read and the port did not select in the
+cycle before. Its test uses ``B`` of the cycle before. A frame cut only by
+an express frame does not stop the preemptable context, and the express
 context is never stopped.
 
 Each port counts, per class, frames still being sent when their gate

@@ -891,6 +891,7 @@ module tb_sched_port;
     longint unsigned base;
     longint unsigned cycle_at;
     int discards_before;
+    int selections_before;
 
     preempt_active = 0;
     express_class = '1;
@@ -931,6 +932,11 @@ module tb_sched_port;
     cycle_at = base + 64'd5000;
     discards_before = discards;
     model_until(cycle_at - 64'd100);
+    // The transmit side goes down in the cycle after a selection, so that
+    // copy was counted and its bytes drain while the port is down
+    selections_before = selections;
+    while (selections == selections_before) model_until(time_base.phc_ns + 64'd1);
+    if (backlog_express < 1524) fail("transmit reset case: copy selected before the reset not counted");
     pstate.state[0].tx_active = 1'b0;
     model_until(cycle_at + 64'd2200);
     pstate.state[0].tx_active = 1'b1;
