@@ -380,3 +380,32 @@ top level.
        down to zero at most (Interface document, Guard band).
      - ``unit-sched_port`` (random trims against the model, which failed
        before the fix at cycle 2,273)
+   * - 42
+     - After a transmit reset of a port without a gate list, the second
+       class 5 frame of a burst of 1,000-byte store-and-forward frames
+       starts about 1.0 µs after the model's window, and every later one
+       with it. The Interface document did not say when a copy joins its
+       queue. The egress model queued it from the ingress start, so the
+       credit of the idle shaped class rose for the 806 ns of the arrival,
+       while the bridge enqueues such a copy at its frame's end and charges
+       it from zero. The reset and the guard band backlog play no part.
+     - low
+     - Interface document, Selection: a copy joins its queue after its
+       header only for a cut-through candidate, else after its frame's
+       end. The egress model follows. No change to the design.
+     - ``top-err_tx_reset_backlog`` (not yet run on the model change),
+       ``unit-sched_port`` (transmit side down in the cycle after a
+       counted selection)
+   * - 43
+     - A preemptable frame cut by ``hold`` while ``hold`` is still crossing
+       to the MAC may or may not be cut, so no test could time a selection
+       from the end of the stop behind it, and the Interface document did
+       not say how soon that selection comes.
+     - low
+     - Interface document, Guard band: from the first cycle that the stop
+       does not cover a preemptable head is a candidate and is selected
+       then when its context is free. The crossing bound of ``hold`` is the
+       one given under Frame preemption, Transmit. ``top-pre_guard_hold_wire``
+       is retimed so that its cuts fall after the crossing.
+     - ``top-pre_guard_hold_wire`` (retimed, not yet run against this
+       design)

@@ -115,7 +115,7 @@ Not built (unit documents):
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
 - `make top-err_rx_pause`, because preemptable frames open 3.3 µs or more get a clamped capture (`RX_CLAMPED` 6, model 0).
-- `make top-err_tx_reset_backlog`, because class 5 starts about 1.0 µs late after a transmit reset, likely from a discarded copy kept in the backlog (not confirmed).
+- `make top-err_tx_reset_backlog`, because the egress model let the credit of an idle shaped class rise while a store-and-forward frame arrived (model now follows the Interface document, not yet run).
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
