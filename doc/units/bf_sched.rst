@@ -465,6 +465,13 @@ sets a charge pending bit of its class, which blocks the class until the
 reader's ``copy_end`` of that context brings the length. The sum of the
 idle slopes of each port is kept in a register and checked on each write.
 
+The shaper sees a head only once ``bf_qm`` has the copy, which for a frame
+that is not a cut-through candidate is after its end. The credit of an idle
+shaped class therefore does not rise while such a frame arrives. The egress
+model once queued every copy from its ingress start, and the second frame
+of a class 5 burst in ``top-err_tx_reset_backlog`` came out about 1.0 µs
+later than the model's window for that reason alone.
+
 Hold
 ~~~~
 
@@ -628,12 +635,25 @@ Tests
        600 ns window that follows but in the next one, and not before
        ``held_rest``, which the testbench keeps up 200 ns into that window,
        has fallen. ``hold`` is compared with the model in every cycle.
-       A transmit reset case keeps ``tx_active`` low from 100 ns before a
-       cycle of a list with a 4,000 ns window to 2,200 ns into it, while
-       class 0 frames of 1,500 bytes wait. Every selection is checked
-       against the model, in which the discarded copies add nothing to
-       ``B``, and the run fails below 30 discards or when no frame is
-       selected in the 100 ns after the reset.
+       A transmit reset case keeps ``tx_active`` low from the cycle after
+       a selection shortly before a cycle of a list with a 4,000 ns window
+       to 2,200 ns into it, while class 0 frames of 1,500 bytes wait. The
+       copy selected just before the drop must be in the model's ``B``.
+       Every selection is checked against the model, in which the
+       discarded copies add nothing to ``B`` and the counted one drains,
+       and the run fails below 30 discards or when no frame is selected in
+       the 100 ns after the reset.
+       The reader model reports ``length_found`` for each copy of unknown
+       length at a random point of its read, with its end in one case of
+       ten, and the model trims the copy's part in the next cycle without
+       a request. The run fails below 50 trims. A last case, after a core
+       reset that clears the length copies the earlier cases left behind,
+       keeps class 2 fed with 64 to 200-byte copies of unknown length and
+       readers that take as long as the wire, and a 1,500-byte class 6
+       frame must be selected in its 1,600 ns window. With the trim turned
+       off the random phase failed at cycle 2,273. The directed case was
+       not run without the trim, because the random phase stops the run
+       before it.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
