@@ -635,14 +635,6 @@ Tests
        600 ns window that follows but in the next one, and not before
        ``held_rest``, which the testbench keeps up 200 ns into that window,
        has fallen. ``hold`` is compared with the model in every cycle.
-       A transmit reset case keeps ``tx_active`` low from the cycle after
-       a selection shortly before a cycle of a list with a 4,000 ns window
-       to 2,200 ns into it, while class 0 frames of 1,500 bytes wait. The
-       copy selected just before the drop must be in the model's ``B``.
-       Every selection is checked against the model, in which the
-       discarded copies add nothing to ``B`` and the counted one drains,
-       and the run fails below 30 discards or when no frame is selected in
-       the 100 ns after the reset.
        The reader model reports ``length_found`` for each copy of unknown
        length at a random point of its read, with its end in one case of
        ten, and the model trims the copy's part in the next cycle without
@@ -653,7 +645,15 @@ Tests
        frame must be selected in its 1,600 ns window. With the trim turned
        off the random phase failed at cycle 2,273. The directed case was
        not run without the trim, because the random phase stops the run
-       before it.
+       before it. In the transmit reset case below, ``tx_active`` falls in
+       the cycle after a selection, and that copy must be in the model's
+       ``B``.
+       A transmit reset case keeps ``tx_active`` low from 100 ns before a
+       cycle of a list with a 4,000 ns window to 2,200 ns into it, while
+       class 0 frames of 1,500 bytes wait. Every selection is checked
+       against the model, in which the discarded copies add nothing to
+       ``B``, and the run fails below 30 discards or when no frame is
+       selected in the 100 ns after the reset.
    * - ``sched_select``
      - ``make unit-sched_select``
      - 40,000 cycles of random heads, reader idle bits, express class sets and
