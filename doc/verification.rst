@@ -388,10 +388,7 @@ Interface document.
        class 5 and no gate list, discarded by an 800-cycle transmit reset,
        then class 5 bursts. Starts and rate as the model, for which the
        discarded bytes never count in the guard band backlog.
-     - fails, a known issue (from the second frame of the burst every
-       start about 1.0 µs late, because the model queued store-and-forward
-       copies from their ingress start; not yet run on the corrected
-       model)
+     - fails, a known issue (every start about 1.0 µs late)
 
 Scheduled traffic tests
 -----------------------
