@@ -543,6 +543,12 @@ is counted unless the PHC advanced by more than 3.2 ns in some cycle after
 the class was last selected or that selection met its guard band test
 exactly.
 
+A second checker of each port (``bf_sched_trim_chk``) asserts that a
+length trim never shares a cycle with a request, that no trim waits more
+than three cycles, and that the length of a context's copy never comes
+while the trim of the copy before it still waits. It covers a trim that
+lowers the part to zero.
+
 The overrun rule is the promise of the Interface document (Scheduling
 rules, Guard band). The bytes of a frame are taken off at 4 a cycle while
 its horizon is in PHC time, so its test holds as long as the PHC moves by

@@ -17,6 +17,19 @@ bind bf_sched_select bf_sched_select_chk #(
     .deq_preemptable    (deq_preemptable)
 );
 
+bind bf_sched_port bf_sched_trim_chk u_trim_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .deq_valid   (deq_valid),
+    .length_found(length_found),
+    .length_open (length_open),
+    .trim_valid  (trim_valid),
+    .trim_now    (trim_now),
+    .trim_express(trim_express),
+    .trim_part   (trim_part),
+    .trim_amount (trim_amount)
+);
+
 bind bf_gate_engine bf_gate_engine_chk u_chk (
     .clk           (clk),
     .rst           (rst),
