@@ -379,7 +379,8 @@ top level.
        copy's context by ``M - 4 - S`` in the next cycle without a request,
        down to zero at most (Interface document, Guard band).
      - ``unit-sched_port`` (random trims against the model, which failed
-       before the fix at cycle 2,273)
+       before the fix at cycle 2,273, and a directed scheduled frame behind
+       short cut-through copies, which missed its window without the trim)
    * - 42
      - After a transmit reset of a port without a gate list, the second
        class 5 frame of a burst of 1,000-byte store-and-forward frames

@@ -649,9 +649,9 @@ Tests
        keeps class 2 fed with 64 to 200-byte copies of unknown length and
        readers that take as long as the wire, and a 1,500-byte class 6
        frame must be selected in its 1,600 ns window. With the trim turned
-       off the random phase failed at cycle 2,273. The directed case was
-       not run without the trim, because the random phase stops the run
-       before it. In the transmit reset case below, ``tx_active`` falls in
+       off the random phase failed at cycle 2,273. With the trim turned off
+       in both the design and the model, the directed case failed because
+       the class 6 frame was never selected in its window. In the transmit reset case below, ``tx_active`` falls in
        the cycle after a selection, and that copy must be in the model's
        ``B``.
        A transmit reset case keeps ``tx_active`` low from 100 ns before a
