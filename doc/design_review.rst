@@ -486,3 +486,47 @@ top level.
        counts refused copies per destination and class in the block at
        0xC1000.
      - ``unit-edit``, ``unit-qm_queues``, ``unit-csr_axil``
+   * - 52
+     - A stream of 64 to 200-byte cut-through frames shares a port with a
+       scheduled class. Every copy selected before its frame has ended, or
+       selected after its release went past while it was deep in the queue,
+       counts ``M + 20`` (1,542) bytes in the guard band backlog. The backlog
+       grows by about 1,450 bytes per copy, saturates, and the scheduled
+       frames fail their guard band test for whole windows.
+     - high
+     - The egress reader reports the length it learns from the writer's
+       release or the status read, and the port lowers the part of the
+       copy's context by ``M - 4 - S`` in the next cycle without a request,
+       down to zero at most (Interface document, Guard band).
+     - ``unit-sched_port`` (random trims against the model, which failed
+       before the fix at cycle 2,273, and a directed scheduled frame behind
+       short cut-through copies, which missed its window without the trim)
+   * - 53
+     - After a transmit reset of a port without a gate list, the second
+       class 5 frame of a burst of 1,000-byte store-and-forward frames
+       starts about 1.0 µs after the model's window, and every later one
+       with it. The Interface document did not say when a copy joins its
+       queue. The egress model queued it from the ingress start, so the
+       credit of the idle shaped class rose for the 806 ns of the arrival,
+       while the bridge enqueues such a copy at its frame's end and charges
+       it from zero. The reset and the guard band backlog play no part.
+     - low
+     - Interface document, Selection: a copy joins its queue after its
+       header only for a cut-through candidate, else after its frame's
+       end. The egress model follows. No change to the design.
+     - ``top-err_tx_reset_backlog`` (not yet run on the model change),
+       ``unit-sched_port`` (transmit side down in the cycle after a
+       counted selection)
+   * - 54
+     - A preemptable frame cut by ``hold`` while ``hold`` is still crossing
+       to the MAC may or may not be cut, so no test could time a selection
+       from the end of the stop behind it, and the Interface document did
+       not say how soon that selection comes.
+     - low
+     - Interface document, Guard band: from the first cycle that the stop
+       does not cover a preemptable head is a candidate and is selected
+       then when its context is free. The crossing bound of ``hold`` is the
+       one given under Frame preemption, Transmit. ``top-pre_guard_hold_wire``
+       is retimed so that its cuts fall after the crossing.
+     - ``top-pre_guard_hold_wire`` (retimed, not yet run against this
+       design)

@@ -1470,6 +1470,16 @@ in cycle ``n`` are the states that selection uses in that cycle.
 Selection
 ~~~~~~~~~
 
+A copy joins its class queue once the ingress pipeline has passed its
+header. A frame that is a cut-through candidate (received on an express
+context of a port with cut-through enabled and without an R-TAG) passes it
+after its header, every other frame after its end. A copy of a frame that
+is not a candidate is therefore no head while the frame is still being
+received, and the credit of its class does not rise for it in that time.
+For example, a 1,000-byte store-and-forward frame of an idle shaped class
+with zero credit is charged from zero, not from the credit of the 806 ns it
+took to arrive.
+
 A class of port p is a candidate in cycle ``n`` when its queue has a head
 and all of the following hold:
 
@@ -1694,6 +1704,21 @@ in the same cycle add 24 bytes once. An express frame is tested with the
 express part as ``B`` and a preemptable frame with the sum of both parts.
 The test in cycle ``n`` uses ``B`` of cycle ``n-1``.
 
+A copy that was selected with an unknown length is corrected once its
+length is known, as its admission charge is. Its part then loses
+``M - 4 - S`` bytes, the difference between the ``M + 20`` that it added
+and its own ``S + 24``, with ``S`` from the frame's length at its end. The
+part goes down to zero at most, and the sum loses what the part lost.
+Nothing changes when ``S + 24`` is ``M + 20`` or more, and a copy discarded
+at dequeue added nothing and is not corrected. The correction is made in a
+cycle in which the port does not select, for the express context first
+when both wait. It comes no earlier than the third cycle after the
+selection and no later than 120 core cycles (384 ns) after the later of the
+selection and the sampling of the frame's terminate character on the
+receive XGMII. For example, with ``M`` = 1,522 a copy of 200 bytes as sent
+that was selected before its frame ended adds 1,542 bytes and later loses
+1,318 of them, so a stream of such copies counts its own 224 bytes each.
+
 For example, with the next change closing class 5 at 10,000 ns, ``B`` = 0
 and ``t(n)`` = 8,790 ns, an express frame of 1,500 bytes as sent needs
 0.8 x 1,512 = 1,209.6 ns and may start, but not in any cycle with
@@ -1727,8 +1752,12 @@ from that cut until the last fragment of the frame has ended, also across
 further cuts. The stop covers every core cycle that begins from 6.4 ns after the
 terminate character of the cut is sampled on ``xgmii_txd``, and it ends in
 a core cycle that begins between 3.2 ns before and 6.4 ns after the
-terminate character of the last fragment is sampled. A frame cut only by an
-express frame does not stop the preemptable context, and the express
+terminate character of the last fragment is sampled. From the first cycle
+that the stop does not cover, a preemptable head is a candidate by the
+rules above, so a head that meets them is selected in that cycle when no
+copy of its context is still being read and the port did not select in the
+cycle before. Its test uses ``B`` of the cycle before. A frame cut only by
+an express frame does not stop the preemptable context, and the express
 context is never stopped.
 
 Each port counts, per class, frames still being sent when their gate

@@ -105,6 +105,8 @@ module tb_sched_port;
   logic [1:0] reader_idle;
   logic [1:0] copy_end;
   len_t copy_len[2];
+  logic [1:0] length_found;
+  len_t found_length[2];
 
   for (genvar d = 0; d < NumDest; d++) begin : g_egress
     if (d == 0) begin : g_traffic
@@ -114,6 +116,9 @@ module tb_sched_port;
       assign egress[d].copy_unknown_len = '0;
       assign egress[d].copy_len[0] = copy_len[0];
       assign egress[d].copy_len[1] = copy_len[1];
+      assign egress[d].length_found = length_found;
+      assign egress[d].found_length[0] = found_length[0];
+      assign egress[d].found_length[1] = found_length[1];
       for (genvar c = 0; c < NumClasses; c++) begin : g_class
         assign egress[d].head[c] = head[c];
       end
@@ -123,6 +128,8 @@ module tb_sched_port;
       assign egress[d].copy_end = '0;
       assign egress[d].copy_unknown_len = '0;
       assign egress[d].copy_len = '{default: '0};
+      assign egress[d].length_found = '0;
+      assign egress[d].found_length = '{default: '0};
       for (genvar c = 0; c < NumClasses; c++) begin : g_class
         assign egress[d].head[c] = '0;
       end
@@ -271,6 +278,7 @@ module tb_sched_port;
   frame_t queue[NumClasses][$];
   int next_cell;
   int busy_left[2];
+  int found_left[2];
   int idle_delay[2];
   frame_t in_reader[2];
   bit reader_has[2];
@@ -320,6 +328,10 @@ module tb_sched_port;
   bit charge_pending[2];
   int charge_class[2];
   frame_t charge_frame[2];
+  bit length_open[2];
+  frame_t open_frame[2];
+  bit trim_pending[2];
+  longint trim_amount[2];
   logic [NumClasses-1:0] tracked[3];
   logic [1:0] issued_last;
   bit issued_before;
@@ -329,6 +341,7 @@ module tb_sched_port;
   logic [NumClasses-1:0] express_class;
   int tolerant_until;
   bit traffic_on;
+  bit paced_readers;
   int held_left;
   bit queue_pop[NumClasses];
 
@@ -344,6 +357,7 @@ module tb_sched_port;
   int express_cuts;
   int held_waits;
   int discards;
+  int trims;
   int add_frag_size;
   int picked_class;
   longint unsigned picked_at;
@@ -400,17 +414,25 @@ module tb_sched_port;
     queue[c].push_back(frame);
   endtask
 
-  // Reader: idle falls two cycles after a request and rises after the copy
+  // Reader: idle falls two cycles after a request and rises after the copy.
+  // A copy without length finds it at a random point, at the latest with
+  // its end.
   task automatic drive_readers();
     for (int k = 0; k < 2; k++) begin
       copy_end[k] = 1'b0;
       copy_len[k] = '0;
+      length_found[k] = 1'b0;
+      found_length[k] = '0;
       if (idle_delay[k] > 0) begin
         idle_delay[k]--;
         reader_idle[k] = 1'b1;
       end else if (busy_left[k] > 0) begin
         reader_idle[k] = 1'b0;
         busy_left[k]--;
+        if (busy_left[k] == found_left[k] && reader_has[k] && !in_reader[k].known) begin
+          length_found[k] = 1'b1;
+          found_length[k] = len_t'(in_reader[k].len);
+        end
         if (busy_left[k] == 0 && reader_has[k]) begin
           reader_has[k] = 0;
           if (!in_reader[k].known) begin
@@ -511,6 +533,14 @@ module tb_sched_port;
       if (egress[0].deq_valid !== (|ready)) begin
         $display("cycle %0d t %0d deq_valid %b expected %b allowed %b", cycle, t,
                  egress[0].deq_valid, |ready, allowed);
+        $display("class %0d, backlog %0d express %0d, model %0d express %0d, heads %b settled %b gates %b",
+                 egress[0].deq_class, u_dut.g_dest[0].g_port.u_port.backlog_all,
+                 u_dut.g_dest[0].g_port.u_port.backlog_express, backlog_all_before,
+                 backlog_express_before, head_valid, settled, gates);
+        $display("model tracked %b %b %b, dut %b %b %b, queue %0d, idle %b",
+                 tracked[0], tracked[1], tracked[2], u_dut.g_dest[0].u_select.tracked,
+                 u_dut.g_dest[0].g_port.u_port.tracked_1, u_dut.g_dest[0].g_port.u_port.tracked_2,
+                 queue[0].size(), reader_idle);
         fail("selection");
       end
       if (|ready && (context_of != (ready[0] ? 0 : 1) || chosen != pick[ready[0]?0 : 1])) begin
@@ -603,6 +633,34 @@ module tb_sched_port;
       if (hold_now && !hold_recent[0]) hold_cuts++;
       else express_cuts++;
     end
+    // A found length takes the excess over the maximum frame off its part
+    // in the next cycle without a request, express first, down to zero
+    if (chosen < 0 && (trim_pending[0] || trim_pending[1])) begin
+      if (trim_pending[0]) begin
+        backlog_express = (backlog_express > trim_amount[0]) ? backlog_express - trim_amount[0] : 0;
+        trim_pending[0] = 0;
+      end else begin
+        backlog_preemptable = (backlog_preemptable > trim_amount[1]) ?
+            backlog_preemptable - trim_amount[1] : 0;
+        trim_pending[1] = 0;
+      end
+      trims++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (length_found[k] && length_open[k]) begin
+        trim_pending[k] = 1;
+        trim_amount[k] = MaxFrame - 4 - sent_length(
+            found_length[k],
+            open_frame[k].vlan_valid,
+            open_frame[k].untag,
+            open_frame[k].rtag_op,
+            open_frame[k].l2_len
+        );
+        if (trim_amount[k] < 0) trim_amount[k] = 0;
+      end
+      if (length_found[k] || copy_end[k]) length_open[k] = 0;
+    end
+
     hold_recent = {hold_recent[6:0], hold_now};
     tracked[2]  = tracked[1];
     tracked[1]  = tracked[0];
@@ -619,6 +677,10 @@ module tb_sched_port;
       end else begin
         backlog_preemptable += wire_bytes(queue[chosen][0]);
       end
+      if (pstate.state[0].tx_active && !queue[chosen][0].known) begin
+        length_open[context_of] = 1;
+        open_frame[context_of]  = queue[chosen][0];
+      end
       if (!queue[chosen][0].known && slope[chosen] != 0) begin
         charge_pending[context_of] = 1;
         charge_class[context_of]   = chosen;
@@ -629,7 +691,16 @@ module tb_sched_port;
       in_reader[context_of] = queue[chosen][0];
       reader_has[context_of] = 1;
       idle_delay[context_of] = 1;
-      busy_left[context_of] = $urandom_range(3, 24);
+      busy_left[context_of] = paced_readers ? (sent_length(
+          queue[chosen][0].len,
+          queue[chosen][0].vlan_valid,
+          queue[chosen][0].untag,
+          queue[chosen][0].rtag_op,
+          queue[chosen][0].l2_len
+      ) + 24) / 4 : $urandom_range(3, 24);
+      // Mostly before the end, sometimes with it
+      found_left[context_of] = ($urandom_range(0, 9) == 0) ? 0 :
+          $urandom_range(1, busy_left[context_of] - 1);
       queue_pop[chosen] = 1;
     end
 
@@ -773,6 +844,8 @@ module tb_sched_port;
       sending[c] = 0;
     end
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
@@ -818,6 +891,7 @@ module tb_sched_port;
     longint unsigned base;
     longint unsigned cycle_at;
     int discards_before;
+    int selections_before;
 
     preempt_active = 0;
     express_class = '1;
@@ -843,6 +917,8 @@ module tb_sched_port;
       sending[c] = 0;
     end
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
@@ -856,6 +932,11 @@ module tb_sched_port;
     cycle_at = base + 64'd5000;
     discards_before = discards;
     model_until(cycle_at - 64'd100);
+    // The transmit side goes down in the cycle after a selection, so that
+    // copy was counted and its bytes drain while the port is down
+    selections_before = selections;
+    while (selections == selections_before) model_until(time_base.phc_ns + 64'd1);
+    if (backlog_express < 1524) fail("transmit reset case: copy selected before the reset not counted");
     pstate.state[0].tx_active = 1'b0;
     model_until(cycle_at + 64'd2200);
     pstate.state[0].tx_active = 1'b1;
@@ -871,6 +952,108 @@ module tb_sched_port;
     settle(4);
     for (int c = 0; c < NumClasses; c++) begin
       reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the transmit reset case");
+    end
+  endtask
+
+  // Scheduled frame behind cut-through copies. Entry 0 opens a stream class
+  // for 3,000 ns and entry 1 opens it and a higher scheduled class for
+  // 1,600 ns. The stream class is kept fed with 64 to 200-byte copies of
+  // unknown length, and the readers take as long as the wire, as in the
+  // bridge. A scheduled frame of 1,500 bytes waits for the window of the
+  // third cycle. Each stream copy is trimmed to its own wire bytes once its
+  // length is found, so the scheduled frame fits behind the copy in flight.
+  // Untrimmed, the copies would hold about 1,300 bytes each and the frame
+  // would miss its window. The earlier cases emptied their queues without
+  // a dequeue, which leaves the selector's length copy of those heads in
+  // place, so the case begins with a reset.
+  task automatic cut_through_case();
+    longint unsigned base;
+    longint unsigned window_at;
+    longint unsigned scheduled_at;
+    bit queued_scheduled;
+    int trims_before;
+    int stream_class;
+    int scheduled_class;
+
+    preempt_active = 0;
+    express_class = '1;
+    pstate.state[0].preempt_active = 1'b0;
+    cfg.port_cfg[0].express_class = '1;
+    cqf_send = 0;
+    beat_in.valid = 1'b0;
+    repeat (10) @(negedge clk);
+    beats_sent.delete();
+    beats_cycle.delete();
+    settle(200);
+    rst = 1'b1;
+    repeat (8) @(negedge clk);
+    rst = 1'b0;
+    while (init_busy) @(negedge clk);
+    for (int c = 0; c < NumClasses; c++) slope[c] = 0;
+    list_start[1] = '1;
+    stream_class = 2;
+    scheduled_class = 6;
+    base = time_base.phc_ns + 64'd20_000;
+    program_list(0, 8'(1 << stream_class), 8'((1 << stream_class) | (1 << scheduled_class)), 3000,
+                 1600, base);
+    while (time_base.phc_ns < base + 64'd500) settle(1);
+
+    backlog_express = 0;
+    backlog_preemptable = 0;
+    backlog_all_before = 0;
+    backlog_express_before = 0;
+    hold_recent = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c]  = 0;
+      sending[c] = 0;
+    end
+    charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
+    tracked = '{default: '0};
+    issued_last = '0;
+    issued_before = 0;
+    active_used = 0;
+    express_used = '1;
+    tolerant_until = 0;
+    picked_class = -1;
+    cqf_send = 0;
+    paced_readers = 1;
+    trims_before = trims;
+
+    window_at = base + 64'd2 * 64'd4600 + 64'd3000;
+    queued_scheduled = 0;
+    scheduled_at = 0;
+    while (time_base.phc_ns < window_at + 64'd2000) begin
+      @(negedge clk);
+      if (queue[stream_class].size() < 3) begin
+        frame_t frame;
+        frame = plain_frame($urandom_range(64, 200));
+        frame.known = 0;
+        queue[stream_class].push_back(frame);
+      end
+      if (!queued_scheduled && time_base.phc_ns >= window_at - 64'd2000) begin
+        queue[scheduled_class].push_back(plain_frame(1500));
+        queued_scheduled = 1;
+      end
+      drive_heads();
+      drive_readers();
+      cqf_cycle();
+      #1;
+      model_cycle();
+      if (picked_class == scheduled_class && scheduled_at == 0) scheduled_at = picked_at;
+    end
+    $display("cut-through case: stream class %0d, class %0d selected %0d ns into its window, %0d trims",
+             stream_class, scheduled_class, scheduled_at - window_at, trims - trims_before);
+    if (scheduled_at < window_at || scheduled_at >= window_at + 64'd1600) begin
+      fail("cut-through case: scheduled frame not selected in its window");
+    end
+    paced_readers = 0;
+    for (int c = 0; c < NumClasses; c++) queue[c].delete();
+    head_valid = '0;
+    settle(400);
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the cut-through case");
     end
   endtask
 
@@ -911,6 +1094,8 @@ module tb_sched_port;
     reader_idle = 2'b11;
     copy_end = '0;
     copy_len = '{default: '0};
+    length_found = '0;
+    found_length = '{default: '0};
     for (int c = 0; c < NumClasses; c++) begin
       head[c] = '0;
       credit[c] = 0;
@@ -938,12 +1123,17 @@ module tb_sched_port;
     list_operation0 = '{2'd0, 2'd0};
     list_operation1 = '{2'd0, 2'd0};
     charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
     tracked = '{default: '0};
     issued_last = '0;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
     busy_left = '{0, 0};
+    found_left = '{0, 0};
+    paced_readers = 0;
+    trims = 0;
     idle_delay = '{0, 0};
     reader_has = '{0, 0};
     next_cell = 1;
@@ -1083,16 +1273,20 @@ module tb_sched_port;
     join
     reg_expect(16'h003C, 32'd1, "change error counter");
 
+    // Scheduled frame behind trimmed cut-through copies
+    cut_through_case();
+
     $display("%0d selections (%0d preemptable), waits: %0d guard band, %0d credit, %0d eligibility",
              selections, preemptable_picks, guard_waits, credit_waits, elig_waits);
     $display("%0d charges at the end of unknown frames, %0d selections near the change",
              unknown_charges, tolerated);
+    $display("%0d backlog trims of copies whose length was found after selection", trims);
     $display("%0d cuts by hold, %0d by express selections, %0d cycles a preemptable head waited for a held rest",
              hold_cuts, express_cuts, held_waits);
     $display("CQF frames steered to class 2: %0d, to class 3: %0d", steered[0], steered[1]);
     if (selections < 1000 || guard_waits < 100 || credit_waits < 100 || elig_waits < 100 ||
         preemptable_picks < 100 || unknown_charges < 10 || steered[0] < 50 || steered[1] < 50 ||
-        express_cuts < 20 || held_waits < 100) begin
+        express_cuts < 20 || held_waits < 100 || trims < 50) begin
       fail("a case of the plan was seldom reached");
     end
     $display("PASS sched_port");

@@ -117,7 +117,7 @@ Not built (unit documents):
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
 - `make top-err_rx_pause`, not rerun since captures of any age are mapped exactly; its last run counted `RX_CLAMPED` 6 against 0 for preemptable frames open 3.3 µs or more.
-- `make top-err_tx_reset_backlog`, because class 5 starts about 1.0 µs late after a transmit reset, likely from a discarded copy kept in the backlog (not confirmed).
+- `make top-err_tx_reset_backlog`, because the egress model let the credit of an idle shaped class rise while a store-and-forward frame arrived (model now follows the Interface document, not yet run).
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
@@ -125,7 +125,7 @@ Limits in use:
 - A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end.
 - `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no specified bound.
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
-- The guard band backlog saturates under many short cut-through copies, because a copy of unknown length counts 1,542 bytes.
+- A cut-through copy counts 1,542 bytes in the guard band backlog until its reader finds its length, because the count is corrected only then (bound argued, not measured at the top level).
 - A frame checked after more than 11 later stream gate changes is judged by the oldest, because a gate keeps 12.
 - The first frames after `tx_enable` rises can wait for guard band bytes that already went out, because the backlog stands still while the port is stopped.
 - `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
