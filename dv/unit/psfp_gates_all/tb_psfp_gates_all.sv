@@ -729,8 +729,8 @@ module tb_psfp_gates_all;
     phases_all = phases_left;
     phase_active = 1'b1;
 
-    // Capture phases, gate by gate in turn
-    for (int n = 0; phases_left > 0; n++) begin
+    // Capture phases of random gates, until the PHC low word has wrapped
+    for (int n = 0; phases_left > 0 || low_wrap_frames < 100; n++) begin
       phase_frame($urandom_range(0, Gates - 1));
       if (n % 3000 == 2999) clear_latches();
       if (n % 12000 == 6000) begin
