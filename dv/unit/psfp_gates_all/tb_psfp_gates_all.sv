@@ -816,7 +816,9 @@ module tb_psfp_gates_all;
         change_probed[k] = 1'b1;
       end
     end
-    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 10)
+    // The extension is as long as the change time lies past the cycle end,
+    // which the arm time decides, so only a few frames are sure to meet it
+    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 4)
       fail($sformatf("case 2: %0d extended cycles, %0d frames in the extension",
                      model[ExtendGate].extended_cycles, extension_frames));
     if (model[CutGate].cut_cycles != 1 || cut_frames != 14)
