@@ -832,8 +832,8 @@ register request in the next cycle.
        Then all 32 gates are armed back to back from a base time long past,
        and a step of -1,237 ns comes 60 cycles after the last arm.
      - frames captured before the step and checked after it, frames held,
-       every gate restarted at entry 0, the change times computed again
-       and every tick at each change
+       every gate restarted at entry 0, the change times computed again,
+       and frames at each change tick and the tick before
    * - refusals
      - an entry below the shortest interval, a write to the operational
        list or while a change is pending, and changes with length 0 or 17,
