@@ -729,8 +729,8 @@ module tb_psfp_gates_all;
     phases_all = phases_left;
     phase_active = 1'b1;
 
-    // Capture phases, gate by gate in turn
-    for (int n = 0; phases_left > 0; n++) begin
+    // Capture phases of random gates, until the PHC low word has wrapped
+    for (int n = 0; phases_left > 0 || low_wrap_frames < 100; n++) begin
       phase_frame($urandom_range(0, Gates - 1));
       if (n % 3000 == 2999) clear_latches();
       if (n % 12000 == 6000) begin
@@ -816,7 +816,9 @@ module tb_psfp_gates_all;
         change_probed[k] = 1'b1;
       end
     end
-    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 10)
+    // The extension is as long as the change time lies past the cycle end,
+    // which the arm time decides, so only a few frames are sure to meet it
+    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 4)
       fail($sformatf("case 2: %0d extended cycles, %0d frames in the extension",
                      model[ExtendGate].extended_cycles, extension_frames));
     if (model[CutGate].cut_cycles != 1 || cut_frames != 14)
