@@ -113,6 +113,9 @@ Not built (unit documents):
 - A shared-pool charge per multicast frame rather than per copy.
 - Captures older than the time history.
 
+Not yet run:
+- The split counter banks, the edit counters and the refused-copy counters per class have passed lint and `unit-csr_counters`, `unit-csr_axil`, `unit-edit` and `unit-qm_queues`, but no top-level test, because the top-level build had not finished.
+
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_guard_hold_wire`, because its cuts by hold all fall while hold crosses to the MAC, so a start timed from a stop end is never covered.
 - `make top-err_rx_pause`, because preemptable frames open 3.3 µs or more get a clamped capture (`RX_CLAMPED` 6, model 0).
