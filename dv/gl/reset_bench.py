@@ -95,6 +95,7 @@ def main():
         out.append(f"  always #({half}) {port} = ~{port};")
     out.append("")
     out.append("  int errors = 0;")
+    out.append(f"  bit reported[{len(ports)}];")
     out.append("  int checked = 0;")
     for port in clocks:
         out.append(f"  bit released_{port} = 1'b0;")
@@ -112,7 +113,7 @@ def main():
         out.append("")
 
     # Outputs are sampled at the falling edge of their clock, where the
-    # zero-delay netlist has settled
+    # zero-delay netlist has settled, and each unknown output is named once
     for port in clocks:
         outputs = [name for direction, name, _ in ports
                    if direction == "output" and clock_of(name) == port]
@@ -120,9 +121,11 @@ def main():
         out.append(f"    if (released_{port}) begin")
         for name in outputs:
             label = name.lstrip("\\")
+            index = [port for _, port, _ in ports].index(name)
             out.append(f"      if ($isunknown({ident(name)})) begin")
-            out.append(f"        if (errors < 20) $display(\"FAIL gl {args.block} reset: {label} "
+            out.append(f"        if (!reported[{index}]) $display(\"FAIL gl {args.block} reset: {label} "
                        "is %b at %0.1f ns\", " + f"{ident(name)}, $realtime);")
+            out.append(f"        reported[{index}] = 1'b1;")
             out.append("        errors++;")
             out.append("      end")
         out.append("    end")
