@@ -564,9 +564,16 @@ netlist has no such signal.
    * - ``bf_mac_tx_core``
      - PASS
      - ``mac_tx`` PASS, the express context's core from the netlist
+   * - ``bf_mac_merge_tx``
+     - FAIL, ``out_data`` unknown (every other output known)
+     - none listed
 
-The other blocks have no routed netlist yet, so ``make gl`` over all of
-``blocks.txt`` fails on them.
+The transmit merge sublayer does not reset its output word, so the reset
+check fails on it, although ``out_valid`` is known and low. The
+requirements ask for known control outputs, while this check asks for every
+output, so the failure stands until either the word is reset or the check
+is narrowed with a written reason. The other blocks have no routed netlist
+yet, so ``make gl`` over all of ``blocks.txt`` fails on them.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~
@@ -1096,6 +1103,18 @@ the cut to the signoff report.
      - 0
      - 0
      - FAIL, setup and hold at port-to-port paths
+   * - ``bf_mac_merge_tx``
+     - 4,176
+     - 0
+     - 588.4
+     - 41.5 %
+     - -298.4
+     - 29.0
+     - -137.4
+     - 12.6
+     - 0
+     - 0
+     - FAIL, setup at port-to-port paths
    * - ``bf_sched_port``, before the registered outputs
      - 15,873
      - 0
@@ -1152,6 +1171,12 @@ of the transmit FIFO, so the block alone says nothing about them. A
 register on the word, or a budget agreed with ``bf_edit``, would clear
 these failures. It took 12 minutes from the cut to the signoff report.
 
+``bf_mac_merge_tx`` runs on the XGMII clock and fails only at three paths
+from a block input to a block output: ``ends_written[0]`` to ``in_hand``
+through eight cells (298.4 ps short at the slow corner), ``out_ready`` to
+``fifo_ready`` and ``fifo_active`` to ``out_valid``. Its hold is met. It
+took 20 minutes from the cut to the signoff report.
+
 ``bf_time`` has no result as one block. Its first run had 43,474 cells after global
 routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
 synthesis and 2,816 tie cells from the floorplan. Detailed routing took
@@ -1164,7 +1189,7 @@ gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 It is now laid out as its five parts (see Blocks).
 
 Every other block of ``blocks.txt`` has not been laid out on the current
-RTL: ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
+RTL (``bf_mac_rx_fifo`` was still running when this was written): ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
 their earlier runs), ``bf_gate_engine``, ``bf_buf_writer``,
 ``bf_buf_reader``, ``bf_qm_slice``, the five parts of ``bf_time``, the
 other MAC blocks and the blocks chosen from the gate counts.
