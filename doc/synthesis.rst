@@ -569,10 +569,10 @@ netlist has no such signal.
      - none listed
 
 The transmit merge sublayer does not reset its output word, so the reset
-check fails on it, although ``out_valid`` is known and low. The
-requirements ask for known control outputs, while this check asks for every
-output, so the failure stands until either the word is reset or the check
-is narrowed with a written reason. The other blocks have no routed netlist
+check fails on it, although ``out_valid`` and the other outputs are known.
+The requirements ask for known control outputs, while this check asks for
+every output, so the failure stands until either the word is reset or the
+check is narrowed with a written reason. The other blocks have no routed netlist
 yet, so ``make gl`` over all of ``blocks.txt`` fails on them.
 
 The whole bridge
