@@ -1189,7 +1189,7 @@ gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 It is now laid out as its five parts (see Blocks).
 
 Every other block of ``blocks.txt`` has not been laid out on the current
-RTL (``bf_mac_rx_fifo`` was still running when this was written): ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
+RTL: ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
 their earlier runs), ``bf_gate_engine``, ``bf_buf_writer``,
 ``bf_buf_reader``, ``bf_qm_slice``, the five parts of ``bf_time``, the
 other MAC blocks and the blocks chosen from the gate counts.
