@@ -1186,7 +1186,7 @@ gates at the count of Blocks above), ``u_rx_map`` and ``u_tx_map`` (5,418
 gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 ``u_phc`` (3,819).
 
-It is now laid out as its five parts (see Blocks).
+It is now cut into five blocks (see Blocks).
 
 Every other block of ``blocks.txt`` has not been laid out on the current
 RTL: ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
