@@ -389,6 +389,16 @@ Interface document.
        then class 5 bursts. Starts and rate as the model, for which the
        discarded bytes never count in the guard band backlog.
      - fails, a known issue (every start about 1.0 µs late)
+   * - ``err_tx_reset_selected``
+     - Port 4 with class 3 and class 5 windows. A transmit reset of 8 cycles
+       begins 30 ns after a class 3 opening, after the 1,500-byte class 3
+       copy there has been selected and before it can reach XGMII, with a
+       class 5 frame waiting for its window of the same cycle. That frame
+       and the class 3 and class 5 frames of three further cycles start as
+       the model says, which counts the aborted copy in ``B`` from its
+       selection. The copy must be missing, no frame cut on the wire, and
+       ``CNT_DROP_TX_RESET`` one.
+     -
 
 Scheduled traffic tests
 -----------------------
@@ -449,10 +459,24 @@ could be.
    * - slack on each compared start
      - 9.6 ns
      - 9.6 ns
+   * - selection to the correction of a copy without length
+     - 3 cycles
+     - 120 cycles after the later of selection and ingress end
 
 The upper delay comes from the Architecture document's budget (6 cycles to
 dequeue, 12 for slot and read, 60 ns to the wire), and the lower is the sum of
-the shortest stage delays. The 320 ns covers 32 transmit FIFO words and the
+the shortest stage delays. The correction bounds are those of the Interface
+document (Guard band).
+
+A cut-through copy has no length at its selection unless its frame ended at
+ingress at least the ready bound earlier. Such a copy adds ``M + 20`` bytes
+to ``B``, and its correction takes ``M - 4 - S`` off again, down to zero. The
+lower run corrects at the earliest time and the upper run at the latest, and
+a head whose length is known in one run and not in the other is not firm. A
+copy that a transmit reset aborted after its selection counts in ``B`` but
+takes no wire time. A test can restrict the compared starts to some
+classes, for example when the model's ready bound does not hold for
+cut-through copies. The 320 ns covers 32 transmit FIFO words and the
 edit pipeline. The slack is the deficit idle count, the start lane and one
 cycle.
 
@@ -530,6 +554,20 @@ Tests
    * - ``sched_dr_gate_trim``
      - Review case 7 with the class 0 gate closed: 160 cut-through frames
        into a maximum of 100 cells, exactly 100 leave once it opens.
+     -
+   * - ``sched_guard_ct``
+     - A class 5 window of 1,000 ns in a 5 µs cycle on port 4, behind
+       bursts of 64 to 200-byte cut-through frames of class 0 and one more
+       160 to 200-byte frame 700 ns before each window. A 688-byte class 5
+       frame per window fits only when the copies without length have been
+       corrected. Every class 5 start against the model (eight of eight),
+       class 0 starts not compared.
+     -
+   * - ``sched_list_staging``
+     - Two drivers write lists of 12 and 9 random entries for ports 5 and
+       6 at once, word by word in turn. Both administrative lists read back
+       before the arm and both operational lists after it, gate states in
+       every cycle against the monitor, starts under traffic of every class.
      -
 
 Review case 10 is the gate monitor in ``sched_uc3_gates``, and case 15 is
@@ -647,15 +685,17 @@ Tests
        inside its window.
      -
    * - ``pre_guard_hold_wire``
-     - Seven rounds of a class 0 frame of 1,024 to 1,504 bytes, cut by hold
-       in a list that leaves class 0 440 ns per cycle, and a 300-byte class 1
-       frame waiting for its 376 ns window. No class 1 frame starts before
-       it could be selected behind the last fragment of a held rest, one that
-       waited at an opening inside the stop starts by the stop end plus the
-       selection delay and bounds, and none goes behind more bytes than its
-       window holds. Cover: a class 1 frame behind a held rest, one timed
-       from the end of a stop, and a class 0 frame cut twice.
-     - fails, a known issue
+     - Seven rounds of a class 0 frame of 320 to 560 bytes at addFragSize 1,
+       selected under hold and cut by hold in two 64 ns release windows, so
+       each cut falls after the rise has crossed to the MAC. Its rest goes
+       in the 500 ns class 1 window with a 300-byte class 1 frame waiting.
+       No class 1 frame starts before it could be selected behind the last
+       fragment of a held rest, one that waited at an opening inside the
+       stop starts by the stop end plus the selection delay and bounds, and
+       none goes behind more bytes than its window holds. Cover: a class 1
+       frame behind a held rest, one timed from the end of a stop, a stop
+       that is certain, and a class 0 frame cut twice.
+     -
    * - ``pre_hold_rest``
      - A 1,504-byte class 0 frame cut twice by hold and a 1,004-byte class 1
        frame waiting. The class 1 frame starts no earlier than the rest's
@@ -671,6 +711,16 @@ Tests
        keep the spacing they were sent with, and ``CNT_TX_FRAGMENTS`` and
        ``CNT_DROP_TX_RESET`` match the wire.
      - 714 frames matched, smallest fragment 64 bytes after each lowered size
+   * - ``pre_tx_enable``
+     - ``tx_enable`` of ports 1, 4 and 5 falls and rises three times each
+       under load, port 1 while a preemptable fragment is on its wire, with
+       two express frames sent to it at once. Every frame arrives whole, no
+       start character comes from the 17th transmit edge after a write of 0
+       to the write of 1 (one edge over the bound for the start lane), and
+       the fragment on the wire is cut no later than the first allowed point
+       after that edge. Cover: a frame cut by a stop and continued after it,
+       an express frame after a stop.
+     -
 
 Stream policing and FRER tests
 ------------------------------

@@ -657,6 +657,11 @@ package bf_ref_sched_pkg;
     int traffic_class;
     int length;
     bit length_known = 1;
+    // Length known at the selection of each run
+    bit known_at[2] = '{1, 1};
+    // Selected, then lost to a transmit reset before it reached the wire:
+    // it counts in B but takes no wire time
+    bit aborted = 0;
     bit preemptable = 0;
     real queued_ps;
     real ready_ps;
@@ -708,6 +713,10 @@ package bf_ref_sched_pkg;
     // the MAC cuts: the synchronizer, the word in hand and the transmit
     // pipeline, less a lane of slack. The documents give no figure.
     real hold_to_cut_ps[2] = '{-4_000.0, 64_000.0};
+    // Correction of a copy selected without length: from the third cycle
+    // after its selection, and by 120 cycles after the later of the
+    // selection and the end of its frame at ingress
+    real trim_ps[2] = '{3 * CorePeriodPs, 120 * CorePeriodPs};
   endclass
 
   // Egress scheduler of one port
@@ -718,6 +727,8 @@ package bf_ref_sched_pkg;
     bit preempt_active = 0;
     bit [7:0] express = 8'hFF;
     bit guard_band = 1;
+    // Classes whose starts are compared with the capture
+    bit [7:0] compare_classes = 8'hFF;
     bf_cbs_class cbs[NumClasses];
     bf_gate_record gates;
     bf_sched_item items[$];
@@ -769,6 +780,12 @@ package bf_ref_sched_pkg;
           gates.horizon(item.traffic_class, select_ps) - select_ps;
     endfunction
 
+    // A cut-through copy has no length until its frame has ended at
+    // ingress and the end has reached the port, within the ready bounds
+    function automatic bit known_when(bf_sched_item item, real t, int bound, bf_sched_latency latency);
+      return !item.copy.cut_through || item.copy.ingress_end_ps + latency.end_to_ready_ps[bound] <= t;
+    endfunction
+
     // Index of the complete context head that became ready first, or -1
     function automatic int context_head(const ref bf_sched_item queue[$], input real t);
       int best = -1;
@@ -793,6 +810,9 @@ package bf_ref_sched_pkg;
       real select_free = -1.0e18;
       real wire_free = -1.0e18;
       real backlog_free = -1.0e18;
+      // Corrections of copies selected without length: when, and bytes
+      real trim_ps[$];
+      int trim_bytes[$];
       int sent = 0;
       int next_arrival = 0;
       int position = 0;
@@ -825,6 +845,17 @@ package bf_ref_sched_pkg;
           if (cbs[c].enabled) cbs[c].advance(t, waiting[c], gates.open_at(c, cbs[c].updated_ps));
         end
 
+        // A found length takes the excess over the maximum frame off B,
+        // down to zero
+        for (int k = 0; k < trim_ps.size(); k++) begin
+          if (trim_ps[k] > t) continue;
+          backlog_free -= real'(trim_bytes[k]) * ByteTimePs;
+          if (backlog_free < trim_ps[k]) backlog_free = trim_ps[k];
+          trim_ps.delete(k);
+          trim_bytes.delete(k);
+          k--;
+        end
+
         while (next_arrival < order.size() && order[next_arrival].queued_ps <= t) begin
           class_queue[order[next_arrival].traffic_class].push_back(order[next_arrival]);
           next_arrival++;
@@ -842,6 +873,7 @@ package bf_ref_sched_pkg;
             if (head.eligible_ps > t) continue;
             if (cbs[c].enabled && cbs[c].credit < 0.0) continue;
             if (gates.in_unknown(t) && gates.open_at(c, t)) taint = 1;
+            head.length_known = known_when(head, t, bound, latency);
             if (!fits(head, t, backlog_free)) begin
               if (bound == 0 && gates.open_at(c, t)) begin
                 guard_refusals++;
@@ -874,9 +906,17 @@ package bf_ref_sched_pkg;
           item.predicted_ps[bound] = wire_start_ps + latency.select_to_wire_ps[bound];
           item.position[bound] = position++;
           item.tainted[bound] = taint;
-          wire_free = wire_start_ps + wire_ps(item.length);
+          if (!item.aborted) wire_free = wire_start_ps + wire_ps(item.length);
+          item.known_at[bound] = known_when(item, t, bound, latency);
           backlog_free = (backlog_free > t ? backlog_free : t) +
-              real'(item.length + PreambleBytes + GapBytes) * ByteTimePs;
+              real'((item.known_at[bound] ? item.length : max_frame) + PreambleBytes + GapBytes) * ByteTimePs;
+          if (!item.known_at[bound] && max_frame > item.length) begin
+            real found_ps = item.copy.ingress_end_ps > t ? item.copy.ingress_end_ps : t;
+            if (bound == 0 && found_ps < t + latency.trim_ps[0]) found_ps = t + latency.trim_ps[0];
+            if (bound == 1) found_ps += latency.trim_ps[1];
+            trim_ps.push_back(found_ps);
+            trim_bytes.push_back(max_frame - item.length);
+          end
           select_free = t + cells * latency.read_cell_ps[bound];
           if (wire_free - latency.reader_lead_ps[bound] > select_free) begin
             select_free = wire_free - latency.reader_lead_ps[bound];
@@ -914,6 +954,7 @@ package bf_ref_sched_pkg;
             next_ps = cbs[c].zero_at();
           end
         end
+        foreach (trim_ps[k]) if (trim_ps[k] > t && trim_ps[k] < next_ps) next_ps = trim_ps[k];
         if (pick < 0 || shaped) begin
           real gate_ps = gates.next_after(t);
           if (gate_ps < next_ps) next_ps = gate_ps;
@@ -962,6 +1003,10 @@ package bf_ref_sched_pkg;
       real backlog_free_ps = chosen.backlog_ps[0] > chosen.backlog_ps[1] ? chosen.backlog_ps[0] :
           chosen.backlog_ps[1];
       bit chosen_late = chosen.ready_at[1] > from_ps - slack_ps;
+      // A head whose length may or may not be known at its selection is
+      // not firm
+      if (chosen.known_at[0] != chosen.known_at[1]) return 0;
+      chosen.length_known = chosen.known_at[0];
       // The bridge counts the backlog in whole cycles and rounds the
       // horizon, so a fit by less than the slack is not firm
       if (!fits_throughout(chosen, from_ps, to_ps, backlog_free_ps, slack_ps)) return 0;
@@ -985,6 +1030,9 @@ package bf_ref_sched_pkg;
         end
         if (!head) continue;
         if (cbs[other.traffic_class].enabled) return 0;
+        // The shorter test of a known length, so that a head that might
+        // have gone first is never missed
+        other.length_known = 1;
         if (fits_somewhere(other, other.ready_at[0] > from_ps ? other.ready_at[0] : from_ps, to_ps,
                            slack_ps)) begin
           return 0;
@@ -1059,7 +1107,7 @@ package bf_ref_sched_pkg;
         bf_sched_item item = items[k];
         real low_ps;
         real high_ps;
-        if (item.seen_start_ps < 0.0) continue;
+        if (item.seen_start_ps < 0.0 || !compare_classes[item.traffic_class]) continue;
         if (!item.decided) begin
           undecided++;
           continue;

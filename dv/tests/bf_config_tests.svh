@@ -382,4 +382,167 @@ task automatic test_pre_port_config();
   check_end_counters();
 endtask
 
+// Transmit enable under load. Port 1 has a merge sublayer partner and gets
+// preemptable class 0 frames from port 0 and express class 7 frames from
+// port 2, ports 4 and 5 get mixed frames from ports 3 and 7. PORT_CTRL bit
+// 1 of each falls and rises three times, one port at a time, and port 1
+// falls while a preemptable fragment is on its wire, with express frames
+// sent to it at once. No frame may be lost, no start character may follow
+// the bound after a write of 0 before the write of 1, and the fragment on
+// the wire is cut no later than the first point allowed after the bound.
+localparam int TxEnablePorts[3] = '{1, 4, 5};
+localparam int TxEnableRounds = 3;
+localparam int TxEnableCutPort = 1;
+// The bound is the 16th transmit edge after the write. One more edge is
+// allowed for a start on lane 4 and for the phase of the first edge.
+localparam int TxEnableBoundEdges = 17;
+localparam real TxEnableStopPs = 1_500_000.0;
+
+typedef struct {
+  int port;
+  real low_ps;
+  real high_ps;
+} tx_stop_t;
+
+function automatic bit [31:0] port_ctrl_with(int port, bit tx_enable);
+  bf_ref_port settings = model.ports[port];
+  return {25'd0, 2'(settings.add_frag_size), settings.verify_enable, settings.preempt_enable,
+          settings.ct_enable, tx_enable, settings.rx_enable};
+endfunction
+
+task automatic tx_enable_write(int port, bit value, output real placed_ps);
+  reg_write(RegPortCtrl + 20'(PortStride * port), port_ctrl_with(port, value));
+  placed_ps = bvalid_first_ps;
+endtask
+
+// Starts of frames and fragments on a port's wire, verify and respond
+// left out because the stop does not hold them back
+function automatic void tx_starts(int port, ref real starts[$]);
+  starts.delete();
+  if (mm_enable[port]) begin
+    foreach (mm_seen[port][i]) begin
+      if (mm_seen[port][i].kind == MP_VERIFY || mm_seen[port][i].kind == MP_RESPOND) continue;
+      starts.push_back(mm_seen[port][i].start_ps);
+    end
+  end else begin
+    foreach (scoreboard.results[i]) begin
+      if (scoreboard.results[i].seen.port == port) starts.push_back(scoreboard.results[i].seen.start_ps);
+    end
+  end
+endfunction
+
+task automatic test_pre_tx_enable();
+  tx_stop_t stops[$];
+  bf_wire_frame frames[$];
+  real starts[$];
+  real period_ps = XgmiiPeriodPs * (1.0 + 100.0e-6);
+  int marker = 0;
+  int violations = 0;
+  int cut_in_stop = 0;
+  int express_after = 0;
+  int checked_cuts = 0;
+  watchdog_cycles = 2_000_000;
+  sched_preempt_setup(TxEnableCutPort, 8'b0000_0000, 3'd7);
+
+  // Background load on the three ports
+  for (int i = 0; i < 28; i++) begin
+    bf_frame frame = build_frame(station(1), station(0, 1), 1000 + $urandom_range(518), 100, 3'd0,
+                                 16'h8100, marker++);
+    frame.idle_before = 150;
+    send(0, frame);
+  end
+  for (int i = 0; i < 10; i++) begin
+    bf_frame frame = build_frame(station(1), station(2, 1), 64 + $urandom_range(236), 100, 3'd7,
+                                 16'h8100, marker++);
+    frame.idle_before = 3000;
+    send(2, frame);
+  end
+  for (int i = 0; i < 45; i++) begin
+    send(3, build_frame(station(4), station(3, 1), 64 + $urandom_range(1454), 100, 3'($urandom_range(7)),
+                        16'h8100, marker++));
+    send(7, build_frame(station(5), station(7, 1), 64 + $urandom_range(1454), 100, 3'($urandom_range(7)),
+                        16'h8100, marker++));
+  end
+  repeat (1000) @(posedge clk_core);
+
+  // One port stopped at a time
+  for (int round = 0; round < TxEnableRounds; round++) begin
+    foreach (TxEnablePorts[k]) begin
+      tx_stop_t stop;
+      int port = TxEnablePorts[k];
+      stop.port = port;
+      if (port == TxEnableCutPort) begin
+        for (int waited = 0; waited < 200_000 && !mm_rx_in_fragment[port]; waited++) @(posedge clk_core);
+        if (!mm_rx_in_fragment[port]) tb_error("pre_tx_enable: no preemptable fragment on port 1 to stop");
+      end
+      tx_enable_write(port, 0, stop.low_ps);
+      if (port == TxEnableCutPort) begin
+        for (int e = 0; e < 2; e++) begin
+          send(2, build_frame(station(1), station(2, 2), 64 + 100 * e + 50 * round, 100, 3'd7, 16'h8100,
+                              marker++));
+        end
+      end
+      repeat (int'((TxEnableStopPs + 1000.0 * $urandom_range(1000)) / CorePeriodPs)) @(posedge clk_core);
+      tx_enable_write(port, 1, stop.high_ps);
+      stops.push_back(stop);
+      repeat (200 + $urandom_range(300)) @(posedge clk_core);
+    end
+  end
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  // No start between the bound and the write of 1
+  foreach (stops[s]) begin
+    real bound_ps = stops[s].low_ps + TxEnableBoundEdges * period_ps;
+    tx_starts(stops[s].port, starts);
+    foreach (starts[i]) begin
+      if (starts[i] >= bound_ps && starts[i] < stops[s].high_ps) begin
+        violations++;
+        tb_error($sformatf("pre_tx_enable: port %0d started a frame at %.1f ns, stopped from %.1f ns (write %.1f ns) to the write of 1 at %.1f ns",
+                           stops[s].port, starts[i] / 1000.0, bound_ps / 1000.0, stops[s].low_ps / 1000.0,
+                           stops[s].high_ps / 1000.0));
+      end
+    end
+  end
+
+  // The preemptable fragment on the wire at each stop of port 1
+  wire_frames(TxEnableCutPort, frames);
+  foreach (stops[s]) begin
+    real bound_ps = stops[s].low_ps + TxEnableBoundEdges * period_ps;
+    real late_ps = bound_ps + sched_latency.hold_to_cut_ps[1] - HoldSeenPs[1];
+    if (stops[s].port != TxEnableCutPort) continue;
+    foreach (frames[f]) begin
+      foreach (frames[f].start_ps[i]) begin
+        bit last = i == frames[f].start_ps.size() - 1;
+        int cut;
+        int high;
+        if (frames[f].start_ps[i] >= bound_ps || frames[f].end_ps[i] <= late_ps) continue;
+        cut = last ? -1 : frames[f].offset[i] + frames[f].bytes[i];
+        high = first_cut_from(bytes_out(late_ps, frames[f].start_ps[i], frames[f].offset[i]), frames[f].offset[i],
+                              frames[f].complete ? frames[f].frame_bytes : 1 << 20, 0);
+        checked_cuts++;
+        if (high >= 0 && (cut < 0 || cut > high)) begin
+          tb_error($sformatf("pre_tx_enable: frame of %0d bytes on port 1 cut at %0d (-1 is none), the stop from %.1f ns allows no later than %0d",
+                             frames[f].frame_bytes, cut, stops[s].low_ps / 1000.0, high));
+        end
+        if (!last && frames[f].start_ps[i+1] >= stops[s].high_ps) cut_in_stop++;
+      end
+    end
+    foreach (mm_seen[TxEnableCutPort][i]) begin
+      mpacket_t packet = mm_seen[TxEnableCutPort][i];
+      if (packet.kind == MP_EXPRESS && packet.start_ps >= stops[s].high_ps &&
+          packet.start_ps < stops[s].high_ps + 2_000_000.0) begin
+        express_after++;
+      end
+    end
+  end
+  tb_note($sformatf("pre_tx_enable: %0d stops, %0d starts inside one, %0d fragments on the wire at a stop of port 1, %0d cut and continued after the write of 1, %0d express frames within 2 us after it",
+                    stops.size(), violations, checked_cuts, cut_in_stop, express_after));
+  if (cut_in_stop == 0) tb_error("pre_tx_enable: cover: no preemptable frame was cut by a stop and continued after it");
+  if (express_after == 0) tb_error("pre_tx_enable: cover: no express frame started after a stop of port 1");
+  finish_partners(8'b0000_0010);
+  check_end_counters();
+endtask
+
 `BF_TEST(pre_port_config)
+`BF_TEST(pre_tx_enable)

@@ -318,5 +318,138 @@ task automatic test_err_tx_reset_backlog();
 endtask
 
 
+// Transmit reset of a port with a gate list after a copy has been selected
+// and before it reaches XGMII. A 1,500-byte class 3 frame waits for its
+// window, and the reset begins 30 ns after the opening, after the
+// selection delay and before the shortest selection-to-XGMII delay. A class
+// 5 frame waits through the reset for its window in the same cycle. It and
+// the frames of the following cycles are compared with the model,
+// which has the aborted copy selected at its opening and counts its bytes
+// in B as a frame in the transmit FIFOs (Interface document, Clocks and
+// resets).
+localparam int ResetSelectedEgress = 4;
+localparam longint ResetSelectedThreeNs = 1600;
+localparam longint ResetSelectedFiveNs = 800;
+localparam longint ResetSelectedClosedNs = 1600;
+localparam longint ResetSelectedAfterNs = 30;
+localparam int ResetSelectedCycles = 8;
+localparam int ResetSelectedRounds = 3;
+
+task automatic test_err_tx_reset_selected();
+  bf_gate_list list = new;
+  bf_port_sched port_model;
+  bf_sched_item aborted_item = null;
+  bf_frame aborted;
+  longint change_at;
+  longint opening;
+  real opening_ps = -1.0;
+  real reset_end_ps;
+  int marker = 1;
+  int aborted_marker;
+  int compared_after = 0;
+  watchdog_cycles = 1_500_000;
+  sched_setup();
+  sched_ports_used = 8'h10;
+  port_model = sched_ports[ResetSelectedEgress];
+
+  list.add(8'h08, ResetSelectedThreeNs);
+  list.add(8'h20, ResetSelectedFiveNs);
+  list.add(8'h00, ResetSelectedClosedNs);
+  list.cycle_time = ResetSelectedThreeNs + ResetSelectedFiveNs + ResetSelectedClosedNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  sched_change(ResetSelectedEgress, list, change_at);
+  sched_wait_change(ResetSelectedEgress, change_at);
+
+  // The reset shortly after the class 3 opening
+  opening = change_at + 2 * list.cycle_time;
+  aborted_marker = marker;
+  aborted = build_frame(station(ResetSelectedEgress), station(2), 1500, 100, 3'd3, 16'h8100, marker++);
+  send_at(2, aborted, phc_to_ps(opening - 3000, 3.2));
+  send_at(3, build_frame(station(ResetSelectedEgress), station(3), 600, 100, 3'd5, 16'h8100, marker++),
+          phc_to_ps(opening - 2500, 3.2));
+  while (u_gate_monitor.phc_now < opening + ResetSelectedAfterNs) @(posedge clk_core);
+  reset_tx(ResetSelectedEgress, ResetSelectedCycles);
+  reset_end_ps = tx_reset_end_ps[ResetSelectedEgress];
+
+  // Scheduled frames of the following cycles, all sent well after the reset
+  for (int r = 0; r < ResetSelectedRounds; r++) begin
+    longint next_opening = opening + (2 + r) * list.cycle_time;
+    send_at(2, build_frame(station(ResetSelectedEgress), station(2), 1000 + 200 * r, 100, 3'd3, 16'h8100,
+                           marker++), phc_to_ps(next_opening - 3000, 3.2));
+    send_at(3, build_frame(station(ResetSelectedEgress), station(3), 600 - 100 * r, 100, 3'd5, 16'h8100,
+                           marker++), phc_to_ps(next_opening - 2500, 3.2));
+  end
+  wait_sent_and_received();
+  sched_drain();
+
+  // The reset against the opening the gate monitor saw
+  foreach (u_gate_monitor.record[ResetSelectedEgress].changes[k]) begin
+    gate_change_t change = u_gate_monitor.record[ResetSelectedEgress].changes[k];
+    if (change.states == 8'h08 && change.at_ps <= tx_reset_start_ps[ResetSelectedEgress]) opening_ps = change.at_ps;
+  end
+  tb_note($sformatf("err_tx_reset_selected: class 3 opening at %.1f ns, transmit reset %.1f to %.1f ns",
+                    opening_ps / 1000.0, tx_reset_start_ps[ResetSelectedEgress] / 1000.0, reset_end_ps / 1000.0));
+  if (opening_ps < 0.0 ||
+      tx_reset_start_ps[ResetSelectedEgress] - opening_ps < real'(sched_latency.select_delay_cycles) * CorePeriodPs ||
+      tx_reset_start_ps[ResetSelectedEgress] - opening_ps >= sched_latency.select_to_wire_ps[0]) begin
+    tb_error("err_tx_reset_selected: cover: the reset did not begin between the selection and the earliest start on XGMII");
+  end
+  if (reset_cut[ResetSelectedEgress] != 0) begin
+    tb_error("err_tx_reset_selected: cover: the reset cut a frame on the wire, so the copy had already started");
+  end
+
+  // The aborted copy is selected by the model but never seen
+  foreach (scoreboard.expected[ResetSelectedEgress][i, c]) begin
+    foreach (scoreboard.expected[ResetSelectedEgress][i][c][k]) begin
+      bf_ref_copy copy = scoreboard.expected[ResetSelectedEgress][i][c][k];
+      if (frame_marker(copy.original) != aborted_marker) continue;
+      aborted_item = new;
+      aborted_item.copy = copy;
+      aborted_item.traffic_class = copy.traffic_class;
+      aborted_item.length = copy.frame.data.size();
+      aborted_item.aborted = 1;
+    end
+  end
+  if (aborted_item == null) begin
+    tb_error("err_tx_reset_selected: the class 3 copy caught by the reset left port 4");
+  end
+
+  // Starts after the reset against the model
+  sched_collect(ResetSelectedEgress);
+  begin
+    bf_sched_item after[$];
+    if (aborted_item != null) after.push_back(aborted_item);
+    foreach (port_model.items[k]) begin
+      if (port_model.items[k].seen_start_ps > reset_end_ps) after.push_back(port_model.items[k]);
+    end
+    port_model.items = after;
+  end
+  port_model.predict_and_check(sched_latency, "err_tx_reset_selected");
+  port_model.dump($sformatf("%s/%s_sched_port%0d.txt", build_dir, test_name, ResetSelectedEgress));
+  foreach (port_model.items[k]) begin
+    if (port_model.items[k].seen_start_ps < 0.0) continue;
+    compared_after++;
+    void'(port_model.wire_in_window(port_model.items[k], sched_latency, "err_tx_reset_selected"));
+  end
+  tb_note($sformatf("err_tx_reset_selected: %0d frames after the reset, %0d starts compared (%0d left open), worst miss %.1f ns",
+                    compared_after, port_model.checked, port_model.undecided, port_model.worst_ps / 1000.0));
+  check_count("err_tx_reset_selected: frames after the reset", compared_after, 1 + 2 * ResetSelectedRounds);
+  check_count("err_tx_reset_selected: starts compared with the model", port_model.checked, compared_after);
+  for (int c = 0; c < NumClasses; c++) begin
+    bit [31:0] overruns;
+    reg_read(sched_reg(ResetSelectedEgress, SchedOverrun + 4 * c), overruns);
+    if (overruns != 0) tb_error($sformatf("err_tx_reset_selected: SCHED_OVERRUN of class %0d is %0d", c, overruns));
+  end
+
+  scoreboard.finish();
+  check_tx_reset_drops(ResetSelectedEgress);
+  counter_not_predicted(CounterDropTxReset, ResetSelectedEgress,
+                        "the test compares it with the copies its transmit reset cost");
+  sched_check_monitor("err_tx_reset_selected");
+  sched_check_counters("err_tx_reset_selected");
+  check_end_counters();
+endtask
+
 `BF_TEST(err_rx_pause)
 `BF_TEST(err_tx_reset_backlog)
+`BF_TEST(err_tx_reset_selected)

@@ -1650,17 +1650,24 @@ endtask
 
 // Frame behind the held rest of a frame cut twice
 //
-// Each round sends a class 0 frame that hold cuts at two rises, so that its
-// last fragment goes at the third release with a class 1 frame waiting
-// behind it. Hold leaves 440 ns of each cycle to class 0. Within the hold
-// and latency bounds of the testbench the first two fragments carry 780 to
-// 1,193 frame bytes, and a class 1 frame of 300 bytes fits into its 376 ns
-// behind a last fragment of up to about 290 bytes while B is empty. Lengths
-// 80 bytes apart from 1,024 to 1,504 leave a last fragment of 60 to 290
-// bytes in at least one round for any delays within those bounds.
-localparam longint GuardWireCycleNs = 2000;
-localparam longint GuardWireExpressNs = 1560;
-localparam longint GuardWireClassOneNs = 376;
+// Each round sends a class 0 frame that is selected under hold and cut
+// twice by hold in two release windows of 64 ns, then sends its rest in
+// the class 1 window with a class 1 frame waiting behind it. The port runs
+// at addFragSize 1, so a fragment is cut no earlier than 128 frame bytes
+// after its start. A fragment started at a release therefore reaches its
+// first cut point after the rise 64 ns later has crossed to the MAC, and
+// the cut and its stop are certain. The rest is 60 to 300 frame bytes, and
+// a class 1 frame of 300 bytes needs 140 bytes behind it, so it fits into
+// its 500 ns window after the end of the stop.
+localparam longint GuardWireHoldNs = 1200;
+localparam longint GuardWireReleaseNs = 64;
+localparam longint GuardWireGapNs = 336;
+localparam longint GuardWireClassOneNs = 500;
+localparam longint GuardWireCycleNs = GuardWireHoldNs + 2 * (GuardWireReleaseNs + GuardWireGapNs) +
+    GuardWireClassOneNs;
+localparam longint GuardWireClassZeroEndNs = 300;
+localparam longint GuardWireClassOneSendNs = 1400;
+localparam int GuardWireFragSize = 1;
 localparam int GuardWireFirstCycle = 2;
 localparam int GuardWireRoundCycles = 4;
 
@@ -1669,9 +1676,11 @@ task automatic test_pre_guard_hold_wire();
   bf_frame templates[$];
   bf_gate_list list = new;
   longint change_at;
-  int lengths[$] = '{1024, 1104, 1184, 1264, 1344, 1424, 1504};
+  int lengths[$] = '{320, 360, 400, 440, 480, 520, 560};
   real opens[$];
   real closes[$];
+  real zero_opens[$];
+  real zero_closes[$];
   real express_none[$];
   real rises[$];
   real falls[$];
@@ -1682,19 +1691,24 @@ task automatic test_pre_guard_hold_wire();
   int behind_rest = 0;
   int overrun = 0;
   int cut_twice = 0;
+  int certain_stops = 0;
   int timed = 0;
   int hold_cuts;
   int pinned;
   int first_fragment;
   watchdog_cycles = 2_000_000;
   model.ports[3].default_pcp = 3'd1;
-  sched_preempt_setup(1, 8'b0000_0000, 3'd7);
+  sched_preempt_setup(1, 8'b0000_0000, 3'd7, GuardWireFragSize);
   delay_ps = real'(sched_latency.select_delay_cycles) * CorePeriodPs;
   load_frames("lengths.pcap", templates);
 
-  list.add(8'h80, GuardWireExpressNs, OpSetHold);
-  list.add(8'h03, GuardWireClassOneNs, OpSetRelease);
-  list.add(8'h01, GuardWireCycleNs - GuardWireExpressNs - GuardWireClassOneNs);
+  // Class 0 may be selected under hold, class 1 only in its own window
+  list.add(8'h81, GuardWireHoldNs, OpSetHold);
+  list.add(8'h81, GuardWireReleaseNs, OpSetRelease);
+  list.add(8'h81, GuardWireGapNs, OpSetHold);
+  list.add(8'h81, GuardWireReleaseNs, OpSetRelease);
+  list.add(8'h81, GuardWireGapNs, OpSetHold);
+  list.add(8'h02, GuardWireClassOneNs, OpSetRelease);
   list.cycle_time = GuardWireCycleNs;
   list.base_time = u_gate_monitor.phc_now + 20000;
   reg_write(sched_reg(1, SchedHoldAdvance), 0);
@@ -1702,14 +1716,15 @@ task automatic test_pre_guard_hold_wire();
   sched_change(1, list, change_at);
   u_gate_monitor.plan_hold(1, 0, 0, change_at + HoldPlanNs);
 
-  // Class 0 complete before its release, class 1 after its selection
+  // Class 0 complete early in the first hold entry, class 1 after the
+  // first cut of its round
   foreach (lengths[r]) begin
-    longint release_at = change_at + (GuardWireFirstCycle + GuardWireRoundCycles * r) * GuardWireCycleNs +
-        GuardWireExpressNs;
+    longint cycle_at = change_at + (GuardWireFirstCycle + GuardWireRoundCycles * r) * GuardWireCycleNs;
+    real wire_ps = real'(PreambleBytes + lengths[r]) * ByteTimePs;
     send_at(0, preempt_frame(template_of_length(templates, lengths[r]), 1, 0, r, 3'd0),
-            phc_to_ps(release_at - 1800, 3.2));
+            phc_to_ps(cycle_at + GuardWireClassZeroEndNs, 3.2) - wire_ps);
     send_at(3, preempt_frame(template_of_length(templates, 300), 1, 3, r, 3'd1),
-            phc_to_ps(release_at + 400, 3.2));
+            phc_to_ps(cycle_at + GuardWireClassOneSendNs, 3.2));
   end
   sched_wait_change(1, change_at);
   wait_sent_and_received();
@@ -1719,6 +1734,7 @@ task automatic test_pre_guard_hold_wire();
   items = sched_ports[1].items;
   check_count($sformatf("%s: copies at port 1", name), items.size(), 2 * lengths.size());
   class_windows(1, 1, u_gate_monitor.record[1].change_ps[0], opens, closes);
+  class_windows(1, 0, u_gate_monitor.record[1].change_ps[0], zero_opens, zero_closes);
   rises = u_gate_monitor.hold_rise_ps[1];
   falls = u_gate_monitor.hold_fall_ps[1];
   wire_frames(1, frames);
@@ -1748,7 +1764,7 @@ task automatic test_pre_guard_hold_wire();
       ahead += PreambleBytes + packet.length + GapBytes;
     end
     if (ahead != 0) behind_rest++;
-    first_bytes = guard_band_bytes(items[k].length, 1, 1, 0, 1522);
+    first_bytes = guard_band_bytes(items[k].length, 1, 1, GuardWireFragSize, 1522);
     tb_note($sformatf("%s: class 1 copy %0d in the window at %.1f ns, %0d wire bytes ahead of it, %.1f of %0d ns used",
                       name, items[k].copy.serial, opens[window] / 1000.0, ahead,
                       0.8 * real'(ahead + first_bytes), GuardWireClassOneNs));
@@ -1792,10 +1808,10 @@ task automatic test_pre_guard_hold_wire();
                            cut_frame.end_ps[cut_frame.end_ps.size()-1] / 1000.0));
       end
 
-      // The class 0 selection, at its opening or within the selection
-      // delay after it, gives B at the end of the stop
-      foreach (opens[w]) begin
-        if (opens[w] <= items[j].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps) begin
+      // The class 0 selection, once it is ready in its window or within
+      // the selection delay after that, gives B at the end of the stop
+      foreach (zero_opens[w]) begin
+        if (zero_opens[w] <= items[j].seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps) begin
           selected_window = w;
         end
       end
@@ -1806,15 +1822,21 @@ task automatic test_pre_guard_hold_wire();
       begin
         bit fits_both;
         real select_at[2];
+        real zero_select[2];
+        foreach (zero_select[b]) begin
+          zero_select[b] = items[j].copy.ingress_end_ps + sched_latency.end_to_ready_ps[b];
+          if (zero_select[b] < zero_opens[selected_window]) zero_select[b] = zero_opens[selected_window];
+        end
+        zero_select[1] += delay_ps;
         fits_both = 1;
         select_at[0] = stop_to_ps[0];
         select_at[1] = stop_to_ps[1] + delay_ps;
         foreach (select_at[e]) begin
-          for (int late = 0; late < 2; late++) begin
+          foreach (zero_select[b]) begin
             int preemptable_part;
             int express_part;
-            backlog_parts(opens[selected_window] + real'(late) * delay_ps, items[j].length + 20, -1.0, 0,
-                          select_at[e], rises, falls, preemptable_part, express_part);
+            backlog_parts(zero_select[b], items[j].length + 20, -1.0, 0, select_at[e], rises, falls,
+                          preemptable_part, express_part);
             if (!guard_fits(preemptable_part + express_part + first_bytes, 0.0,
                             (closes[stop_window] - select_at[e]) / 1000.0)) begin
               fits_both = 0;
@@ -1843,17 +1865,24 @@ task automatic test_pre_guard_hold_wire();
   if (timed == 0) tb_error($sformatf("%s: cover: no class 1 frame was selected at the end of a stop", name));
 
   // Fragments against hold, and the class 0 frames cut twice
-  check_hold_cuts(name, 1, 0, express_none, express_none, hold_cuts, pinned, first_fragment);
+  check_hold_cuts(name, 1, GuardWireFragSize, express_none, express_none, hold_cuts, pinned, first_fragment);
   foreach (frames[f]) begin
     string sizes = "";
+    real stop_from_ps;
+    real stop_to_ps[2];
+    if (held_rest_stop(frames[f].end_ps, frames[f].complete, rises, falls, stop_from_ps, stop_to_ps) == 1) begin
+      certain_stops++;
+    end
     foreach (frames[f].bytes[i]) sizes = {sizes, $sformatf(" %0d", frames[f].bytes[i])};
     tb_note($sformatf("%s: frame of %0d bytes from %.1f ns in mPackets of%s frame bytes, last terminate %.1f ns",
                       name, frames[f].frame_bytes, frames[f].start_ps[0] / 1000.0, sizes,
                       frames[f].end_ps[frames[f].end_ps.size()-1] / 1000.0));
     cut_twice += frames[f].start_ps.size() >= 3;
   end
-  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d timed from the stop, %0d over their window, %0d cuts by hold, %0d frames cut twice",
-                    name, class_one_seen, behind_rest, timed, overrun, hold_cuts, cut_twice));
+  tb_note($sformatf("%s: %0d class 1 frames, %0d behind a held rest, %0d timed from the stop, %0d over their window, %0d cuts by hold (%0d pinned), %0d frames cut twice, %0d with a certain stop",
+                    name, class_one_seen, behind_rest, timed, overrun, hold_cuts, pinned, cut_twice,
+                    certain_stops));
+  if (certain_stops == 0) tb_error($sformatf("%s: cover: no cut by hold was certain to be made under hold", name));
   if (cut_twice == 0) tb_error($sformatf("%s: cover: no class 0 frame was cut twice", name));
   sched_check_monitor(name);
   finish_partners(8'b0000_0010);

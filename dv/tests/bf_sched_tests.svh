@@ -1150,6 +1150,170 @@ task automatic test_sched_overrun_trim();
   check_end_counters();
 endtask
 
+// Scheduled class 5 behind cut-through frames of class 0 on port 4. Each
+// cycle sends a burst of short class 0 frames early in the closed part and
+// one more class 0 frame 700 ns before the class 5 window. That copy is
+// selected before its frame has ended, so it counts as a maximum frame in B
+// until the end gives its length. A class 5 frame of 688 bytes then fits
+// its 1,000 ns window at the opening only if the count was corrected. Class
+// 0 starts are not compared, because the model's ready bound is that of a
+// complete frame.
+localparam int GuardCtEgress = 4;
+localparam int GuardCtIngress = 0;
+localparam int GuardCtSource = 1;
+localparam int GuardCtClass = 5;
+localparam longint GuardCtClosedNs = 4000;
+localparam longint GuardCtWindowNs = 1000;
+localparam int GuardCtCycles = 8;
+localparam int GuardCtBurst = 4;
+localparam longint GuardCtBurstNs = 3500;
+localparam longint GuardCtLastNs = 700;
+localparam longint GuardCtScheduledNs = 2500;
+localparam int GuardCtLength = 688;
+
+task automatic test_sched_guard_ct();
+  bf_gate_list list = new;
+  longint change_at;
+  int marker = 0;
+  int cut_through = 0;
+  int unknown_at_select = 0;
+  watchdog_cycles = 1_500_000;
+  sched_setup(1, 8'b0001_0001);
+  sched_ports_used = 8'h10;
+  sched_ports[GuardCtEgress].compare_classes = 8'(1) << GuardCtClass;
+
+  list.add(8'hDF, GuardCtClosedNs);
+  list.add(8'hFF, GuardCtWindowNs);
+  list.cycle_time = GuardCtClosedNs + GuardCtWindowNs;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  sched_change(GuardCtEgress, list, change_at);
+
+  // Per cycle: the burst, the late class 0 frame, the scheduled frame
+  for (int c = 1; c <= GuardCtCycles; c++) begin
+    longint opening = change_at + c * list.cycle_time + GuardCtClosedNs;
+    for (int i = 0; i < GuardCtBurst; i++) begin
+      bf_frame frame = build_frame(station(GuardCtEgress), station(GuardCtIngress),
+                                   64 + $urandom_range(136), 100, 3'd0, 16'h8100, marker++);
+      if (i == 0) send_at(GuardCtIngress, frame, phc_to_ps(opening - GuardCtBurstNs, 3.2));
+      else send(GuardCtIngress, frame);
+    end
+    send_at(GuardCtIngress, build_frame(station(GuardCtEgress), station(GuardCtIngress),
+                                        160 + $urandom_range(40), 100, 3'd0, 16'h8100, marker++),
+            phc_to_ps(opening - GuardCtLastNs, 3.2));
+    send_at(GuardCtSource, build_frame(station(GuardCtEgress), station(GuardCtSource), GuardCtLength,
+                                       100, 3'(GuardCtClass), 16'h8100, marker++),
+            phc_to_ps(opening - GuardCtScheduledNs, 3.2));
+  end
+  sched_wait_change(GuardCtEgress, change_at);
+  wait_sent_and_received();
+  sched_drain();
+
+  sched_check_monitor("guard_ct");
+  sched_collect(GuardCtEgress);
+  sched_check_ports("guard_ct");
+  foreach (sched_ports[GuardCtEgress].items[k]) begin
+    bf_sched_item item = sched_ports[GuardCtEgress].items[k];
+    if (item.traffic_class != 0 || !item.copy.cut_through) continue;
+    if (item.seen_start_ps < item.copy.ingress_end_ps) cut_through++;
+    if (!item.known_at[0] || !item.known_at[1]) unknown_at_select++;
+  end
+  tb_note($sformatf("guard_ct: %0d class 0 copies started before their frame ended, %0d selected without length in a model run, %0d class 5 starts compared",
+                    cut_through, unknown_at_select, sched_ports[GuardCtEgress].checked));
+  if (cut_through == 0) tb_error("guard_ct: cover: no class 0 copy cut through");
+  if (unknown_at_select == 0) tb_error("guard_ct: cover: the model selected no copy without its length");
+  check_count("guard_ct: class 5 starts compared with the model", sched_ports[GuardCtEgress].checked,
+              GuardCtCycles);
+  sched_check_counters("guard_ct");
+  check_end_counters();
+endtask
+
+// Two drivers program the lists of ports 5 and 6 at once. Every entry is
+// written word by word in turn with the other port's words in between,
+// then both lists run under traffic against the gate monitor and are read
+// back.
+localparam int StagingEntries[2] = '{12, 9};
+localparam int StagingPortBase = 5;
+localparam int StagingLoad = 25;
+
+int staging_turn;
+bit staging_done[2];
+
+task automatic sched_write_params(int port, bf_gate_list list);
+  reg_write(sched_reg(port, SchedAdminBase), list.base_time[31:0]);
+  reg_write(sched_reg(port, SchedAdminBase + 4), list.base_time[63:32]);
+  reg_write(sched_reg(port, SchedAdminCycle), 32'(list.cycle_time));
+  reg_write(sched_reg(port, SchedAdminExtension), 32'(list.extension));
+  reg_write(sched_reg(port, SchedAdminLength), 32'(list.states.size()));
+endtask
+
+task automatic staging_driver(int side, bf_gate_list list);
+  int port = StagingPortBase + side;
+  foreach (list.states[e]) begin
+    bit [19:0] address = RegSchedLists + 20'('h1000 * port + 8 * e);
+    for (int word = 0; word < 2; word++) begin
+      wait (staging_turn == side || staging_done[1-side]);
+      if (word == 0) reg_write(address, {22'd0, list.operations[e], list.states[e]});
+      else reg_write(address + 20'd4, 32'(list.intervals[e]));
+      staging_turn = 1 - side;
+    end
+  end
+  staging_done[side] = 1;
+  sched_write_params(port, list);
+endtask
+
+// Entries of one list of a port against what was written
+task automatic staging_read_back(string what, int port, bf_gate_list list, bit operational);
+  for (int e = 0; e < list.states.size(); e++) begin
+    bit [19:0] address = RegSchedLists + 20'('h1000 * port + 8 * e + (operational ? 'h800 : 0));
+    bit [31:0] first;
+    bit [31:0] second;
+    reg_read(address, first);
+    reg_read(address + 20'd4, second);
+    if (first[9:0] != {list.operations[e], list.states[e]} || second != 32'(list.intervals[e])) begin
+      tb_error($sformatf("list_staging: %s list of port %0d entry %0d reads %03h %0d ns, written %03h %0d ns",
+                         what, port, e, first[9:0], second, {list.operations[e], list.states[e]},
+                         list.intervals[e]));
+    end
+  end
+endtask
+
+task automatic test_sched_list_staging();
+  bf_frame templates[$];
+  bf_gate_list lists[2];
+  longint change_at[2];
+  watchdog_cycles = 1_500_000;
+  sched_setup();
+  load_frames("lengths.pcap", templates);
+  sched_ports_used = 8'h60;
+
+  foreach (lists[side]) begin
+    lists[side] = random_list(StagingEntries[side], 900, 2000);
+    lists[side].base_time = u_gate_monitor.phc_now + 40000;
+  end
+
+  // Both drivers, one word each in turn
+  staging_turn = 0;
+  staging_done = '{0, 0};
+  fork
+    staging_driver(0, lists[0]);
+    staging_driver(1, lists[1]);
+  join
+  foreach (lists[side]) staging_read_back("administrative", StagingPortBase + side, lists[side], 0);
+  foreach (lists[side]) sched_arm(StagingPortBase + side, lists[side], change_at[side]);
+
+  // Traffic of every class through both lists
+  for (int side = 0; side < 2; side++) uc3_traffic(1 + side, StagingPortBase + side, StagingLoad, templates);
+  foreach (lists[side]) sched_wait_change(StagingPortBase + side, change_at[side]);
+  foreach (lists[side]) staging_read_back("operational", StagingPortBase + side, lists[side], 1);
+  sched_drain();
+
+  sched_check_monitor("list_staging");
+  if (u_gate_monitor.changes_at_list_change < 2) tb_error("list_staging: the monitor saw fewer than two list changes");
+  sched_check_ports("list_staging");
+  sched_check_counters("list_staging");
+  check_end_counters();
+endtask
+
 `BF_TEST(sched_priority)
 `BF_TEST(sched_uc3_gates)
 `BF_TEST(sched_change_in_guard)
@@ -1163,3 +1327,5 @@ endtask
 `BF_TEST(sched_dr_step_cqf)
 `BF_TEST(sched_dr_gate_trim)
 `BF_TEST(sched_overrun_trim)
+`BF_TEST(sched_guard_ct)
+`BF_TEST(sched_list_staging)
