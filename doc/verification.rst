@@ -398,7 +398,7 @@ Interface document.
        the model says, which counts the aborted copy in ``B`` from its
        selection. The copy must be missing, no frame cut on the wire, and
        ``CNT_DROP_TX_RESET`` one.
-     -
+     - not yet run
 
 Scheduled traffic tests
 -----------------------
@@ -562,13 +562,13 @@ Tests
        frame per window fits only when the copies without length have been
        corrected. Every class 5 start against the model (eight of eight),
        class 0 starts not compared.
-     -
+     - not yet run
    * - ``sched_list_staging``
      - Two drivers write lists of 12 and 9 random entries for ports 5 and
        6 at once, word by word in turn. Both administrative lists read back
        before the arm and both operational lists after it, gate states in
        every cycle against the monitor, starts under traffic of every class.
-     -
+     - not yet run
 
 Review case 10 is the gate monitor in ``sched_uc3_gates``, and case 15 is
 ``pre_guard_band``.
@@ -695,7 +695,7 @@ Tests
        none goes behind more bytes than its window holds. Cover: a class 1
        frame behind a held rest, one timed from the end of a stop, a stop
        that is certain, and a class 0 frame cut twice.
-     -
+     - not yet run
    * - ``pre_hold_rest``
      - A 1,504-byte class 0 frame cut twice by hold and a 1,004-byte class 1
        frame waiting. The class 1 frame starts no earlier than the rest's
@@ -720,7 +720,7 @@ Tests
        the fragment on the wire is cut no later than the first allowed point
        after that edge. Cover: a frame cut by a stop and continued after it,
        an express frame after a stop.
-     -
+     - not yet run
 
 Stream policing and FRER tests
 ------------------------------
