@@ -398,7 +398,7 @@ Interface document.
        the model says, which counts the aborted copy in ``B`` from its
        selection. The copy must be missing, no frame cut on the wire, and
        ``CNT_DROP_TX_RESET`` one.
-     - not yet run
+     - fails, a known issue (7 of 7 starts as the model, lost copy not found by the test)
 
 Scheduled traffic tests
 -----------------------
@@ -562,7 +562,7 @@ Tests
        frame per window fits only when the copies without length have been
        corrected. Every class 5 start against the model (eight of eight),
        class 0 starts not compared.
-     - not yet run
+     - fails, a known issue (class 5 about 40 µs late)
    * - ``sched_list_staging``
      - Two drivers write lists of 12 and 9 random entries for ports 5 and
        6 at once, word by word in turn. Both administrative lists read back
@@ -695,7 +695,7 @@ Tests
        none goes behind more bytes than its window holds. Cover: a class 1
        frame behind a held rest, one timed from the end of a stop, a stop
        that is certain, and a class 0 frame cut twice.
-     - not yet run
+     - 7 stops certain, 4 class 1 starts timed from a stop end, 16 cuts by hold (14 pinned)
    * - ``pre_hold_rest``
      - A 1,504-byte class 0 frame cut twice by hold and a 1,004-byte class 1
        frame waiting. The class 1 frame starts no earlier than the rest's
@@ -720,7 +720,7 @@ Tests
        the fragment on the wire is cut no later than the first allowed point
        after that edge. Cover: a frame cut by a stop and continued after it,
        an express frame after a stop.
-     - not yet run
+     - fails, a known issue (30 starts inside stops)
 
 Stream policing and FRER tests
 ------------------------------
