@@ -371,6 +371,20 @@ task automatic test_err_tx_reset_selected();
   reset_tx(ResetSelectedEgress, ResetSelectedCycles);
   reset_end_ps = tx_reset_end_ps[ResetSelectedEgress];
 
+  // The aborted copy, found before later copies of its context are
+  // matched and take it off the expected list
+  foreach (scoreboard.expected[ResetSelectedEgress][i, c]) begin
+    foreach (scoreboard.expected[ResetSelectedEgress][i][c][k]) begin
+      bf_ref_copy copy = scoreboard.expected[ResetSelectedEgress][i][c][k];
+      if (frame_marker(copy.original) != aborted_marker) continue;
+      aborted_item = new;
+      aborted_item.copy = copy;
+      aborted_item.traffic_class = copy.traffic_class;
+      aborted_item.length = copy.frame.data.size();
+      aborted_item.aborted = 1;
+    end
+  end
+
   // Scheduled frames of the following cycles, all sent well after the reset
   for (int r = 0; r < ResetSelectedRounds; r++) begin
     longint next_opening = opening + (2 + r) * list.cycle_time;
@@ -398,19 +412,7 @@ task automatic test_err_tx_reset_selected();
     tb_error("err_tx_reset_selected: cover: the reset cut a frame on the wire, so the copy had already started");
   end
 
-  // The aborted copy is selected by the model but never seen
-  foreach (scoreboard.expected[ResetSelectedEgress][i, c]) begin
-    foreach (scoreboard.expected[ResetSelectedEgress][i][c][k]) begin
-      bf_ref_copy copy = scoreboard.expected[ResetSelectedEgress][i][c][k];
-      if (frame_marker(copy.original) != aborted_marker) continue;
-      aborted_item = new;
-      aborted_item.copy = copy;
-      aborted_item.traffic_class = copy.traffic_class;
-      aborted_item.length = copy.frame.data.size();
-      aborted_item.aborted = 1;
-    end
-  end
-  if (aborted_item == null) begin
+  if (aborted_item == null || error_result(ResetSelectedEgress, aborted_marker) >= 0) begin
     tb_error("err_tx_reset_selected: the class 3 copy caught by the reset left port 4");
   end
 
