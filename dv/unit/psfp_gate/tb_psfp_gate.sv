@@ -71,6 +71,19 @@ module tb_psfp_gate;
   int stat_short_pass = 0;
   int stat_long_pass = 0;
   int stat_short_oldest = 0;
+  int wide_checked = 0;
+  longint wide_base;
+  longint cycle_end;
+  longint later_base[32];
+  longint step_base[32];
+  int oper_list[32];
+  longint oper_base[32];
+  int step_checked = 0;
+  int stat_change_first = 0;
+  int stat_restart_first = 0;
+
+  // Shortest entry that every gate can run at once
+  localparam longint WideEntry = 160;
 
   `include "bf_beat_tb.svh"
 
@@ -90,12 +103,35 @@ module tb_psfp_gate;
 
   assign time_base.tick = 32'(cycle);
   assign time_base.tick_gray = '0;
-  assign time_base.phc_ns = 64'(phc_of(cycle));
-  assign time_base.phc_ahead_ns = 64'(phc_of(cycle + 4));
+  assign time_base.phc_ns = 64'(phc_of(cycle) + shift_line[3]);
+  assign time_base.phc_ahead_ns = 64'(phc_of(cycle + 4) + shift_ahead);
   assign time_base.phc_frac = '0;
-  assign time_base.step = 1'b0;
+  assign time_base.step = step_pulse;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // A phase step shows in the look-ahead PHC with the step pulse and in
+  // phc_ns four cycles later
+  longint shift_ahead = 0;
+  longint shift_line[4] = '{0, 0, 0, 0};
+  bit step_request = 1'b0;
+  longint step_delta;
+  logic step_pulse = 1'b0;
+
+  always @(posedge clk) begin
+    for (int k = 3; k > 0; k--) shift_line[k] <= shift_line[k-1];
+    shift_line[0] <= shift_ahead;
+    step_pulse <= 1'b0;
+    if (step_request) begin
+      shift_ahead <= shift_ahead + step_delta;
+      step_pulse <= 1'b1;
+      step_request = 1'b0;
+    end
+  end
+
+  function automatic longint phc_now();
+    return phc_of(cycle) + shift_line[3];
+  endfunction
 
   // Time into the present cycle of a gate
   function automatic longint cycle_offset(int g);
@@ -398,6 +434,52 @@ module tb_psfp_gate;
     return e;
   endfunction
 
+  // Entry k of gate g in the 32-gate run: every change moves the IPV
+  function automatic entry_m wide_entry(int g, int k);
+    return entry((g + k) % 2 == 1, 1'b1, (g + k) % 8, WideEntry, 0);
+  endfunction
+
+  // The lists that follow it: two 240 ns entries without IPV, then three
+  // 160 ns entries with other IPVs
+  function automatic entry_m later_entry(int g, int list, int k);
+    if (list == 2) return entry((g + k) % 2 == 0, 1'b0, 0, 240, 0);
+    return entry((g + k) % 2 == 0, 1'b1, (g + k + 5) % 8, WideEntry, 0);
+  endfunction
+
+  // Entry in force at t of a list with a 480 ns cycle that starts at base
+  function automatic entry_m list_view(int g, int list, longint base, longint t);
+    longint offset;
+    offset = (t - base) % 480;
+    if (list == 1) return wide_entry(g, int'(offset / WideEntry));
+    if (list == 2) return later_entry(g, 2, int'(offset / 240));
+    return later_entry(g, 3, int'(offset / WideEntry));
+  endfunction
+
+  // First cycle start of a list at or after t
+  function automatic longint next_start(longint base, longint t);
+    if (base >= t) return base;
+    return base + ((t - base + 479) / 480) * 480;
+  endfunction
+
+  function automatic void check_view(int g, entry_m e, string what);
+    if (dut.u_gates.shown[g].open !== e.open || dut.u_gates.shown[g].ipv_valid !== e.ipv_valid ||
+        dut.u_gates.shown[g].ipv !== 3'(e.ipv))
+      fail($sformatf("%s: gate %0d shows %b/%b/%0d at PHC %0d ns, expected %b/%b/%0d", what, g,
+                     dut.u_gates.shown[g].open, dut.u_gates.shown[g].ipv_valid,
+                     dut.u_gates.shown[g].ipv, phc_now(), e.open, e.ipv_valid, e.ipv));
+  endfunction
+
+  task automatic write_later(int g, int list, longint base, longint extension);
+    int length;
+    length = (list == 2) ? 2 : 3;
+    reg_write(gate_reg(g, 'h08), 32'(base));
+    reg_write(gate_reg(g, 'h0C), 32'(base >> 32));
+    reg_write(gate_reg(g, 'h10), 32'd480);
+    reg_write(gate_reg(g, 'h14), 32'(extension));
+    reg_write(gate_reg(g, 'h18), 32'(length));
+    for (int k = 0; k < length; k++) write_list(g, 0, k, later_entry(g, list, k), 1'b0);
+  endtask
+
   // A frame whose arrival and check are clear of every gate change
   task automatic random_frame();
     beat_t beat;
@@ -689,6 +771,140 @@ module tb_psfp_gate;
 
     if (expected_beat.size() != 0) fail("beats missing at the end");
     if (expected_count_code.size() != 0) fail("counter events missing at the end");
+
+    // All 32 gates after a reset, with 160 ns entries and one base time, so
+    // that every gate changes in the same cycle. Each cycle every gate's
+    // state must be the entry of the model at the PHC of that cycle.
+    rst = 1'b1;
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    while (init_busy) @(negedge clk);
+    write_list(9, 0, 0, entry(1, 0, 0, WideEntry - 1, 0), 1'b1);
+    wide_base = phc_of(cycle) + 30000;
+    for (int g = 0; g < 32; g++) begin
+      reg_write(gate_reg(g, 'h08), 32'(wide_base));
+      reg_write(gate_reg(g, 'h0C), 32'(wide_base >> 32));
+      reg_write(gate_reg(g, 'h10), 32'(3 * WideEntry));
+      reg_write(gate_reg(g, 'h14), (g % 2 == 1) ? 32'd200 : 32'd0);
+      reg_write(gate_reg(g, 'h18), 32'd3);
+      for (int k = 0; k < 3; k++) write_list(g, 0, k, wide_entry(g, k), 1'b0);
+      reg_write(gate_reg(g, 'h00), 32'h1);
+    end
+    for (int g = 0; g < 32; g++) reg_write(gate_reg(g, 'h00), 32'h8000_0001);
+    while (phc_of(cycle) < wide_base) @(negedge clk);
+    while (phc_of(cycle) < wide_base + 20 * 3 * WideEntry) begin
+      longint k;
+      k = ((phc_of(cycle) - wide_base) % (3 * WideEntry)) / WideEntry;
+      for (int g = 0; g < 32; g++) begin
+        entry_m e;
+        e = wide_entry(g, int'(k));
+        if (dut.u_gates.shown[g].open !== e.open || dut.u_gates.shown[g].ipv_valid !== 1'b1 ||
+            dut.u_gates.shown[g].ipv !== 3'(e.ipv))
+          fail($sformatf("gate %0d shows %b/%0d at PHC %0d ns, entry %0d is %b/%0d", g,
+                         dut.u_gates.shown[g].open, dut.u_gates.shown[g].ipv, phc_of(cycle), k,
+                         e.open, e.ipv));
+      end
+      wide_checked++;
+      @(negedge clk);
+    end
+    $display("32 gates of 160 ns entries: %0d cycles checked", wide_checked);
+
+    // A change of every running list. Even gates change inside a cycle at
+    // base + 200 ns, cutting entry 1 short. Odd gates change at base + 100 ns,
+    // and as their running list has an extension of 200 ns, the cycle end
+    // before the change is extended and entry 2 stays until the change.
+    cycle_end = next_start(wide_base, phc_now() + 25000);
+    for (int g = 0; g < 32; g++) begin
+      later_base[g] = cycle_end + ((g % 2 == 0) ? 200 : 100);
+      write_later(g, 2, later_base[g], (g % 2 == 0) ? 0 : 200);
+    end
+    for (int g = 0; g < 32; g++) reg_write(gate_reg(g, 'h00), 32'h8000_0001);
+    while (phc_now() < cycle_end - 1000) @(negedge clk);
+    while (phc_now() < cycle_end + 5000) begin
+      for (int g = 0; g < 32; g++) begin
+        if (phc_now() >= later_base[g]) check_view(g, list_view(g, 2, later_base[g], phc_now()), "list change");
+        else if (g % 2 == 1 && phc_now() >= cycle_end) check_view(g, wide_entry(g, 2), "extended cycle");
+        else check_view(g, list_view(g, 1, wide_base, phc_now()), "before the change");
+      end
+      @(negedge clk);
+    end
+    for (int g = 0; g < 32; g++) begin
+      reg_access(1'b0, gate_reg(g, 'h04), '0, rdata, error);
+      if (error || rdata[3] !== 1'b0) fail($sformatf("gate %0d still pending", g));
+    end
+
+    for (int g = 0; g < 32; g++) begin
+      oper_list[g] = 2;
+      oper_base[g] = later_base[g];
+    end
+
+    // A forward step while every fourth gate has a change pending whose base
+    // lies 100 or 380 ns into the running cycle, then a backward step. Every
+    // gate keeps the state of the cycle before the step until its restart R,
+    // the first cycle start at or after T1. The pending change is found again
+    // from T1, and the step is timed so that it lands 100 ns before R at some
+    // gates and 100 ns after R at the others.
+    for (int g = 0; g < 32; g += 4) begin
+      step_base[g] = later_base[g] - 480 * 1000 + ((g % 8 == 0) ? 100 : 380);
+      write_later(g, 3, step_base[g], 0);
+      reg_write(gate_reg(g, 'h00), 32'h8000_0001);
+    end
+    idle(1000);
+    for (int pass = 0; pass < 2; pass++) begin
+      longint step_at;
+      longint margin_at;
+      entry_m held[32];
+      longint restart[32];
+      longint change[32];
+      step_delta = (pass == 0) ? 123457 : -50001;
+      // The pulse comes in the next cycle and phc_ns shows the step four
+      // cycles later, which fixes T1 and its distance to R at gate 0
+      forever begin
+        longint distance;
+        margin_at = phc_of(cycle + 5) + shift_ahead + step_delta + 8192;
+        distance  = next_start(oper_base[0], margin_at) - margin_at;
+        if (pass == 1 || (distance >= 140 && distance < 340)) break;
+        @(negedge clk);
+      end
+      step_request = 1'b1;
+      while (step_request) @(negedge clk);
+      for (int n = 0; n < 4; n++) begin
+        for (int g = 0; g < 32; g++) begin
+          held[g] = list_view(g, oper_list[g], oper_base[g], phc_now());
+          check_view(g, held[g], "before the step");
+        end
+        @(negedge clk);
+      end
+      step_at = phc_now();
+      margin_at = step_at + 8192;
+      for (int g = 0; g < 32; g++) begin
+        restart[g] = next_start(oper_base[g], margin_at);
+        change[g]  = (pass == 0 && g % 4 == 0) ? next_start(step_base[g], margin_at) : -1;
+      end
+      while (phc_now() < margin_at + 3000) begin
+        for (int g = 0; g < 32; g++) begin
+          if (change[g] >= 0 && phc_now() >= change[g])
+            check_view(g, list_view(g, 3, step_base[g], phc_now()), "change after the step");
+          else if (phc_now() >= restart[g])
+            check_view(g, list_view(g, oper_list[g], oper_base[g], phc_now()), "restart");
+          else check_view(g, held[g], "held after the step");
+        end
+        step_checked++;
+        @(negedge clk);
+      end
+      for (int g = 0; g < 32; g += 4) begin
+        if (pass == 0) begin
+          if (change[g] < restart[g]) stat_change_first++;
+          else stat_restart_first++;
+          oper_list[g] = 3;
+          oper_base[g] = step_base[g];
+        end
+      end
+    end
+    $display("steps: %0d cycles checked, change before restart %0d, after %0d", step_checked,
+             stat_change_first, stat_restart_first);
+    if (stat_change_first == 0 || stat_restart_first == 0) fail("step cases not all seen");
+
     if (stat_closed < 500 || stat_latched < 500 || stat_octets < 100 || stat_ipv < 500 ||
         stat_restart_pass < 100 || stat_restart_octets < 20)
       fail("cases not all seen");
