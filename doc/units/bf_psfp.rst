@@ -182,7 +182,7 @@ A generic estimate of the whole unit at full size
 (``yosys -s syn/psfp_stat.ys`` from the repository root, with the register
 file tiles as black boxes and ``synth -flatten``) gives ``bf_psfp`` 591,707
 generic cells, of which 154,767 are flip-flops, and 32
-``fakeregfile_128x64`` tiles (the meters). It needed 2.2 GB and 31 minutes.
+``fakeregfile_128x64`` tiles (the filter and meter RAMs). It needed 2.2 GB and 31 minutes.
 
 The full-size ``make synth`` of the design just before the split lookup
 gives the same picture with the flow's cells. ``bf_psfp`` has 1,349,319
@@ -306,7 +306,7 @@ Verification
        an extended cycle at the other half), a forward step with changes
        pending at a quarter of the gates, landing before the restart at some
        and after it at others, and a backward step, with every gate's state
-       compared against the model in every cycle
+       compared against the model in every cycle.
    * - ``psfp_meter``
      - ``make unit-psfp_meter``
      - meters against an independent model of the Interface rules: bucket
