@@ -53,7 +53,8 @@ Units and their boundaries
      - ``bf_beat_if.dst``, ``bf_beat_if.src``, ``bf_mgmt_if.src``,
        ``bf_eof_if.dst``
    * - ``bf_psfp``
-     - stream filters, stream gates, meters, maximum SDU
+     - stream filters, stream gates with one shared list engine, meters,
+       maximum SDU
      - ``bf_beat_if.dst``, ``bf_beat_if.src``, ``bf_event_if.dst``
    * - ``bf_frer``
      - R-TAG decode, sequence generation and recovery, timers

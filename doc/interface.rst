@@ -849,16 +849,31 @@ same cycle extension, the same behavior after a phase step, and the same
 swap of the two lists, so after a change the administrative list holds the
 list that was operational before. An entry gives the gate state (open or
 closed), an optional IPV and an octet budget. Entry intervals must be at
-least 64 ns and the cycle time at least 128 ns. The registers are in the
-Register map, section Stream filters.
+least 160 ns and the cycle time at least 160 ns. Shorter values are refused
+when written. The registers are in the Register map, section Stream
+filters.
 
-The change time of an armed configuration change, and the restart time
-after a phase step or time set, are found within 200 core cycles of the arm
-or the step. Until then ``SGATE_CHANGE_LO`` and ``SGATE_CHANGE_HI`` read the
-time of the previous change. A step or time set while a change is pending
-finds its change time again, as for the transmission gates. Stream gates
-have no change error counter, and the step sets no bit of
-``SGATE_STATUS``.
+The gates share one planner and one sequencer, which work for one gate at a
+time, so a gate can wait for the others. The wait never moves a change:
+
+* After a gate shows a change, its next change is planned within 48 core
+  cycles (153.6 ns), also when all 32 gates change in the same cycle. A
+  change at least 160 ns after the one before is therefore shown in the
+  first cycle at or after its time at every gate. Where a cycle end or a
+  configuration change cuts an entry short, a change that follows the one
+  before by less than 160 ns is shown at the latest 48 core cycles after
+  it.
+* The change time of an armed configuration change, and the restart time
+  after a phase step or time set, are found at most 1,536 core cycles
+  (4.92 µs) after the arm or the step, also when all 32 gates wait. Both
+  times lie at least 8,192 ns after the arm or step (Configuration change,
+  Phase steps and time sets), so every rule there holds unchanged. Until
+  it is found, ``SGATE_CHANGE_LO`` and ``SGATE_CHANGE_HI`` read the time of
+  the previous change.
+
+A phase step or time set while a change is pending finds its change time
+again, as for the transmission gates. Stream gates have no change error
+counter, and the step sets no bit of ``SGATE_STATUS``.
 
 A gate whose enable is clear is open. An enabled gate shows its admin gate
 state (``SGATE_CTRL`` bit 8) until its first configuration change, without

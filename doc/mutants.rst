@@ -93,7 +93,9 @@ per test, where a data line exists. These draws, all with seed 7, added:
 * m31 to m42 for ``bf_sched_port``, ``bf_sched_ats``, ``bf_psfp_meter``,
   ``bf_psfp_gates``, ``bf_frer*`` and ``bf_ram_tile*``,
 * m43 and m44 for ``bf_gate_*`` once the gate list engine was split,
-* m45 to m50 for ``bf_gate_executor``, ``bf_time_txts`` and ``bf_sync_word``.
+* m45 to m50 for ``bf_gate_executor``, ``bf_time_txts`` and ``bf_sync_word``,
+* m53 to m58 for the shared stream gate engine (``bf_psfp_gate_*``, mapped to
+  ``unit-psfp_gate``), three of each kind with ``--per-kind 3``.
 
 Rows m51 and m52 were drawn for the realigner ``bf_edit_align`` and committed
 before their run. The other files changed most recently (the rest of
@@ -104,7 +106,10 @@ hold path) have no rows yet, because their draw was left to the next
 Results
 -------
 
-The table holds 52 rows: 51 killed, one equivalent (m03) and none waived.
+The table holds 57 rows: 56 killed, one equivalent (m03) and none waived.
+Row m34 left the table when the shared stream gate engine replaced the line
+it was planted on. Rows m53 to m58 were killed in a run of those six rows
+alone (``dv/mutants/run.sh --record m53 m54 m55 m56 m57 m58``).
 Rows m04, m07, m17, m20 and m38 were planted again on lines of the present
 design and killed in a run of those five rows alone
 (``dv/mutants/run.sh --record``); the full table runs in every ``.ci/run``.
@@ -145,7 +150,6 @@ m30  common  data     bit_index   unit-crc            killed      FAIL line
 m31  frer    control  bit_index   unit-frer_recovery  killed      FAIL line
 m32  frer    data     bit_index   unit-frer_recovery  killed      FAIL line
 m33  psfp    control  bit_index   unit-psfp_gate      killed      FAIL line
-m34  psfp    data     const_flip  unit-psfp_gate      killed      FAIL line
 m35  psfp    control  and_or      unit-psfp_meter     killed      FAIL line
 m36  psfp    data     plus_minus  unit-psfp_meter     killed      FAIL line
 m37  common  control  eq_ne       unit-ram_tiles      killed      FAIL line
@@ -164,6 +168,12 @@ m49  time    control  const_flip  unit-time_map       killed      ``a_level_matc
 m50  time    control  if_invert   unit-time_map       killed      ``a_level_matches_order``
 m51  edit    control  const_flip  unit-edit           killed      not recorded
 m52  edit    data     plus_minus  unit-edit           killed      not recorded
+m53  psfp    control  const_flip  unit-psfp_gate      killed      FAIL line
+m54  psfp    control  plus_minus  unit-psfp_gate      killed      FAIL line
+m55  psfp    control  if_invert   unit-psfp_gate      killed      FAIL line
+m56  psfp    data     const_flip  unit-psfp_gate      killed      FAIL line
+m57  psfp    data     eq_ne       unit-psfp_gate      killed      FAIL line
+m58  psfp    data     drop_not    unit-psfp_gate      killed      FAIL line
 ===  ======  =======  ==========  ==================  ==========  ===========================
 
 Notes on single rows

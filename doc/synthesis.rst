@@ -467,13 +467,11 @@ FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For quick comparisons of the stream gates, ``bf_psfp`` is also estimated
-with a generic Yosys run at full size (``yosys -s syn/psfp_stat.ys``, slang
-front end, register file tiles as black boxes, ``synth -flatten``,
-``stat``). Its generic cells are not ASAP7 cells, and they run lower than
-the flow's count above, because flattening removes the unused outputs of
-the 32 gate list engines (such as the guard band horizon) that the flow
-keeps.
+The table above predates the shared stream gate engine. Until ``make synth``
+runs again, ``bf_psfp`` is estimated with a generic Yosys run at full size
+(``yosys -s syn/psfp_stat.ys``, slang front end, register file tiles as
+black boxes, ``synth -flatten``, ``stat``). Its generic cells are not ASAP7
+cells and run lower than the flow's count, which keeps the hierarchy.
 
 .. list-table::
    :header-rows: 1
@@ -488,6 +486,14 @@ keeps.
      - 154,767
      - 2.2 GB
      - 31 min
+   * - shared stream gate engine
+     - 242,376
+     - 53,636
+     - 0.95 GB
+     - 20 min
+
+The target of the unit is 150,000 cells, which the shared engine misses
+(the bf_psfp unit document, Area of the stream gates, gives the split).
 
 Gate-level
 ----------
@@ -874,7 +880,9 @@ gates at the same count, have no clock or have two:
        stream identification logic itself is about 38,000
    * - ``u_psfp.u_gates.g_gate[0].u_engine``
      - 52,189
-     - too large (each of the two stream gates of the reduced build)
+     - too large (each of the two stream gates of the reduced build). The
+       instance is gone, because the stream gates now share one engine,
+       which has not been counted at this size
    * - ``u_fdb``
      - 53,790
      - too large as a whole. ``u_fdb.u_bucket`` (7,849) and

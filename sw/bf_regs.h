@@ -258,6 +258,8 @@ enum bf_counter {
 #define BF_SGATE_W0_IPV(p)           ((((uint32_t)(p) & 7u) << 1) | (1u << 4))
 #define BF_SGATE_W1_INTERVAL(ns)     ((uint32_t)(ns))
 #define BF_SGATE_W2_OCTETS(n)        ((uint32_t)(n))
+#define BF_SGATE_MIN_INTERVAL        160u
+#define BF_SGATE_MIN_CYCLE           160u
 
 /* Stream gate registers of gate g in the PSFP window */
 #define BF_SGATE_BASE(g)             (0x1000u + 0x40u * (uint32_t)(g))

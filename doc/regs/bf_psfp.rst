@@ -93,7 +93,7 @@
 
 Gate g is 0 to 31. A configuration change is refused, and sets bit 4 of
 ``SGATE_STATUS``, when the admin length is 0 or above 16, the admin cycle
-time is below 128 ns, or a change of the gate is already pending. Writes to
+time is below 160 ns, or a change of the gate is already pending. Writes to
 the operational registers are refused. Bits 1, 2 and 4 of ``SGATE_STATUS``
 drive interrupt source 4. The filters, meters and gate lists are reached through
 the table commands (``TBL_FILTER``, ``TBL_METER``, ``TBL_SGATE_LIST``). Every

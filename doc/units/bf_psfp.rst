@@ -57,20 +57,150 @@ edit, which sets DEI in a tagged copy.
 Stream gates
 ------------
 
-``bf_psfp_gates`` holds the 32 stream gates, each with its own
-``bf_gate_engine`` of 16 entries, the engine that also runs the transmission
-gates. An engine entry carries 37 state bits: open, the IPV with its valid
-bit, and the 32-bit octet budget, so the IPV and the budget swap with the
-lists like the gate state does. Beside each engine we keep a change history.
-In cycle 0 the entering beat's capture tick is compared with every change of
-every gate, and in cycle 1 each gate picks the change that the capture tick
-saw while the filter is read, and the filter's gate is selected and the
-octets left are compared with L. The octets left are reloaded from the
-engine's states when its entry tick moves, and a passing frame takes L in
-the cycle of its check. The entry tick is needed beside the history because
-a one-entry list, or a cycle shorter than entry 0, restarts its entry
-without any change of state or index. A frame captured before the entry
-tick is not charged.
+``bf_psfp_gates`` holds the 32 stream gates. An entry carries 37 state bits
+(open, the IPV with its valid bit and the 32-bit octet budget) and its
+interval, so the IPV and the budget swap with the lists like the gate state
+does. The gates share one list engine, built from four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``bf_psfp_gate_state``
+     - per gate: the entry shown, the prefetched next entry and its time,
+       the pending change with its time, bound and entry 0, the taken and
+       operational parameters, and the compares against the look-ahead PHC
+   * - ``bf_psfp_gate_planner``
+     - shared: the next entry of one gate per cycle, in seven stages, with
+       the plan RAM and the planner's copy of the lists
+   * - ``bf_psfp_gate_sequencer``
+     - shared: change times and restart times, one gate at a time, with a
+       remainder unit for each kind of job
+   * - ``bf_psfp_gate_remainder``
+     - the next cycle start of a list at or after a time, two quotient bits
+       per cycle
+
+Beside the engine we keep a change history. In cycle 0 the entering beat's
+capture tick is compared with every change of every gate, and in cycle 1
+each gate picks the change that the capture tick saw while the filter is
+read, and the filter's gate is selected and the octets left are compared
+with L. The octets left are reloaded from the shown states when the entry
+tick moves, and a passing frame takes L in the cycle of its check. The
+entry tick is needed beside the history because a one-entry list, or a
+cycle shorter than entry 0, restarts its entry without any change of state
+or index. A frame captured before the entry tick is not charged.
+
+Per-gate state
+~~~~~~~~~~~~~~
+
+Every gate compares two times every cycle against the look-ahead PHC, the
+time of its prefetched next entry and the change time of its pending
+configuration change, with the split compare of the transmission gates:
+high order, high equality and low order in one cycle, the combination in
+the next. The look-ahead leads ``phc_ns`` by four cycles, and the hit
+shows in the output register two cycles after the compare, so a change
+lands in the first cycle at or after its time without any shared logic in
+its path. A third compare, of the next entry against the extension bound,
+decides whether a cycle start is shown or waits for the change. The rules
+are those of the transmission gates:
+
+* A change hit swaps the banks, takes the parameters sampled at the arm,
+  shows entry 0 of the new list (kept since the change time was found) and
+  drops the prefetched entry.
+* A next-entry hit shows the entry, unless it is a cycle start at or after
+  the bound while a change is pending, in which case the entry is dropped
+  and the last entry stays until the change.
+* A step drops the prefetched entry and holds the state until the planner
+  brings entry 0 at the restart time.
+
+Each of these events asks the planner for the entry after the one shown.
+
+Planner
+~~~~~~~
+
+The planner keeps one request bit per gate and issues the lowest gate that
+has a request and no plan in flight, one per cycle. A gate has at most one
+plan in flight, so the plan RAM needs no forwarding. The plan RAM holds, per
+gate, the start of the entry after the one prefetched, its index, and the
+end of the cycle it lies in. A plan runs through these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - step
+   * - 0
+     - issue, read the plan RAM
+   * - 1
+     - gate parameters; for a change, the low halves of C + I(0) and
+       C + cycle time
+   * - 2
+     - high halves
+   * - 3
+     - first compare of the following start against the cycle end
+   * - 4
+     - cycle start or entry, read the list
+   * - 5
+     - new cycle end, low half of the start of the entry after it
+   * - 6
+     - high half, the gate gets its next entry, the plan RAM is written
+
+A restart after a step enters as a plan whose following start and cycle
+end are both the restart time, so it comes out as entry 0 at that time. A
+restart for a gate that has taken its change since the step is dropped. A
+gate that is flushed while its plan is in flight (a change, a step or an
+extended cycle) marks the plan stale, and a stale plan writes neither the
+gate nor the plan RAM.
+
+The refill bound follows from the stages. A change shows in cycle n, the
+request is seen in n - 1, up to 38 other plans go first (31 gates, the
+restart, and six cycles for a stale plan of the same gate), and the entry
+reaches the gate after six stages, so it can show from cycle n + 48 on. An
+entry of 160 ns spans at least 49 cycles. ``bf_psfp_gate_planner_chk``
+asserts that every refill arrives within 48 cycles of the change before
+it.
+
+Sequencer
+~~~~~~~~~
+
+The sequencer has a request bit per gate for change jobs and one for
+restart jobs, each served lowest gate first by its own remainder unit. An
+arm stores the present PHC in a 32-entry RAM, and the job reads it when it
+starts. A change job takes 47 cycles (48 when a host list read comes
+first): the remainder, the bound max(C - extension, T0) with the extension
+of the running list, and a read of entry 0 of the administrative list. A
+restart job takes about 42 cycles. So 32 jobs of either kind end within
+1,536 cycles, well before T0 or T1, and
+``bf_psfp_gate_sequencer_chk`` asserts that every job ends before the time
+it found. A step drops every job and asks again for every running gate
+(restart) and every pending one (change, from the step time).
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - depth x width
+     - read by
+   * - lists, planner copy
+     - 1,024 x 69
+     - planner stage 4
+   * - lists, second copy
+     - 1,024 x 69
+     - host list reads, then change jobs
+   * - plan
+     - 32 x 133
+     - planner stage 0
+   * - arm times
+     - 32 x 64
+     - change jobs
+
+Both list copies take every list write. The index is
+32 g + 16 bank + e, and the administrative list of a gate is the bank that
+is not in force.
 
 Change history
 ~~~~~~~~~~~~~~
@@ -137,70 +267,79 @@ changes, and there the model takes the oldest of the 12 changes kept at the
 lookup. It also checks frames more than 70,000 ticks after the last change
 of a gate, past the wrap of the 16-bit ticks.
 
-A list write goes to the engine in cycle 1. A list read is held at the
-engine until it answers, which takes at most a few cycles because the
-engine's planner and sequencer read its RAM only once in several cycles, and
-the answer waits for cycle 7. Only one read can be outstanding, which
-``bf_csr`` guarantees by sending one table command at a time. A read still
-waiting in cycle 6 would be answered with error.
+A list write goes to both copies in cycle 1. A list read is answered from
+the second copy one or two cycles later, because only a change job of the
+sequencer can be ahead of it, and the answer waits for cycle 7. Only one
+read can be outstanding, which ``bf_csr`` guarantees by sending one table
+command at a time. A read still waiting in cycle 6 would be answered with
+error.
 
 Area of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We measure ``bf_psfp_gates`` on its own at full size (32 gates of 16
-entries) with Yosys, the RAMs built from their behavioural model, so the
-lists count as flip-flops. The same script ran on the block before and after
-the change history was added:
-
-.. code-block:: none
-
-   read_slang -D SYNTHESIS rtl/pkg/bf_pkg.sv rtl/common/bf_ram_1r1w.sv rtl/sched/bf_gate_sequencer.sv rtl/sched/bf_gate_planner.sv rtl/sched/bf_gate_executor.sv rtl/sched/bf_gate_engine.sv rtl/psfp/bf_psfp_gates.sv --top bf_psfp_gates
-   synth -flatten -top bf_psfp_gates
-   stat
+We estimate ``bf_psfp`` at full size with a generic Yosys run
+(``yosys -s syn/psfp_stat.ys`` from the repository root), which reads the
+unit with slang, builds the RAMs over 4,096 bits from register file tiles
+and leaves the tiles as black boxes, flattens and counts generic cells. The
+same script ran on the design with one ``bf_gate_engine`` per gate (with
+``-f rtl/sched/sched.f`` added to its file list) and on the shared engine:
 
 .. list-table::
    :header-rows: 1
 
    * - design
-     - cells
+     - generic cells
      - of which flip-flops
-   * - one-change history
-     - 509,958
-     - 137,533
-   * - history of 12 changes
-     - 561,240
-     - 144,674
+     - ``fakeregfile_128x64``
+     - ``fakeregfile_32x46``
+   * - one engine per gate
+     - 591,707
+     - 154,767
+     - 32
+     - 0
+   * - shared engine
+     - 242,376
+     - 53,636
+     - 64
+     - 3
 
-The history costs about 51,000 cells, most of them in the 384 subtractions
-of the cycle-0 lookup. Nearly all the rest is the 32 engines. Each keeps its
-two lists of 16 entries of 71 bits in flip-flops (72,704 bits for all 32,
-each list RAM being below the macro size), and each has its own sequencer,
-planner and executor with 64-bit adds, compares and a three-deep change
-queue.
+In the design with one engine per gate, the 32 ``fakeregfile_128x64`` tiles
+are the filter and meter RAMs.
 
-A generic estimate of the whole unit at full size
-(``yosys -s syn/psfp_stat.ys`` from the repository root, with the register
-file tiles as black boxes and ``synth -flatten``) gives ``bf_psfp`` 591,707
-generic cells, of which 154,767 are flip-flops, and 32
-``fakeregfile_128x64`` tiles (the filter and meter RAMs). It needed 2.2 GB and 31 minutes.
+Runs of the same kind on the three engine modules alone (32 gates of 16
+entries) give their share:
 
-The full-size ``make synth`` of the design just before the split lookup
-gives the same picture with the flow's cells. ``bf_psfp`` has 1,349,319
-standard cells. Each of the 32 gate engines has 21,797 cells and its
-executor 15,398 more, so the engines with their executors take 1,190,240
-cells (88 % of the unit),
-``bf_psfp_gates`` itself 134,640 and the rest of ``bf_psfp`` 24,439.
+.. list-table::
+   :header-rows: 1
 
-The area stays for now. A shared engine would hold all lists in one RAM of
-1,024 entries, which maps to macros, and sequence the lists of all gates
-through one planner. Every gate would still need its next change time and a
-64-bit compare against the look-ahead PHC, because the history stamps each
-change with the tick of the first cycle that shows it, and the Interface
-document promises that a stream gate changes in the first cycle at or after
-its time, like a transmission gate. That engine has to carry every list rule
-of the transmission gates (change time, cycle extension, hold after a phase
-step, the list swap) a second time for 32 gates, and it has not been written
-yet.
+   * - module
+     - generic cells
+     - of which flip-flops
+   * - ``bf_psfp_gate_state``
+     - 56,414
+     - 22,178
+   * - ``bf_psfp_gate_sequencer``
+     - 26,868
+     - 3,305
+   * - ``bf_psfp_gate_planner``
+     - 14,930
+     - 1,809
+
+The shared engine is therefore about 98,000 cells, and the rest of
+``bf_psfp`` (the change history with its 384 subtractions, the gate check,
+the registers of the 32 gates, the filters and the meters) about 144,000.
+The unit misses its target of 150,000 cells. To reach it, the change
+history would give way to a snapshot of the 32 gate views per receive
+context at the frame's start, and the parameters that only the sequencer
+reads (the ones taken at the arm and the operational extension) would move
+into a RAM. Neither is done.
+
+The full-size ``make synth`` of the design with one engine per gate gave
+``bf_psfp`` 1,349,319 standard cells, of which the 32 engines with their
+executors took 1,190,240. The flow keeps the hierarchy, so unused engine
+outputs such as the guard band horizon were kept there, while the generic
+run above removes them. ``make synth`` has not been run on the shared
+engine.
 
 Meter arithmetic
 ----------------
@@ -301,12 +440,11 @@ Verification
        configuration changes, list reads of both lists, per-gate drop counts
        and their clear. Random frames are kept 40 ns clear of every change.
        Then, after a reset, all 32 gates with 160 ns entries changing in the
-       same cycles, the change time read back within 200 cycles of its arm,
-       a change of every running list (cut inside a cycle at half the gates,
-       an extended cycle at the other half), a forward step with changes
-       pending at a quarter of the gates, landing before the restart at some
-       and after it at others, and a backward step, with every gate's state
-       compared against the model in every cycle.
+       same cycles, a change of every running list (cut inside a cycle at
+       half the gates, an extended cycle at the other half), a forward step
+       with changes pending at a quarter of the gates, landing before the
+       restart at some and after it at others, and a backward step, with
+       every gate's state compared against the model in every cycle.
    * - ``psfp_meter``
      - ``make unit-psfp_meter``
      - meters against an independent model of the Interface rules: bucket

@@ -36,7 +36,8 @@ FILE_TEST = {
     "bf_fifo.sv": "fifo", "bf_sync_word.sv": "mac_rx", "bf_ram_1p.sv": "ram", "bf_ram_1r1w.sv": "ram",
     "bf_gate_*.sv": "sched_gate", "bf_sched_port.sv": "sched_port",
     "bf_sched_ats.sv": "sched_ats", "bf_psfp_meter.sv": "psfp_meter",
-    "bf_psfp_gates.sv": "psfp_gate", "bf_frer*.sv": "frer_recovery",
+    "bf_psfp_gates.sv": "psfp_gate", "bf_psfp_gate_*.sv": "psfp_gate",
+    "bf_frer*.sv": "frer_recovery",
     "bf_ram_tile*.sv": "ram_tiles",
 }
 

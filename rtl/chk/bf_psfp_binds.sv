@@ -32,3 +32,33 @@ bind bf_psfp_gates bf_psfp_gates_chk #(
     .history_view(history_view),
     .arrival     (arrival1)
 );
+
+bind bf_psfp_gate_planner bf_psfp_gate_planner_chk #(
+    .GATES(GATES)
+) u_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .shown_next (shown_next),
+    .change_take(change_take),
+    .flush      (flush),
+    .in_flight  (in_flight),
+    .issue      (issue),
+    .issue_gate (issue_gate),
+    .push       (push),
+    .push_gate  (push_gate)
+);
+
+bind bf_psfp_gate_sequencer bf_psfp_gate_sequencer_chk #(
+    .GATES(GATES)
+) u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .phc_ahead_ns (phc_ahead_ns),
+    .step_now     (step_now),
+    .pending      (pending),
+    .change_done  (change_done),
+    .change_gate  (change_gate),
+    .change_time  (change_time),
+    .restart_valid(restart_valid),
+    .restart_time (restart_time)
+);

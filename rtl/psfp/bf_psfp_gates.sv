@@ -1,10 +1,11 @@
 // Stream gates of the stream policing stage.
-// Each of the 32 gates runs its own gate list engine, whose entries carry the
-// open state, the IPV and the octet budget, and keeps its last twelve changes
-// with the tick of each. When a beat enters the stage we compare its capture
-// tick with every change, shifted the way the history itself shifts at that
-// edge. In the next cycle each gate picks the newest change at or before the
-// capture, and the gate check selects one gate and compares the octets left.
+// The 32 gates share one list RAM, one planner and one sequencer, and keep
+// per gate only the entry shown, the next entry and the pending change. We
+// also keep each gate's last twelve changes with the tick of each. When a
+// beat enters the stage we compare its capture tick with every change,
+// shifted the way the history itself shifts at that edge. In the next cycle
+// each gate picks the newest change at or before the capture, and the gate
+// check selects one gate and compares the octets left.
 module bf_psfp_gates
   import bf_pkg::*;
 #(
@@ -53,8 +54,9 @@ module bf_psfp_gates
   // Entry states: open, IPV value, IPV valid, octet budget
   localparam int StateW = 1 + 3 + 1 + OctetW;
   localparam int ReadWait = 4;
-  localparam logic [31:0] CycleMin = 32'd128;
-  localparam logic [31:0] IntervalMin = 32'd64;
+  localparam int ListAddressW = $clog2(2 * GATES * ENTRIES);
+  localparam logic [31:0] CycleMin = 32'd160;
+  localparam logic [31:0] IntervalMin = 32'd160;
   // Twelve changes cover 2 us of 200 ns entries. The ticks are cut to 16
   // bits, which is safe because a change older than 2^14 ticks is marked old
   // by the age sweep, and a frame that old is judged by the oldest change.
@@ -101,7 +103,7 @@ module bf_psfp_gates
   logic [IndexW:0] admin_length[GATES];
   logic [31:0] drops[GATES];
 
-  // Engine outputs
+  // Gate state outputs
   logic [GATES-1:0] pending;
   logic [GATES-1:0] running;
   logic [PhcNsW-1:0] change_time[GATES];
@@ -110,18 +112,7 @@ module bf_psfp_gates
   logic [IndexW:0] oper_length[GATES];
   state_t shown[GATES];
   tick_t entry_tick[GATES];
-
-  // Engine inputs
-  logic [GATES-1:0] arm;
-  logic [GATES-1:0] list_write_gate;
-  logic [GATES-1:0] list_read_gate;
-  logic [GATES-1:0] list_read_done;
-  state_t list_read_states[GATES];
-  logic [31:0] list_read_interval[GATES];
-
-  // Entry of the list read in progress
-  logic reading_oper;
-  logic [IndexW-1:0] reading_entry;
+  logic [StateW-1:0] shown_bits[GATES];
 
   // List command fields
   logic [GateW-1:0] list_gate;
@@ -139,58 +130,184 @@ module bf_psfp_gates
           open: list_data[0]
       };
 
-  for (genvar g = 0; g < GATES; g++) begin : g_gate
-    /* verilator lint_off PINCONNECTEMPTY */
-    bf_gate_engine #(
-        .ENTRIES    (ENTRIES),
-        .GATES      (StateW),
-        .IDLE_STATES('0)
-    ) u_engine (
-        .clk                 (clk),
-        .rst                 (rst),
-        .phc_ns              (phc_ns),
-        .phc_ahead_ns        (phc_ahead_ns),
-        .step                (step),
-        .tick                (tick),
-        .admin_base          (admin_base[g]),
-        .admin_cycle         (admin_cycle[g]),
-        .admin_extension     (admin_extension[g]),
-        .admin_length        (admin_length[g]),
-        .hold_advance        (16'd0),
-        .release_advance     (16'd0),
-        .arm                 (arm[g]),
-        .list_write          (list_write_gate[g]),
-        .list_write_index    (list_entry),
-        .list_write_states   (list_states),
-        .list_write_operation(GATE_OP_SET),
-        .list_write_interval (list_data[63:32]),
-        .list_read           (list_read_gate[g]),
-        .list_read_oper      (reading_oper),
-        .list_read_index     (reading_entry),
-        .list_read_done      (list_read_done[g]),
-        .list_read_states    (list_read_states[g]),
-        .list_read_operation (),
-        .list_read_interval  (list_read_interval[g]),
-        .pending             (pending[g]),
-        .time_valid          (),
-        .running             (running[g]),
-        .step_hold           (),
-        .change_time         (change_time[g]),
-        .oper_base           (oper_base[g]),
-        .oper_cycle          (oper_cycle[g]),
-        .oper_extension      (),
-        .oper_length         (oper_length[g]),
-        .change_error        (),
-        .entry_index         (),
-        .gates               (shown[g]),
-        .hold                (),
-        .prev_gates          (),
-        .change_tick         (),
-        .entry_tick          (entry_tick[g]),
-        .horizon             ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      shown[g] = shown_bits[g];
+    end
   end
+
+  // Shared gate engine
+
+  logic arm;
+  logic [GateW-1:0] arm_gate;
+  logic step_now;
+  logic [GATES-1:0] shown_next;
+  logic [GATES-1:0] change_take;
+  logic [GATES-1:0] flush;
+  logic [GATES-1:0] step_hold;
+  logic [GATES-1:0] oper_bank;
+  logic [31:0] change_interval[GATES];
+  logic [PhcNsW-1:0] taken_base[GATES];
+  logic [31:0] taken_cycle[GATES];
+  logic [31:0] oper_extension[GATES];
+
+  logic change_done;
+  logic [GateW-1:0] change_gate;
+  logic [PhcNsW-1:0] change_found;
+  logic [PhcNsW-1:0] change_bound;
+  logic [StateW-1:0] change_found_states;
+  logic [31:0] change_found_interval;
+
+  logic restart_valid;
+  logic [GateW-1:0] restart_gate;
+  logic [PhcNsW-1:0] restart_time;
+  logic restart_accept;
+
+  logic push;
+  logic [GateW-1:0] push_gate;
+  logic [PhcNsW-1:0] push_at;
+  logic [StateW-1:0] push_states;
+  logic push_start;
+
+  logic list_write_ok;
+  logic [ListAddressW-1:0] list_write_address;
+
+  bf_psfp_gate_state #(
+      .GATES  (GATES),
+      .ENTRIES(ENTRIES),
+      .STATE_W(StateW)
+  ) u_state (
+      .clk                  (clk),
+      .rst                  (rst),
+      .phc_ahead_ns         (phc_ahead_ns),
+      .step                 (step),
+      .tick                 (tick),
+      .arm                  (arm),
+      .arm_gate             (arm_gate),
+      .admin_base           (admin_base[arm_gate]),
+      .admin_cycle          (admin_cycle[arm_gate]),
+      .admin_extension      (admin_extension[arm_gate]),
+      .admin_length         (admin_length[arm_gate]),
+      .change_done          (change_done),
+      .change_gate          (change_gate),
+      .change_found         (change_found),
+      .change_bound         (change_bound),
+      .change_found_states  (change_found_states),
+      .change_found_interval(change_found_interval),
+      .push                 (push),
+      .push_gate            (push_gate),
+      .push_at              (push_at),
+      .push_states          (push_states),
+      .push_start           (push_start),
+      .step_now             (step_now),
+      .shown_next           (shown_next),
+      .change_take          (change_take),
+      .flush                (flush),
+      .pending              (pending),
+      .running              (running),
+      .step_hold            (step_hold),
+      .oper_bank            (oper_bank),
+      .change_time          (change_time),
+      .change_interval      (change_interval),
+      .taken_base           (taken_base),
+      .taken_cycle          (taken_cycle),
+      .oper_base            (oper_base),
+      .oper_cycle           (oper_cycle),
+      .oper_extension       (oper_extension),
+      .oper_length          (oper_length),
+      .shown                (shown_bits),
+      .entry_tick           (entry_tick)
+  );
+
+  bf_psfp_gate_planner #(
+      .GATES  (GATES),
+      .ENTRIES(ENTRIES),
+      .STATE_W(StateW)
+  ) u_planner (
+      .clk               (clk),
+      .rst               (rst),
+      .shown_next        (shown_next),
+      .change_take       (change_take),
+      .flush             (flush),
+      .step_hold         (step_hold),
+      .restart_valid     (restart_valid),
+      .restart_gate      (restart_gate),
+      .restart_time      (restart_time),
+      .restart_accept    (restart_accept),
+      .change_time       (change_time),
+      .change_interval   (change_interval),
+      .oper_cycle        (oper_cycle),
+      .oper_length       (oper_length),
+      .oper_bank         (oper_bank),
+      .list_write        (list_write_ok),
+      .list_write_address(list_write_address),
+      .list_write_data   ({list_states, list_data[63:32]}),
+      .push              (push),
+      .push_gate         (push_gate),
+      .push_at           (push_at),
+      .push_states       (push_states),
+      .push_start        (push_start)
+  );
+
+  // A second copy of the lists answers host reads and entry 0 of a change
+  logic sequencer_list_request;
+  logic [GateW-1:0] sequencer_list_gate;
+  logic sequencer_list_grant;
+  logic list_copy_read;
+  logic [ListAddressW-1:0] list_copy_address;
+  logic [StateW+31:0] list_copy_data;
+  state_t list_copy_states;
+
+  assign list_copy_states = list_copy_data[StateW+31:32];
+
+  bf_psfp_gate_sequencer #(
+      .GATES  (GATES),
+      .STATE_W(StateW)
+  ) u_sequencer (
+      .clk            (clk),
+      .rst            (rst),
+      .phc_ns         (phc_ns),
+      .phc_ahead_ns   (phc_ahead_ns),
+      .step           (step),
+      .step_now       (step_now),
+      .arm            (arm),
+      .arm_gate       (arm_gate),
+      .pending        (pending),
+      .running        (running),
+      .taken_base     (taken_base),
+      .taken_cycle    (taken_cycle),
+      .oper_base      (oper_base),
+      .oper_cycle     (oper_cycle),
+      .oper_extension (oper_extension),
+      .list_request   (sequencer_list_request),
+      .list_gate      (sequencer_list_gate),
+      .list_grant     (sequencer_list_grant),
+      .list_states    (list_copy_data[StateW+31:32]),
+      .list_interval  (list_copy_data[31:0]),
+      .change_done    (change_done),
+      .change_gate    (change_gate),
+      .change_time    (change_found),
+      .extend_bound   (change_bound),
+      .change_states  (change_found_states),
+      .change_interval(change_found_interval),
+      .restart_valid  (restart_valid),
+      .restart_gate   (restart_gate),
+      .restart_time   (restart_time),
+      .restart_accept (restart_accept)
+  );
+
+  bf_ram_1r1w #(
+      .DEPTH(2 * GATES * ENTRIES),
+      .WIDTH(StateW + 32)
+  ) u_list_copy (
+      .clk  (clk),
+      .we   (list_write_ok),
+      .waddr(list_write_address),
+      .wdata({list_states, list_data[63:32]}),
+      .re   (list_copy_read),
+      .raddr(list_copy_address),
+      .rdata(list_copy_data)
+  );
 
   // Octets left in the entry in force
 
@@ -415,26 +532,34 @@ module bf_psfp_gates
 
   // List commands
 
-  // A read is held at its engine until done, which the engine answers within
-  // a few cycles because its planner and sequencer each read only once in
-  // several cycles. The result waits for the fixed stage of the answer.
+  // A read waits at most for the one entry read of the sequencer, and its
+  // result waits for the fixed stage of the answer
   logic reading;
   logic [GateW-1:0] reading_gate;
+  logic reading_oper;
+  logic [IndexW-1:0] reading_entry;
+  logic host_read_grant;
+  logic host_read_done;
   logic list_refused;
   logic [ReadWait:0] answer_due;
   logic [ReadWait:0] answer_error;
 
   assign list_refused = list_valid && (list_index >= MgmtIndexW'(2 * GATES * ENTRIES) ||
       (list_write && (list_oper || pending[list_gate] || list_data[63:32] < IntervalMin)));
+  assign list_write_ok = list_valid && list_write && !list_refused;
+  assign list_write_address = {list_gate, !oper_bank[list_gate], list_entry};
 
+  // The host goes before the sequencer
   always_comb begin
-    list_write_gate = '0;
-    list_read_gate  = '0;
-    if (list_valid && list_write && !list_refused) begin
-      list_write_gate[list_gate] = 1'b1;
-    end
-    if (reading) begin
-      list_read_gate[reading_gate] = 1'b1;
+    host_read_grant = reading && !host_read_done;
+    sequencer_list_grant = sequencer_list_request && !host_read_grant;
+    list_copy_read = host_read_grant || sequencer_list_request;
+    if (host_read_grant) begin
+      list_copy_address = {
+        reading_gate, reading_oper ? oper_bank[reading_gate] : !oper_bank[reading_gate], reading_entry
+      };
+    end else begin
+      list_copy_address = {sequencer_list_gate, !oper_bank[sequencer_list_gate], IndexW'(0)};
     end
   end
 
@@ -444,30 +569,32 @@ module bf_psfp_gates
       reading_gate <= '0;
       reading_oper <= 1'b0;
       reading_entry <= '0;
+      host_read_done <= 1'b0;
       answer_due <= '0;
       answer_error <= '0;
     end else begin
       answer_due   <= {answer_due[ReadWait-1:0], list_valid};
       answer_error <= {answer_error[ReadWait-1:0], list_refused};
+      host_read_done <= host_read_grant;
       if (list_valid && !list_write && !list_refused) begin
         reading <= 1'b1;
         reading_gate <= list_gate;
         reading_oper <= list_oper;
         reading_entry <= list_entry;
-      end else if (reading && list_read_done[reading_gate]) begin
+      end else if (host_read_done) begin
         reading <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reading && list_read_done[reading_gate]) begin
+    if (host_read_done) begin
       list_result             <= '0;
-      list_result[0]          <= list_read_states[reading_gate].open;
-      list_result[3:1]        <= list_read_states[reading_gate].ipv;
-      list_result[4]          <= list_read_states[reading_gate].ipv_valid;
-      list_result[63:32]      <= list_read_interval[reading_gate];
-      list_result[64+:OctetW] <= list_read_states[reading_gate].octets;
+      list_result[0]          <= list_copy_states.open;
+      list_result[3:1]        <= list_copy_states.ipv;
+      list_result[4]          <= list_copy_states.ipv_valid;
+      list_result[63:32]      <= list_copy_data[31:0];
+      list_result[64+:OctetW] <= list_copy_states.octets;
     end
   end
 
@@ -491,13 +618,8 @@ module bf_psfp_gates
       reg_wdata[31];
   assign arm_ok       = !pending[reg_gate] && admin_length[reg_gate] != '0 &&
       admin_length[reg_gate] <= (IndexW + 1)'(ENTRIES) && admin_cycle[reg_gate] >= CycleMin;
-
-  always_comb begin
-    arm = '0;
-    if (arm_request && arm_ok) begin
-      arm[reg_gate] = 1'b1;
-    end
-  end
+  assign arm          = arm_request && arm_ok;
+  assign arm_gate     = reg_gate;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -1,0 +1,286 @@
+// Per-gate state of the stream gates: the entry shown, the prefetched next
+// entry and the pending configuration change. Every gate compares its next
+// entry and its change time against the look-ahead PHC in two stages, so a
+// change lands in the first cycle at or after its time whatever the shared
+// planner is doing. The gate swaps its lists at the change time and holds
+// its state after a step until the planner gives it the restart.
+module bf_psfp_gate_state
+  import bf_pkg::*;
+#(
+    parameter int GATES = 32,
+    parameter int ENTRIES = 16,
+    parameter int STATE_W = 37
+) (
+    input  logic                              clk,
+    input  logic                              rst,
+    input  logic  [             PhcNsW-1:0] phc_ahead_ns,
+    input  logic                              step,
+    input  tick_t                             tick,
+    // Arm, with the administrative parameters of the armed gate
+    input  logic                              arm,
+    input  logic  [        $clog2(GATES)-1:0] arm_gate,
+    input  logic  [             PhcNsW-1:0] admin_base,
+    input  logic  [                     31:0] admin_cycle,
+    input  logic  [                     31:0] admin_extension,
+    input  logic  [      $clog2(ENTRIES):0] admin_length,
+    // Change time from the sequencer
+    input  logic                              change_done,
+    input  logic  [        $clog2(GATES)-1:0] change_gate,
+    input  logic  [             PhcNsW-1:0] change_found,
+    input  logic  [             PhcNsW-1:0] change_bound,
+    input  logic  [              STATE_W-1:0] change_found_states,
+    input  logic  [                     31:0] change_found_interval,
+    // Next entry from the planner
+    input  logic                              push,
+    input  logic  [        $clog2(GATES)-1:0] push_gate,
+    input  logic  [             PhcNsW-1:0] push_at,
+    input  logic  [              STATE_W-1:0] push_states,
+    input  logic                              push_start,
+    // Events
+    output logic                              step_now,
+    output logic  [                GATES-1:0] shown_next,
+    output logic  [                GATES-1:0] change_take,
+    output logic  [                GATES-1:0] flush,
+    // Status
+    output logic  [                GATES-1:0] pending,
+    output logic  [                GATES-1:0] running,
+    output logic  [                GATES-1:0] step_hold,
+    output logic  [                GATES-1:0] oper_bank,
+    output logic  [             PhcNsW-1:0] change_time     [GATES],
+    output logic  [                     31:0] change_interval [GATES],
+    output logic  [             PhcNsW-1:0] taken_base      [GATES],
+    output logic  [                     31:0] taken_cycle     [GATES],
+    output logic  [             PhcNsW-1:0] oper_base       [GATES],
+    output logic  [                     31:0] oper_cycle      [GATES],
+    output logic  [                     31:0] oper_extension  [GATES],
+    output logic  [      $clog2(ENTRIES):0] oper_length     [GATES],
+    // States in the cycle of phc_ns
+    output logic  [              STATE_W-1:0] shown           [GATES],
+    output tick_t                             entry_tick      [GATES]
+);
+
+  localparam int LengthW = $clog2(ENTRIES) + 1;
+  localparam int TimeW = PhcNsW;
+
+  // Split 64-bit compare, a >= b
+  typedef struct packed {
+    logic high_greater;
+    logic high_equal;
+    logic low_ge;
+  } order_t;
+
+  function automatic order_t order_first(input logic [TimeW-1:0] a, input logic [TimeW-1:0] b);
+    return
+    '{
+        high_greater: a[63:32] > b[63:32],
+        high_equal: a[63:32] == b[63:32],
+        low_ge: a[31:0] >= b[31:0]
+    }
+    ;
+  endfunction
+
+  function automatic logic order_ge(input order_t order);
+    return order.high_greater || (order.high_equal && order.low_ge);
+  endfunction
+
+  logic stage_step;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_step <= 1'b0;
+      step_now   <= 1'b0;
+    end else begin
+      stage_step <= step;
+      step_now   <= stage_step;
+    end
+  end
+
+  // Next entry and change
+  logic [GATES-1:0] next_valid;
+  logic [TimeW-1:0] next_at[GATES];
+  logic [STATE_W-1:0] next_states[GATES];
+  logic [GATES-1:0] next_start;
+  logic [GATES-1:0] time_valid;
+  logic [TimeW-1:0] bound[GATES];
+  logic [STATE_W-1:0] change_states[GATES];
+  logic [31:0] taken_extension[GATES];
+  logic [LengthW-1:0] taken_length[GATES];
+  logic [STATE_W-1:0] current_states[GATES];
+  logic [GATES-1:0] current_started;
+
+  // Compares
+  order_t head_order[GATES];
+  order_t change_order[GATES];
+  order_t bound_order[GATES];
+  logic [GATES-1:0] head_order_valid;
+  logic [GATES-1:0] change_order_valid;
+  logic [GATES-1:0] bound_order_valid;
+  logic [GATES-1:0] head_hit;
+  logic [GATES-1:0] change_hit;
+  logic [GATES-1:0] bound_reached;
+  logic [GATES-1:0] suppress;
+
+  always_comb begin
+    for (int g = 0; g < GATES; g++) begin
+      logic head_suppressed;
+      // A cycle start at or after the bound waits for the change instead
+      head_suppressed = next_start[g] && pending[g] && time_valid[g] && bound_reached[g];
+      change_take[g] = change_hit[g] && !step_now;
+      suppress[g] = head_hit[g] && !step_now && !change_hit[g] && head_suppressed;
+      shown_next[g] = head_hit[g] && !step_now && !change_hit[g] && !head_suppressed;
+      flush[g] = step_now || change_hit[g] || suppress[g];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GATES; g++) begin
+      head_order[g]   <= order_first(phc_ahead_ns, next_at[g]);
+      change_order[g] <= order_first(phc_ahead_ns, change_time[g]);
+      bound_order[g]  <= order_first(next_at[g], bound[g]);
+    end
+  end
+
+  // A compare that saw the new time base of a step is dropped
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_order_valid <= '0;
+      change_order_valid <= '0;
+      bound_order_valid <= '0;
+      head_hit <= '0;
+      change_hit <= '0;
+      bound_reached <= '0;
+    end else begin
+      for (int g = 0; g < GATES; g++) begin
+        head_order_valid[g] <= next_valid[g] && !shown_next[g] && !flush[g];
+        change_order_valid[g] <= pending[g] && time_valid[g] && !step_now && !change_hit[g];
+        bound_order_valid[g] <= next_valid[g] && !shown_next[g] && !flush[g] && time_valid[g];
+        head_hit[g] <= head_order_valid[g] && !stage_step && !shown_next[g] && !flush[g] &&
+            order_ge(head_order[g]);
+        change_hit[g] <= change_order_valid[g] && !stage_step && !change_hit[g] && !step_now &&
+            order_ge(change_order[g]);
+        bound_reached[g] <= bound_order_valid[g] && !shown_next[g] && !flush[g] &&
+            order_ge(bound_order[g]);
+      end
+    end
+  end
+
+  // Next entry, flush first
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      next_valid <= '0;
+    end else begin
+      for (int g = 0; g < GATES; g++) begin
+        if (flush[g] || shown_next[g]) begin
+          next_valid[g] <= 1'b0;
+        end else if (push && push_gate == $clog2(GATES)'(g)) begin
+          next_valid[g] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      next_at[push_gate] <= push_at;
+      next_states[push_gate] <= push_states;
+      next_start[push_gate] <= push_start;
+    end
+  end
+
+  // Change time and entry 0 of the new list
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      time_valid <= '0;
+      for (int g = 0; g < GATES; g++) begin
+        change_time[g] <= '0;
+      end
+    end else begin
+      if (step_now) begin
+        time_valid <= '0;
+      end else if (change_done) begin
+        time_valid[change_gate] <= 1'b1;
+        change_time[change_gate] <= change_found;
+      end
+      if (arm) begin
+        time_valid[arm_gate] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (change_done) begin
+      bound[change_gate] <= change_bound;
+      change_states[change_gate] <= change_found_states;
+      change_interval[change_gate] <= change_found_interval;
+    end
+  end
+
+  // Administrative parameters taken at arm
+  always_ff @(posedge clk) begin
+    if (arm) begin
+      taken_base[arm_gate] <= admin_base;
+      taken_cycle[arm_gate] <= admin_cycle;
+      taken_extension[arm_gate] <= admin_extension;
+      taken_length[arm_gate] <= admin_length;
+    end
+  end
+
+  // States, lists and configuration
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pending <= '0;
+      running <= '0;
+      step_hold <= '0;
+      oper_bank <= '0;
+      current_started <= '0;
+      for (int g = 0; g < GATES; g++) begin
+        current_states[g] <= '0;
+        oper_base[g] <= '0;
+        oper_cycle[g] <= '0;
+        oper_extension[g] <= '0;
+        oper_length[g] <= '0;
+      end
+    end else begin
+      current_started <= change_take | shown_next;
+      for (int g = 0; g < GATES; g++) begin
+        if (step_now) begin
+          step_hold[g] <= running[g];
+        end else if (change_take[g]) begin
+          current_states[g] <= change_states[g];
+          oper_bank[g] <= !oper_bank[g];
+          oper_base[g] <= taken_base[g];
+          oper_cycle[g] <= taken_cycle[g];
+          oper_extension[g] <= taken_extension[g];
+          oper_length[g] <= taken_length[g];
+          running[g] <= 1'b1;
+          pending[g] <= 1'b0;
+          step_hold[g] <= 1'b0;
+        end else if (shown_next[g]) begin
+          current_states[g] <= next_states[g];
+          step_hold[g] <= 1'b0;
+        end
+      end
+      if (arm) begin
+        pending[arm_gate] <= 1'b1;
+      end
+    end
+  end
+
+  // Output register and entry start
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int g = 0; g < GATES; g++) begin
+        shown[g] <= '0;
+        entry_tick[g] <= '0;
+      end
+    end else begin
+      for (int g = 0; g < GATES; g++) begin
+        shown[g] <= current_states[g];
+        if (current_started[g]) begin
+          entry_tick[g] <= tick + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
