@@ -266,8 +266,8 @@ package bf_ref_psfp_pkg;
 
   // Stream gate lists as the Interface document runs them
   localparam longint SgateLeadNs = 8192;
-  localparam longint SgateMinIntervalNs = 64;
-  localparam longint SgateMinCycleNs = 128;
+  localparam longint SgateMinIntervalNs = 160;
+  localparam longint SgateMinCycleNs = 160;
   localparam int SgateEntries = 16;
   localparam int SgateKept = 12;
   localparam longint SgateAgeTicks = 16384;

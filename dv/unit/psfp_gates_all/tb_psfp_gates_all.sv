@@ -24,10 +24,9 @@ module tb_psfp_gates_all;
   localparam longint IncFrac = 64'h3333_3333;
   localparam int HistoryMask = 'h1_FFFF;
   localparam int WatchdogCycles = 600_000;
-  // The Interface document does not say how soon after an arm or a step
-  // SGATE_CHANGE shows the new change time. We read it only after this many
-  // cycles, well before the change itself.
-  localparam longint ChangeSettle = 1500;
+  // SGATE_CHANGE shows the new change time at most this many cycles after
+  // an arm or a step
+  localparam longint ChangeSettle = 1536;
   localparam int MaxPhaseTicks = int'(16 * ShortNs * 5 / 16) + 1;
 
   // Register offsets within a gate
@@ -1012,7 +1011,10 @@ module tb_psfp_gates_all;
       automatic bit probed[Gates];
       logic [31:0] rdata;
       foreach (model[g]) begin
-        short_list(length[g], g % 4 == 0 || g == OctetsGate, entries);
+        // No more entries than the running cycle holds, so that its end cuts
+        // none of them short
+        automatic int fit = int'(model[g].oper_cycle / ShortNs);
+        short_list(length[g] < fit ? length[g] : fit, g % 4 == 0 || g == OctetsGate, entries);
         configure(g, base_ns, model[g].oper_cycle, 0, entries);
       end
       foreach (model[g]) arm_accepted(g);
@@ -1065,7 +1067,8 @@ module tb_psfp_gates_all;
     clear_latches();
     foreach (model[g]) check_registers(g);
     foreach (model[g])
-      if (model[g].short_gaps != 0) fail($sformatf("gate %0d list shows changes under 64 ns apart", g));
+      if (model[g].short_gaps != 0) fail($sformatf("gate %0d list shows changes under %0d ns apart", g,
+                                                    SgateMinIntervalNs));
     begin
       automatic int closed = 0;
       automatic int budget = 0;
