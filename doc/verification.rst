@@ -807,7 +807,7 @@ register request in the next cycle.
      - stimulus
      - what shows that it happened
    * - all gates at the shortest interval
-     - every gate runs 64 ns entries from one base time, with lists of 2 to
+     - every gate runs 160 ns entries from one base time, with lists of 2 to
        16 entries, octet budgets on nine gates and a latch on two. Frames
        are captured at every tick of every gate's cycle, also across the
        wrap of the PHC low word.
@@ -837,19 +837,20 @@ register request in the next cycle.
    * - refusals
      - an entry below the shortest interval, a write to the operational
        list or while a change is pending, and changes with length 0 or 17,
-       a cycle time below 128 ns, or while one is pending
+       a cycle time below 160 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
 
 A frame is sent only where the Interface document decides its outcome. At
 most 10 changes may lie between its capture and its check. A frame that
 meets an open gate must also be captured in the pass in force at its check
-whenever that pass or the pass of its capture has an octet budget, because
-the document does not say whether the length of a frame captured in an
-earlier pass is compared with what is left of the newer one. Capture phases
-of the first case that can be checked only across such a pass start are
-counted apart, and more than one in ten fails the test. ``SGATE_CHANGE``
-is read back no sooner than 1,500 cycles after an arm or a step, because the
-document does not say when the new change time becomes readable.
+whenever that pass or the pass of its capture has an octet budget. The
+rule that a frame of an earlier pass is not compared with the octets left
+is therefore not exercised by this test. Capture phases of the first case
+that can be checked only across such a pass start are counted apart, and
+more than one in ten fails the test. ``SGATE_CHANGE`` is read back 1,536
+cycles after an arm or a step, the latest time at which the Interface
+document has the new change time readable. Its value before that time is
+not checked.
 
 Time, counter and host port tests
 ---------------------------------
