@@ -440,7 +440,8 @@ Verification
        configuration changes, list reads of both lists, per-gate drop counts
        and their clear. Random frames are kept 40 ns clear of every change.
        Then, after a reset, all 32 gates with 160 ns entries changing in the
-       same cycles, a change of every running list (cut inside a cycle at
+       same cycles, the change time read back within 1,536 cycles of its
+       arm, a change of every running list (cut inside a cycle at
        half the gates, an extended cycle at the other half), a forward step
        with changes pending at a quarter of the gates, landing before the
        restart at some and after it at others, and a backward step, with

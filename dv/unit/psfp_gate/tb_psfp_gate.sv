@@ -818,7 +818,19 @@ module tb_psfp_gate;
       later_base[g] = cycle_end + ((g % 2 == 0) ? 200 : 100);
       write_later(g, 2, later_base[g], (g % 2 == 0) ? 0 : 200);
     end
-    for (int g = 0; g < 32; g++) reg_write(gate_reg(g, 'h00), 32'h8000_0001);
+
+    // Change time of gate 0 readable within 1,536 cycles of its arm
+    reg_write(gate_reg(0, 'h00), 32'h8000_0001);
+    begin
+      longint armed_at;
+      armed_at = cycle;
+      do reg_access(1'b0, gate_reg(0, 'h30), '0, rdata, error);
+      while (rdata != 32'(later_base[0]) && cycle - armed_at < 3000);
+      if (cycle - armed_at > 1536)
+        fail($sformatf("change time read %0d cycles after the arm", cycle - armed_at));
+      $display("change time of gate 0 read %0d cycles after its arm", cycle - armed_at);
+    end
+    for (int g = 1; g < 32; g++) reg_write(gate_reg(g, 'h00), 32'h8000_0001);
     while (phc_now() < cycle_end - 1000) @(negedge clk);
     while (phc_now() < cycle_end + 5000) begin
       for (int g = 0; g < 32; g++) begin
