@@ -101,6 +101,7 @@ Synthesis, layout and gate level:
 - `make synth` misses the core clock after two attempts, and its figures predate the fixes of the paths it found, because no 70-minute run has followed them.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs, because of the SDC minimum delays; the layout flow repairs it.
 - Units are timed alone with ideal wires, because the whole needs about 12 GB in OpenSTA and 24 GB in repair.
+- The top-level tests have not run on the shared stream gate engine yet, so the figures of `top-psfp_gate_short`, `top-uc5_babbler`, `top-uc5_babbler_ct` and the other stream tests above come from the earlier design with one gate list engine per stream gate. The engine passes `unit-psfp_gate` and `unit-psfp_gates_all`, and the bridge passes `lint`.
 - `bf_psfp` is estimated at 242,376 generic cells against its target of 150,000 (`yosys -s syn/psfp_stat.ys`), because the 12-change history of the stream gates and the per-gate parameters stay in flops beside the shared engine; `make synth` has not run since the engine was shared.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
 - `make pnr` has passed only `bf_frer`, `bf_sched_port` and `bf_edit_ctx` after two attempts, because each layout takes 15 to 60 minutes here; `bf_time` (43,474 cells) was stopped, and the MAC port, stream identification, stream gate engine, `bf_fdb` and counters have no block under 40,000 cells.
