@@ -73,7 +73,11 @@ Reference model and scoreboard
 The model takes each frame when its partner has sent it and applies the
 section Forwarding of the Interface document: receive checks, VLAN
 classification, the member check, learning per FID, static entries,
-flooding, the untagged set, PCP remap, padding and the class map. Host frames
+flooding, the untagged set, PCP remap, padding and the class map. A copy to
+the host is queued by its internal priority, as the host slice of ``bf_qm``
+does. Each copy also carries the edit codes it must count at its egress
+(tag inserted, stripped or rewritten, R-TAG inserted or stripped), so the edit
+counters follow from the copies that left. Host frames
 with the direct bit go to their port set unedited. A bad frame on a
 cut-through port gives copies that may appear stomped on cut-through egress
 ports, or not at all.
@@ -177,6 +181,9 @@ A counter that a test compares itself is left out by name
        predicts an overrun
    * - ``frer_latent``
      - ``CNT_FRER_LATENT_RESET`` of handle 89, which follows the timer scan
+   * - ``cnt_worst_rate``
+     - ``CNT_DROP_ADMISSION`` of every index and ``CNT_TX_FRAMES`` and
+       ``CNT_TX_BYTES`` of the host index, which the test compares itself
 
 Many tests also check cover conditions of their own (for example a frame cut
 on the link in each direction) and fail when one is missed. The figures below
@@ -953,6 +960,21 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        drops as model and plan, records in order of frame end (within 50 ns
        across ports), every timestamp within 3.2 ns.
      - 56 timestamps within 1.773 ns
+   * - ``cnt_worst_rate``
+     - The worst traffic of the ``bf_csr`` unit document (Why no event is
+       lost). Ports 0 to 3 send 256 minimum frames back to back, ports 4 to 7
+       send 48 preemptable 188-byte frames cut into 64-byte fragments between
+       112 express minimum frames, and the host sends 256 minimum frames
+       back to back. Every frame floods to all ports and the host, with class
+       and port maxima of 48 and 192 cells, and belongs to one of six streams
+       per source (pass, yellow, red, SDU or blocked filter, tagless at
+       recovery with generation, R-TAG duplicates with strip). The host reads
+       four banks under traffic (no low word may go back) and ``irq`` is
+       watched with only ``IRQ_MASK`` bit 8 set. At the end every per-port,
+       edit and per-stream counter is compared with the model, and
+       ``CNT_DROP_ADMISSION`` and the class block with the copies the
+       scoreboard found refused. ``CNT_TX_HOLD`` is not driven.
+     - not yet run
 
 Cover points
 ------------

@@ -10,6 +10,7 @@ STREAM_TESTS :=
 TIME_TESTS :=
 PREEMPT_TESTS :=
 ERROR_TESTS :=
+COUNTER_TESTS :=
 -include dv/tests/review.mk
 -include dv/tests/pipeline.mk
 -include dv/tests/sched.mk
@@ -17,8 +18,9 @@ ERROR_TESTS :=
 -include dv/tests/time.mk
 -include dv/tests/preempt.mk
 -include dv/tests/error.mk
+-include dv/tests/counter.mk
 TOP_TESTS += $(REVIEW_TESTS) $(PIPELINE_TESTS) $(SCHED_TESTS) $(STREAM_TESTS) $(TIME_TESTS) $(PREEMPT_TESTS) \
-             $(ERROR_TESTS)
+             $(ERROR_TESTS) $(COUNTER_TESTS)
 
 # An instrumented build (COVERAGE=1) has its own folder, so that switching
 # does not rebuild the other

@@ -191,7 +191,34 @@ package bf_ref_pkg;
     int handle = -1;
     int sequence_number = -1;
     real eligible_ps = -1.0;
+    // Egress edit of the copy, for the edit counters
+    bit edit_known = 0;
+    bit arrived_tagged = 0;
+    bit leaves_tagged = 0;
+    bit rtag_inserted = 0;
+    bit rtag_stripped = 0;
   endclass
+
+  // Edit counter codes of the Interface document, section Counters
+  localparam int CodeEditTagInsert = 26;
+  localparam int CodeEditTagStrip = 27;
+  localparam int CodeEditRtagInsert = 28;
+  localparam int CodeEditRtagStrip = 29;
+  localparam int CodeEditTagRewrite = 30;
+
+  // Whether a copy that entered its egress context counts in an edit code.
+  // Copies to the host are not edited and count nothing.
+  function automatic bit copy_counts_edit(bf_ref_copy copy, int code);
+    if (copy.egress >= HostPort) return 0;
+    case (code)
+      CodeEditTagInsert: return !copy.arrived_tagged && copy.leaves_tagged;
+      CodeEditTagStrip: return copy.arrived_tagged && !copy.leaves_tagged;
+      CodeEditRtagInsert: return copy.rtag_inserted;
+      CodeEditRtagStrip: return copy.rtag_stripped;
+      CodeEditTagRewrite: return copy.arrived_tagged && copy.leaves_tagged;
+      default: return 0;
+    endcase
+  endfunction
 
   class bf_ref_model;
     bf_ref_port ports[NumDest];
@@ -552,6 +579,7 @@ package bf_ref_pkg;
       real eligible_ps = -1.0;
       int received_number;
       int ipv = -1;
+      bit arrived_tagged;
 
       entry = null;
       rx_frames[ingress]++;
@@ -559,6 +587,7 @@ package bf_ref_pkg;
 
       // Classification
       vlan_tagged = frame.data.size() >= 18 && frame.has_tag();
+      arrived_tagged = frame.has_tag();
       vid = int'(ports[ingress].pvid);
       priority_code = ports[ingress].default_pcp;
       if (vlan_tagged) begin
@@ -667,7 +696,8 @@ package bf_ref_pkg;
         copy.original = frame;
         copy.egress = egress;
         copy.ingress = ingress;
-        copy.traffic_class = egress == HostPort ? 0 :
+        // The host slice queues by the internal priority itself
+        copy.traffic_class = egress == HostPort ? int'(ipv >= 0 ? 3'(ipv) : priority_code) :
             int'(ports[egress].class_of_prio[ipv >= 0 ? 3'(ipv) : priority_code]);
         copy.cut_through = ingress < HostPort && egress < HostPort && ports[ingress].ct_enable &&
             ports[egress].ct_enable;
@@ -677,6 +707,11 @@ package bf_ref_pkg;
         copy.handle = handle;
         copy.sequence_number = sequence_number >= 0 ? sequence_number : received_number;
         copy.eligible_ps = eligible_ps;
+        copy.edit_known = 1;
+        copy.arrived_tagged = arrived_tagged;
+        copy.leaves_tagged = egress < HostPort && !vlans[vid].untagged[egress];
+        copy.rtag_inserted = egress < HostPort && sequence_number >= 0;
+        copy.rtag_stripped = egress < HostPort && strip_rtag;
         if (bad || late_sdu) copy.expect_kind = EXPECT_STOMP_OR_NONE;
         else if (optional_egress[egress]) copy.expect_kind = EXPECT_MAYBE;
         else forwarded_copies[egress]++;

@@ -25,6 +25,7 @@ package bf_scoreboard_pkg;
     int matched[NumDest];
     int stomped[NumDest];
     int missing_allowed[NumDest];
+    int missing_by_class[NumDest][NumClasses];
     int extra[NumDest];
     int lost[NumDest];
     int out_of_order[NumDest];
@@ -144,6 +145,7 @@ package bf_scoreboard_pkg;
                    ));
         end else begin
           missing_allowed[egress]++;
+          missing_by_class[egress][found_class]++;
           note_missing(skipped);
         end
         void'(expected[egress][found_ingress][found_class].pop_front());
@@ -215,6 +217,7 @@ package bf_scoreboard_pkg;
                      "port %0d never sent copy %0d: %s", e, copy.serial, copy.frame.summary()));
           end else begin
             missing_allowed[e]++;
+            missing_by_class[e][c]++;
             note_missing(copy);
           end
         end

@@ -468,7 +468,8 @@ task automatic check_end_counters();
   // Per-port codes
   for (int index = 0; index < NumDest; index++) begin
     for (int code = 0; code < PortCounterCodes; code++) begin
-      string name = $sformatf("%s of index %0d", port_counter_name(code), index);
+      string name = $sformatf("%s of index %0d (%05h)", port_counter_name(code), index,
+                              RegCounters + 20'('h100 * index + 8 * code));
       string reason = counter_waiver(code, index);
       if (reason != "") begin
         waived++;
@@ -522,9 +523,10 @@ task automatic check_end_counters();
   end else begin
     foreach (handles[i]) begin
       for (int code = StreamCounterFirst; code <= StreamCounterLast; code++) begin
-        string name = $sformatf("%s of handle %0d", stream_counter_name(code), handles[i]);
-        counter_range_t range;
         bit [19:0] address = RegStreamCountersAt + 20'('h80 * handles[i] + 8 * (code - 32));
+        string name = $sformatf("%s of handle %0d (%05h)", stream_counter_name(code), handles[i],
+                                address);
+        counter_range_t range;
         bit [31:0] high;
         if (counter_waiver(code, handles[i]) != "") begin
           waived++;

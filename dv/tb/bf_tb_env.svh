@@ -237,8 +237,9 @@ function automatic void host_record(axis_packet_t packet);
       if (!model_enable) return;
       found = scoreboard.observe(frame);
       if (found != null) rx_timestamps.push_back('{found, packet_word(packet, 1)});
+      // A frame that arrived with an SMD-S came on the preemptable context
       if (found != null && found.copy.ingress < NumPorts &&
-          int'(header[12:8]) != 2 * found.copy.ingress) begin
+          int'(header[12:8]) != 2 * found.copy.ingress + int'(found.copy.original.sfd != Sfd)) begin
         tb_error(
             $sformatf(
             "host record context %0d for a frame from port %0d", header[12:8], found.copy.ingress));

@@ -667,6 +667,7 @@ module tb_top;
   `include "bf_preempt_tests.svh"
   `include "bf_config_tests.svh"
   `include "bf_error_tests.svh"
+  `include "bf_counter_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
