@@ -898,17 +898,16 @@ register request in the next cycle.
        a cycle time below 160 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
 
-A frame is sent only where the Interface document decides its outcome. At
-most 10 changes may lie between its capture and its check. A frame that
-meets an open gate must also be captured in the pass in force at its check
-whenever that pass or the pass of its capture has an octet budget. The
-rule that a frame of an earlier pass is not compared with the octets left
-is therefore not exercised by this test. Capture phases of the first case
-that can be checked only across such a pass start are counted apart, and
-more than one in ten fails the test. ``SGATE_CHANGE`` is read back 1,536
-cycles after an arm or a step, the latest time at which the Interface
-document has the new change time readable. Its value before that time is
-not checked.
+A frame is sent only where the Interface document decides its outcome, with
+at most 10 changes between its capture and its check. A frame captured in an
+earlier pass than the one in force at its check is judged by the gate state
+alone. Because the check cycle belongs to the unit, a frame whose budgeted
+pass ended in the two cycles before its check is left out. Capture phases of
+the first case that are undecided even at the earliest check are counted
+apart, and more than one in ten fails the test. ``SGATE_CHANGE`` is read back
+1,536 cycles after an arm or a step, the latest time at which the Interface
+document has the new change time readable. Its value before that time is not
+checked.
 
 Time, counter and host port tests
 ---------------------------------

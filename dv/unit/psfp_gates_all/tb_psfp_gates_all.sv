@@ -24,9 +24,11 @@ module tb_psfp_gates_all;
   localparam longint IncFrac = 64'h3333_3333;
   localparam int HistoryMask = 'h1_FFFF;
   localparam int WatchdogCycles = 600_000;
+
   // SGATE_CHANGE shows the new change time at most this many cycles after
   // an arm or a step
   localparam longint ChangeSettle = 1536;
+
   localparam int MaxPhaseTicks = int'(16 * ShortNs * 5 / 16) + 1;
 
   // Register offsets within a gate
@@ -221,7 +223,6 @@ module tb_psfp_gates_all;
   bit phase_active = 1'b0;
   int phases_left = 0;
   int phases_all = 0;
-  int phases_undecided = 0;
 
   // Shown view of a gate in the cycle of a tick, as a string for messages
   function automatic string view_text(sgate_view_t view);
@@ -373,18 +374,7 @@ module tb_psfp_gates_all;
       int phase;
       if (arrival < phase_origin[g]) break;
       phase = int'((arrival - phase_origin[g]) % phase_ticks[g]);
-      if (phase_seen[g][phase]) continue;
-
-      // A frame is checked two cycles after its capture at the earliest. One
-      // that is not decided then is not decided later either, so its phase
-      // is counted apart.
-      if (!model[g].decided(arrival, arrival + 2)) begin
-        phase_seen[g][phase] = 1'b1;
-        phases_left--;
-        phases_undecided++;
-        continue;
-      end
-      if (model[g].decided(arrival, check_tick)) begin
+      if (!phase_seen[g][phase] && model[g].decided(arrival, check_tick)) begin
         frame_slot(g, arrival, $urandom_range(64, 1500));
         return;
       end
@@ -544,14 +534,14 @@ module tb_psfp_gates_all;
   endtask
 
   // Every register of a gate against the model
-  task automatic check_registers(int g, bit skip_error = 1'b0);
+  task automatic check_registers(int g);
     logic [31:0] rdata;
     sgate_view_t now;
     idle(3);
     expect_reg(g, RegCtrl, ctrl_value(g), "SGATE_CTRL");
     read_reg(g, RegStatus, rdata);
     if (rdata[1] !== model[g].invalid_latch || rdata[2] !== model[g].octets_latch ||
-        rdata[3] !== model[g].pending || (!skip_error && rdata[4] !== model[g].config_error))
+        rdata[3] !== model[g].pending || rdata[4] !== model[g].config_error)
       fail($sformatf("gate %0d SGATE_STATUS reads 0x%02h, model latches %b%b pending %b error %b", g,
                      rdata[4:0], model[g].octets_latch, model[g].invalid_latch, model[g].pending,
                      model[g].config_error));
@@ -714,8 +704,14 @@ module tb_psfp_gates_all;
       write_reg(g, RegBaseHi, 32'(base_ns >>> 32));
     end
     foreach (model[g]) arm_accepted(g);
+
+    // Every change time readable once settled
+    idle(int'(ChangeSettle));
     foreach (model[g]) begin
       if (model[g].change_ns != base_ns) fail($sformatf("gate %0d change time off", g));
+      expect_reg(g, RegChangeLo, model[g].change_ns, "SGATE_CHANGE_LO");
+      expect_reg(g, RegChangeHi, model[g].change_ns >>> 32, "SGATE_CHANGE_HI");
+      change_reads++;
     end
     check_registers(0);
     check_registers(Gates - 1);
@@ -733,8 +729,8 @@ module tb_psfp_gates_all;
     phases_all = phases_left;
     phase_active = 1'b1;
 
-    // Capture phases, gate by gate in turn
-    for (int n = 0; phases_left > 0; n++) begin
+    // Capture phases of random gates, until the PHC low word has wrapped
+    for (int n = 0; phases_left > 0 || low_wrap_frames < 100; n++) begin
       phase_frame($urandom_range(0, Gates - 1));
       if (n % 3000 == 2999) clear_latches();
       if (n % 12000 == 6000) begin
@@ -749,11 +745,9 @@ module tb_psfp_gates_all;
       end
     end
     phase_active = 1'b0;
-    $display("case 1: %0d frames at %0d capture phases of 32 gates, %0d phases left out as undecided",
-             frames, phases_all - phases_undecided, phases_undecided);
+    $display("case 1: %0d frames at all %0d capture phases of 32 gates", frames, phases_all);
     $display("case 1: %0d gates at most starting an entry in one cycle, %0d cycles with 24 or more, %0d with all 32",
              most_starts, crowded_cycles, full_cycles);
-    if (phases_undecided * 10 > phases_all) fail("case 1: too many undecided capture phases");
     if (full_cycles < 100) fail("case 1: entry starts of all gates not in the same cycles");
     if (low_wrap_frames < 100) fail("case 1: no frames across the wrap of the PHC low word");
     clear_latches();
@@ -822,7 +816,9 @@ module tb_psfp_gates_all;
         change_probed[k] = 1'b1;
       end
     end
-    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 10)
+    // The extension is as long as the change time lies past the cycle end,
+    // which the arm time decides, so only a few frames are sure to meet it
+    if (model[ExtendGate].extended_cycles != 1 || extension_frames < 4)
       fail($sformatf("case 2: %0d extended cycles, %0d frames in the extension",
                      model[ExtendGate].extended_cycles, extension_frames));
     if (model[CutGate].cut_cycles != 1 || cut_frames != 14)
@@ -919,13 +915,10 @@ module tb_psfp_gates_all;
         probe_around(g, step_at, 1, 0, count);
       end
       if (direction == 0) begin
-        // Which status bit a step that meets a pending change sets is not
-        // specified for stream gates, so its error bit is cleared unread
         if (model[StepPendingGate].recomputed != 1) fail("case 4: pending change not recomputed");
         traffic_until_tick(step_at + ChangeSettle);
         if (!model[StepPendingGate].pending) fail("case 4: change taken before the read");
-        check_registers(StepPendingGate, 1'b1);
-        write_reg(StepPendingGate, RegStatus, 32'h10);
+        check_registers(StepPendingGate);
       end
 
       // Each gate's restart, probed as soon as it has been shown
@@ -1018,7 +1011,7 @@ module tb_psfp_gates_all;
         configure(g, base_ns, model[g].oper_cycle, 0, entries);
       end
       foreach (model[g]) arm_accepted(g);
-      idle(200);
+      idle(60);
       @(negedge clk);
       idle_slot();
       step_amount = -1237;
@@ -1035,8 +1028,8 @@ module tb_psfp_gates_all;
       end
       foreach (model[g]) begin
         read_reg(g, RegStatus, rdata);
-        if (rdata[3] !== 1'b1) fail($sformatf("case 4: gate %0d not pending after the step", g));
-        write_reg(g, RegStatus, 32'h10);
+        if (rdata[4:3] !== 2'b01)
+          fail($sformatf("case 4: gate %0d status 0x%02h after the step", g, rdata[4:0]));
       end
 
       // Each change probed as soon as it has been shown
