@@ -1495,16 +1495,6 @@ in cycle ``n`` are the states that selection uses in that cycle.
 Selection
 ~~~~~~~~~
 
-A copy joins its class queue once the ingress pipeline has passed its
-header. A frame that is a cut-through candidate (received on an express
-context of a port with cut-through enabled and without an R-TAG) passes it
-after its header, every other frame after its end. A copy of a frame that
-is not a candidate is therefore no head while the frame is still being
-received, and the credit of its class does not rise for it in that time.
-For example, a 1,000-byte store-and-forward frame of an idle shaped class
-with zero credit is charged from zero, not from the credit of the 806 ns it
-took to arrive.
-
 A class of port p is a candidate in cycle ``n`` when its queue has a head
 and all of the following hold:
 

@@ -821,12 +821,7 @@ package bf_ref_sched_pkg;
       order.sort() with (item.copy.ingress_start_ps);
       foreach (order[k]) begin
         bf_sched_item item = order[k];
-        // A copy that waits for its frame's end joins its queue only then.
-        // A copy from a cut-through port to a port without cut-through
-        // joins at its header in the bridge, which this does not model.
-        item.queued_ps = item.copy.cut_through ?
-            item.copy.ingress_start_ps + latency.start_to_queue_ps[bound] :
-            item.copy.ingress_end_ps + latency.end_to_ready_ps[bound];
+        item.queued_ps = item.copy.ingress_start_ps + latency.start_to_queue_ps[bound];
         item.ready_ps = (item.copy.cut_through ? item.copy.ingress_start_ps :
                          item.copy.ingress_end_ps) + latency.end_to_ready_ps[bound];
         item.position[bound] = -1;
