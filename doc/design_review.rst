@@ -505,18 +505,16 @@ top level.
      - After a transmit reset of a port without a gate list, the second
        class 5 frame of a burst of 1,000-byte store-and-forward frames
        starts about 1.0 µs after the model's window, and every later one
-       with it. The Interface document did not say when a copy joins its
-       queue. The egress model queued it from the ingress start, so the
-       credit of the idle shaped class rose for the 806 ns of the arrival,
-       while the bridge enqueues such a copy at its frame's end and charges
-       it from zero. The reset and the guard band backlog play no part.
+       with it. One suspected cause was the egress model, which queues a
+       store-and-forward copy from its ingress start, so the credit of an
+       idle shaped class rises while the frame arrives. Queuing such copies
+       only at their frame's end in the model made ``top-sched_cbs`` and
+       ``top-sched_priority`` fail, so that model was withdrawn and the
+       cause is still open.
      - low
-     - Interface document, Selection: a copy joins its queue after its
-       header only for a cut-through candidate, else after its frame's
-       end. The egress model follows. No change to the design.
-     - ``top-err_tx_reset_backlog`` (not yet run on the model change),
-       ``unit-sched_port`` (transmit side down in the cycle after a
-       counted selection)
+     - Open. The test stays in the known failures.
+     - ``top-err_tx_reset_backlog`` (fails), ``unit-sched_port``
+       (transmit side down in the cycle after a counted selection)
    * - 54
      - A preemptable frame cut by ``hold`` while ``hold`` is still crossing
        to the MAC may or may not be cut, so no test could time a selection

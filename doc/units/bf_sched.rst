@@ -465,12 +465,6 @@ sets a charge pending bit of its class, which blocks the class until the
 reader's ``copy_end`` of that context brings the length. The sum of the
 idle slopes of each port is kept in a register and checked on each write.
 
-The shaper sees a head only once ``bf_qm`` has the copy, which for a frame
-that is not a cut-through candidate is after its end. The credit of an idle
-shaped class therefore does not rise while such a frame arrives. The egress
-model once queued every copy from its ingress start, and the second frame
-of a class 5 burst in ``top-err_tx_reset_backlog`` came out about 1.0 µs
-later than the model's window for that reason alone.
 
 Hold
 ~~~~
