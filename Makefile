@@ -38,7 +38,7 @@ TOP_TESTS  :=
 -include dv/top.mk
 -include dv/mutants.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model \
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top top-build top-bin elab model psfp-stat \
         formal synth gl gl-bridge pnr clean coverage coverage-report vlib
 
 all: lint test elab
@@ -112,6 +112,14 @@ elab:
 
 model:
 	bash model/run.sh
+
+# Generic cell estimate of bf_psfp at full size, flattened and per submodule
+# (Synthesis and timing, Estimate of the stream gates)
+psfp-stat:
+	@mkdir -p build
+	$(YOSYS) -q -s syn/psfp_stat.ys
+	$(YOSYS) -q -s syn/psfp_stat_units.ys
+	@grep -m 1 -E '^ +[0-9]+ cells$$' build/psfp_stat.txt
 
 # Synthesis of the full-size design in the OpenROAD flow, one partition per
 # unique repeated module and unit, then timing unit by unit at the slow and

@@ -194,8 +194,11 @@ top level.
      - A stream gate with 200 ns entries changes about seven times before a
        1,518-byte frame's check, and one kept state judges it wrongly.
      - high
-     - Each stream gate keeps its last 12 changes with their ticks, and an age
-       sweep marks old ones.
+     - The views of all stream gates are written to a RAM at every tick and
+       read at the frame's capture tick, so a frame checked within 1,024
+       ticks is judged exactly. Beyond that the last change of its gate and
+       the view before it decide, and an age sweep marks old changes. (This
+       replaced a history of the last 12 changes per gate.)
      - ``unit-psfp_gate``, ``top-psfp_gate_short``, ``top-uc5_babbler``,
        ``top-psfp_gate_step``
    * - 23

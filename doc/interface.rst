@@ -927,25 +927,32 @@ the frame's arrival and its check. A frame that meets a closed gate is
 dropped and counted twice, per stream (``CNT_STREAM_GATE``) and per gate
 (``SGATE_DROPS``).
 
-Each gate keeps its last 12 changes, each with the local tick of the first
-cycle that showed it, and a frame is judged by the newest kept change at or
-before its arrival tick. Until a gate has made 12 changes, the admin state
-from before its first configuration change stands in for the missing ones. A
-change is the first configuration change and every later change of the open
-state, the IPV valid bit or the IPV. An entry that repeats these of the
-entry before is no change, even when its octet budget differs. The judgment
-is therefore exact when the gate changed at most 11 times between the
-frame's arrival and its check. The minimum entry interval for this is 200
-ns: when every entry is shown for at least 200 ns, a frame checked within
-2.0 µs of its arrival is judged exactly. For example, a 1,518-byte frame
-takes 1.22 µs from its start character to its end on the wire, so a store-
-and-forward frame of that length at a gate with 200 ns entries meets about 7
-changes before its check. Note that an entry can be shown for less than its
-interval when the cycle ends inside it or a configuration change or phase
-step cuts it short. A frame checked after more than 11 changes, or checked
-16,384 ticks (52.4 µs) or more after its arrival, is judged by the oldest
-kept change. A change stays usable however long ago it was, so a gate that
-has not changed for seconds still judges every frame by its present state.
+The view of a gate is its running bit, the open state, the IPV valid bit
+and, for an entry with IPV, the IPV. The views of all gates are recorded in
+every core cycle and kept for 1,024 ticks (3.28 µs). A frame checked less
+than 1,024 ticks after its arrival is judged by the view of its gate in the
+core cycle of its arrival tick, however many changes lie in between and
+however short the entries are (down to the shortest interval of 160 ns).
+Frames of up to 2,000 bytes reach their check well within this time. For
+example, a 1,518-byte frame takes 1.22 µs from its start character to its
+end on the wire, so a store-and-forward frame of that length at a gate with
+200 ns entries meets about 7 changes before its check and is still judged
+exactly. Note that an entry can be shown for less than its interval when the
+cycle ends inside it or a configuration change or phase step cuts it short.
+
+A frame checked 1,024 ticks or more after its arrival (held up by
+preemption or by the host port) is judged by the last change of its gate,
+the latest core cycle whose view differs from the view of the cycle before.
+When that change was shown at or before the frame's arrival tick, the frame
+gets the view shown at its check, else the view shown before that change.
+Such a frame is therefore judged exactly when its gate changed at most once
+between its arrival and its check. The arrival is compared with the change in 16 bits:
+a frame checked 16,384 ticks (52.4 µs) or more after its arrival counts as
+arriving after a change more than 16,416 ticks old and before a change less
+than 16,384 ticks old. A change stays usable however long ago it was, so a
+gate that has not changed for seconds still judges every frame by its
+present state. Until its first configuration change, every frame of a gate
+is judged by the admin state.
 
 Two latches close a gate until software clears them in ``SGATE_STATUS``:
 

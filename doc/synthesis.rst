@@ -484,10 +484,12 @@ Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table above predates the shared stream gate engine. Until ``make synth``
-runs again, ``bf_psfp`` is estimated with a generic Yosys run at full size
-(``yosys -s syn/psfp_stat.ys``, slang front end, register file tiles as
-black boxes, ``synth -flatten``, ``stat``). Its generic cells are not ASAP7
-cells and run lower than the flow's count, which keeps the hierarchy.
+runs again, ``bf_psfp`` is estimated with a generic Yosys run at full size,
+``make psfp-stat`` (slang front end, register file tiles as black boxes,
+``synth -flatten`` in ``syn/psfp_stat.ys``, then the same without
+flattening in ``syn/psfp_stat_units.ys`` for the share of each module). Its
+generic cells are not ASAP7 cells and run lower than the flow's count, which
+keeps the hierarchy and maps without ABC.
 
 .. list-table::
    :header-rows: 1
@@ -495,21 +497,73 @@ cells and run lower than the flow's count, which keeps the hierarchy.
    * - design
      - generic cells
      - flip-flops
+     - register file tiles
      - peak memory
      - run time
    * - one gate list engine per stream gate
      - 591,707
      - 154,767
+     - 32
      - 2.2 GB
      - 31 min
-   * - shared stream gate engine
+   * - shared stream gate engine, history of 12 changes per gate
      - 242,376
      - 53,636
+     - 67
      - 0.95 GB
      - 20 min
+   * - shared engine, views by tick and parameter RAMs
+     - 141,626
+     - 34,046
+     - 99
+     - 0.6 GB
+     - 5.5 min (both runs)
 
-The target of the unit is 150,000 cells, which the shared engine misses
-(the bf_psfp unit document, Area of the stream gates, gives the split).
+The first two rows were measured with ``syn/psfp_stat.ys`` alone, before
+``make psfp-stat`` existed, and on a less loaded machine than the third
+(load average about 20 on eight cores). The tiles of the third row are 88
+of 128 x 64, 5 of 64 x 64 and 6 of 32 x 46. Per module, without
+flattening, the last two designs split as follows (the earlier one measured
+with the same script before the change):
+
+.. list-table::
+   :header-rows: 1
+
+   * - module, with its RAM wrappers and tiles (one cell each)
+     - history of 12 changes
+     - views by tick
+   * - ``bf_psfp_gates`` itself (views or history, gate check, registers)
+     - 117,141
+     - 34,319
+   * - view RAM and list copy (tile wrappers and tiles)
+     - 1,631
+     - 5,701
+   * - ``bf_psfp_gate_state``
+     - 56,480
+     - 50,393
+   * - ``bf_psfp_gate_sequencer`` with its remainder units and arm time RAM
+     - 28,491
+     - 6,260
+   * - ``bf_psfp_gate_planner`` with its RAMs
+     - 15,000
+     - 14,905
+   * - ``bf_psfp_gate_parameters`` with its RAMs
+     - none
+     - 4,230
+   * - ``bf_psfp_meter`` with its RAM
+     - 16,128
+     - 16,128
+   * - rest of ``bf_psfp`` (filters, pipeline, queue)
+     - 9,432
+     - 9,419
+   * - total
+     - 244,303
+     - 141,355
+
+The generic estimate of 141,626 cells is below the target of 150,000, but
+the target applies to the standard cells of ``make synth``, which has not
+run on the shared engine and counts more than the generic run. The bf_psfp
+unit document, section Area of the stream gates, explains the split.
 
 Gate-level
 ----------

@@ -891,12 +891,14 @@ register request in the next cycle.
        a cycle time below 160 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
 
-A frame is sent only where the Interface document decides its outcome. At
-most 10 changes may lie between its capture and its check. A frame that
-meets an open gate must also be captured in the pass in force at its check
-whenever that pass or the pass of its capture has an octet budget. The
-rule that a frame of an earlier pass is not compared with the octets left
-is therefore not exercised by this test. Capture phases of the first case
+A frame is sent only where the Interface document decides its outcome.
+Random frames are captured at most 150 ticks (three entries of the shortest
+interval) before their check, well within the 1,024 ticks of views that the
+gates keep, and the model takes four ticks of margin below that window. A
+frame that meets an open gate must also be captured in the pass in force at
+its check whenever that pass or the pass of its capture has an octet budget.
+The rule that a frame of an earlier pass is not compared with the octets
+left is therefore not exercised by this test. Capture phases of the first case
 that can be checked only across such a pass start are counted apart, and
 more than one in ten fails the test. ``SGATE_CHANGE`` is read back 1,536
 cycles after an arm or a step, the latest time at which the Interface

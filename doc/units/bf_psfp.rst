@@ -21,10 +21,10 @@ pattern:
    * - cycle
      - step
    * - 0
-     - read the filter of the handle (or of the management index), compare
-       the frame's capture tick with every change kept by every stream gate
+     - read the filter of the handle (or of the management index), read the
+       views of all stream gates at the frame's capture tick
    * - 1
-     - pick what the capture tick saw at every stream gate, filter, gate and
+     - take what the capture tick saw at every stream gate, filter, gate and
        known-length SDU decision, read the meter named by the filter, start a
        stream gate list command
    * - 2
@@ -60,7 +60,7 @@ Stream gates
 ``bf_psfp_gates`` holds the 32 stream gates. An entry carries 37 state bits
 (open, the IPV with its valid bit and the 32-bit octet budget) and its
 interval, so the IPV and the budget swap with the lists like the gate state
-does. The gates share one list engine, built from four modules:
+does. The gates share one list engine, built from five modules:
 
 .. list-table::
    :header-rows: 1
@@ -69,8 +69,12 @@ does. The gates share one list engine, built from four modules:
      - role
    * - ``bf_psfp_gate_state``
      - per gate: the entry shown, the prefetched next entry and its time,
-       the pending change with its time, bound and entry 0, the taken and
-       operational parameters, and the compares against the look-ahead PHC
+       the pending change with its time, bound and entry 0, the cycle time
+       and length taken and in force, and the compares against the
+       look-ahead PHC
+   * - ``bf_psfp_gate_parameters``
+     - shared: the administrative base time, cycle time, extension and
+       length of every gate, and the parameters taken at the arm, in RAMs
    * - ``bf_psfp_gate_planner``
      - shared: the next entry of one gate per cycle, in seven stages, with
        the plan RAM and the planner's copy of the lists
@@ -81,15 +85,15 @@ does. The gates share one list engine, built from four modules:
      - the next cycle start of a list at or after a time, two quotient bits
        per cycle
 
-Beside the engine we keep a change history. In cycle 0 the entering beat's
-capture tick is compared with every change of every gate, and in cycle 1
-each gate picks the change that the capture tick saw while the filter is
-read, and the filter's gate is selected and the octets left are compared
-with L. The octets left are reloaded from the shown states when the entry
-tick moves, and a passing frame takes L in the cycle of its check. The
-entry tick is needed beside the history because a one-entry list, or a
-cycle shorter than entry 0, restarts its entry without any change of state
-or index. A frame captured before the entry tick is not charged.
+Beside the engine we keep the views of all gates by tick (Views by tick
+below). In cycle 0 the entering beat's capture tick addresses the view RAM,
+and in cycle 1 the filter's gate is selected from the views read and the
+octets left are compared with L. The octets left are reloaded from the
+shown states in the cycle after an entry starts, and a passing frame takes
+L in the cycle of its check. The entry tick is needed beside the views
+because a one-entry list, or a cycle shorter than entry 0, restarts its
+entry without any change of state or index. A frame captured before the
+entry tick is not charged.
 
 Per-gate state
 ~~~~~~~~~~~~~~
@@ -165,16 +169,46 @@ Sequencer
 ~~~~~~~~~
 
 The sequencer has a request bit per gate for change jobs and one for
-restart jobs, each served lowest gate first by its own remainder unit. An
-arm stores the present PHC in a 32-entry RAM, and the job reads it when it
-starts. A change job takes 47 cycles (48 when a host list read comes
-first): the remainder, the bound max(C - extension, T0) with the extension
-of the running list, and a read of entry 0 of the administrative list. A
-restart job takes about 42 cycles. So 32 jobs of either kind end within
-1,536 cycles, well before T0 or T1, and
+restart jobs, each served lowest gate first by its own remainder unit. Both
+kinds read the parameter rows through one port, the change job first. A
+change job reads the arm time, base time and cycle time of the armed list
+when it starts, and the extension of the running list (zero before the
+first change) while its remainder runs. A gate armed in the cycle before is
+not picked, because its parameter row is written in that cycle. A change
+job takes 47 cycles (48 when a host list read comes first): the remainder,
+the bound max(C - extension, T0) and a read of entry 0 of the
+administrative list. A restart job takes about 43 cycles with its parameter
+read, which waits a cycle when a change job reads. So 32 jobs of either
+kind end within 1,536 cycles, well before T0 or T1, and
 ``bf_psfp_gate_sequencer_chk`` asserts that every job ends before the time
 it found. A step drops every job and asks again for every running gate
 (restart) and every pending one (change, from the step time).
+
+Parameters
+~~~~~~~~~~
+
+``bf_psfp_gate_parameters`` keeps the administrative base time, cycle
+time, extension and length of all gates in one RAM row per gate. The host
+writes a field with a read of the row in the cycle of the request and the
+merged write in the next, and a host read takes the field from the row
+read. Register requests of the window come at most every other cycle
+(``bf_psfp`` acknowledges each in the next cycle), so the next request
+always sees the write. The RAM holds no reset value, so a bit per field and
+gate marks the fields written since reset, and the others read as zero. Two
+bits per gate tell whether the length and the cycle time are within their
+limits, which the arm checks in the cycle of the request.
+
+One cycle after the arm, the administrative row and the PHC of the arm are
+written to the parameter row (2 g + bank) of the list that is not in force,
+and the state module takes the cycle time and length. When the change comes
+into force the gate flips its bank bit, which selects its list in the list
+RAMs as well, so nothing is copied at a change, also when all 32 gates
+change in one cycle. The parameter rows have two copies, one for the
+sequencer (arm time, base time, cycle time, extension) and one for host
+register reads (base time, cycle time). The operational values read as zero
+until the first change of the gate. The planner reads the cycle time and
+length in force from registers of the state module, because it takes one
+gate in every cycle.
 
 RAMs
 ~~~~
@@ -194,78 +228,22 @@ RAMs
    * - plan
      - 32 x 133
      - planner stage 0
-   * - arm times
-     - 32 x 64
-     - change jobs
+   * - views by tick
+     - 1,024 x 192
+     - every beat in cycle 0
+   * - administrative parameters
+     - 32 x 133
+     - host register requests and arms
+   * - parameter rows, sequencer copy
+     - 64 x 192
+     - change and restart jobs
+   * - parameter rows, host copy
+     - 64 x 96
+     - host register reads
 
 Both list copies take every list write. The index is
 32 g + 16 bank + e, and the administrative list of a gate is the bank that
 is not in force.
-
-Change history
-~~~~~~~~~~~~~~
-
-A gate's history holds its last 12 changes, newest first. A change record
-has the view a frame gets (running, open, IPV valid and IPV, 6 bits), the
-low 16 bits of the tick of the first cycle that showed it, and an old flag.
-When the view the engine shows differs from the newest record, the records
-shift by one and the new view goes in front with the present tick. The
-octet budget is not part of the view, so an entry that differs from the one
-before only in its budget is no change. Running is taken one cycle late
-because the engine raises it one cycle before its states show the new list.
-After reset every record holds the not-running view and is old, so until
-the first configuration change every frame sees the admin state.
-
-The lookup takes, for every gate, the newest record that is old or whose
-tick is at or before the capture tick (the sign of the 16-bit difference).
-When no record qualifies, or the frame's capture is 2\ :sup:`14` ticks or
-more in the past, the oldest record is used.
-
-The lookup is split over two cycles, because the 384 subtractions, the
-choice of the newest qualifying record and the gate select do not fit one
-core cycle behind the capture tick at the unit's input. In cycle 0 we only
-compute one bit per record (old, or at or before the capture) and register
-it with the oldest record's view and the sign of the capture tick minus the
-entry tick. The history can take in a change at the same edge. The
-registered bits are then shifted the same way as the records, and the bit
-of the new record in front is the sign of the capture tick minus the
-present tick, so each bit still belongs to its record in cycle 1. The
-oldest record registered in cycle 0 stands in when no bit is set, also when
-the shift has just dropped it. For a capture tick before the present one,
-which every frame in the pipeline has, the result is the same as a lookup of
-the whole history in cycle 0, and ``bf_psfp_gates_chk`` asserts that for
-every checked frame by doing that lookup itself. A capture in the present
-cycle (which only a unit testbench can make) also sees a change recorded at
-that edge. In cycle 1 each gate picks the newest record with
-its bit set, which takes only flops as inputs and runs beside the filter
-read, so the gate select behind the filter's gate number is no longer than
-before. An age sweep visits one gate
-per cycle and sets the old flag of every record that is 2\ :sup:`14` ticks
-or older. A record that is not old is therefore less than
-2\ :sup:`14` + 32 ticks old, and a frame that is looked up is less than
-2\ :sup:`14` ticks old, so the two are less than 2\ :sup:`15` ticks apart
-and the 16-bit difference has the right sign. An old record lies before
-every frame that is looked up. The flag also means that a gate that has not
-changed for longer than the tick wraps keeps its present state. With the
-one-change history it had before, a gate unchanged for 2\ :sup:`31` ticks
-(6.9 s) would have judged frames by the state before its last change.
-
-Twelve records are enough for 200 ns entries. A change is shown at most 3.2
-ns after its time, so changes of 200 ns entries are at least 196.8 ns apart,
-and a frame checked within 2.0 µs of its capture has at most 11 changes
-after its capture, which leaves the record at or before the capture in the
-history. A 1,518-byte frame alone takes 1.22 µs on the wire from its start
-character. The history adds 32 x 12 x 23 = 8,832 flops, 384 16-bit
-subtractions in the cycle-0 compare and 12 in the age sweep. The split
-lookup registers 737 bits between its two cycles, against the 192 bits of
-gate results that the lookup in one cycle registered. ``make
-unit-psfp_gate`` sends 1,518-byte frames to a gate with five 200 ns entries,
-at every capture phase of its 1,000 ns cycle and with waits of 25, 402, 431,
-460 and 618 ticks before the check, and checks each against its model of the
-gate at the capture tick. Waits of 800 and 1,500 ticks pass 12 or more
-changes, and there the model takes the oldest of the 12 changes kept at the
-lookup. It also checks frames more than 70,000 ticks after the last change
-of a gate, past the wrap of the 16-bit ticks.
 
 A list write goes to both copies in cycle 1. A list read is answered from
 the second copy one or two cycles later, because only a change job of the
@@ -274,72 +252,87 @@ read can be outstanding, which ``bf_csr`` guarantees by sending one table
 command at a time. A read still waiting in cycle 6 would be answered with
 error.
 
+Views by tick
+~~~~~~~~~~~~~
+
+A gate's view is what a frame sees of it: running, open, IPV valid and IPV
+(6 bits, with the IPV cleared when it is not valid). In every cycle the
+views of all 32 gates are written to the view RAM at the low 10 bits of the
+present tick, and an entering beat reads the row of its capture tick in
+cycle 0. Running is taken one cycle late, because the engine raises it one
+cycle before its states show the new list. A row keeps the views of its
+tick until the tick 1,024 later overwrites it, so a frame captured 1 to
+1,023 ticks back reads exactly the views of its capture tick, however many
+changes came since. The write pipeline of the RAM wrapper answers reads of
+the two newest rows. A capture in the present cycle, which only a unit
+testbench can make, takes the views being written. After reset a count of
+the rows written keeps frames from reading rows older than the reset.
+
+A capture farther back is judged by the last change of its gate. For every
+gate we keep the low 16 bits of the tick of its last change (the first
+cycle whose view differs from the cycle before), an old flag and the view
+before that change. In cycle 0 each gate compares the capture tick with its
+last change. A capture at or after it, or an old change, gives the present
+view, and otherwise the frame gets the view before the change. An age sweep
+visits one gate per cycle and sets the old flag once the change is
+2\ :sup:`14` ticks old, so a change that is not old is less than
+2\ :sup:`14` + 32 ticks old and the 16-bit difference to a capture less
+than 2\ :sup:`14` ticks back has the right sign. A capture more than
+2\ :sup:`14` ticks back gets the view before the change unless the change
+is old. After reset every gate holds an old change with the not-running
+view on both sides, so until its first configuration change every frame
+sees the admin state.
+
+The window is 1,024 ticks (3.28 µs), because a frame of up to 2,000 bytes
+reaches the stage well within it. A 1,518-byte frame alone takes 1.22 µs on
+the wire from its start character. ``bf_psfp_gates_chk`` keeps its own
+record of the views of every tick and of the last change of each gate, and
+asserts for every checked frame captured less than 2\ :sup:`14` ticks back
+that the views taken agree with it. The views replace a history of the last
+12 changes of each gate, which needed 8,832 flops and 384 16-bit
+subtractions in cycle 0 and was exact only up to 11 changes between capture
+and check. ``make unit-psfp_gate`` sends 1,518-byte frames to a gate with
+five 200 ns entries at every capture phase of its 1,000 ns cycle, and checks
+each against its model of the gate at the capture tick after waits of 25,
+402, 431, 460, 618 and 800 ticks, the last with 12 or more changes between
+capture and check. After a wait of 1,500 ticks it checks each frame against
+the view before the last change. It also checks frames captured within the
+window and beyond it more than 70,000 ticks after the last change of a
+gate, past the wrap of the 16-bit ticks.
+
 Area of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We estimate ``bf_psfp`` at full size with a generic Yosys run
-(``yosys -s syn/psfp_stat.ys`` from the repository root), which reads the
-unit with slang, builds the RAMs over 4,096 bits from register file tiles
-and leaves the tiles as black boxes, flattens and counts generic cells. The
-same script ran on the design with one ``bf_gate_engine`` per gate (with
-``-f rtl/sched/sched.f`` added to its file list) and on the shared engine:
+``make psfp-stat`` estimates ``bf_psfp`` at full size with a generic Yosys
+run, which reads the unit with slang, builds the RAMs over 4,096 bits from
+register file tiles and leaves the tiles as black boxes. It counts generic
+cells once flattened (``syn/psfp_stat.ys``) and once per module
+(``syn/psfp_stat_units.ys``). Synthesis and timing, section Estimate of the
+stream gates, lists the results of the designs so far. The same scripts ran
+on the design with one ``bf_gate_engine`` per gate (with
+``-f rtl/sched/sched.f`` added to its file list).
 
-.. list-table::
-   :header-rows: 1
-
-   * - design
-     - generic cells
-     - of which flip-flops
-     - ``fakeregfile_128x64``
-     - ``fakeregfile_32x46``
-   * - one engine per gate
-     - 591,707
-     - 154,767
-     - 32
-     - 0
-   * - shared engine
-     - 242,376
-     - 53,636
-     - 64
-     - 3
-
-In the design with one engine per gate, the 32 ``fakeregfile_128x64`` tiles
-are the filter and meter RAMs.
-
-Runs of the same kind on the three engine modules alone (32 gates of 16
-entries) give their share:
-
-.. list-table::
-   :header-rows: 1
-
-   * - module
-     - generic cells
-     - of which flip-flops
-   * - ``bf_psfp_gate_state``
-     - 56,414
-     - 22,178
-   * - ``bf_psfp_gate_sequencer``
-     - 26,868
-     - 3,305
-   * - ``bf_psfp_gate_planner``
-     - 14,930
-     - 1,809
-
-The shared engine is therefore about 98,000 cells, and the rest of
-``bf_psfp`` (the change history with its 384 subtractions, the gate check,
-the registers of the 32 gates, the filters and the meters) about 144,000.
-The unit misses its target of 150,000 cells. To reach it, the change
-history would give way to a snapshot of the 32 gate views per receive
-context at the frame's start, and the parameters that only the sequencer
-reads (the ones taken at the arm and the operational extension) would move
-into a RAM. Neither is done.
+The shared engine first kept a history of 12 changes per gate and every
+parameter of every gate in registers, and came to 242,376 generic cells.
+The per-module run shows where they were: 117,141 in ``bf_psfp_gates``
+itself, most of it the history with its 384 subtractions in cycle 0 and the
+read multiplexers of the 32 gates' registers, 56,480 in
+``bf_psfp_gate_state`` and 24,293 in the sequencer with its arm time RAM,
+most of that the multiplexers of the taken and operational parameters of
+32 gates. The views by tick and the parameter RAMs remove all three. What
+remains per gate is what the compares and an exact change need: the time
+and states of the next entry, the change time, bound and entry 0 of a
+pending change, the cycle time and length taken and in force (read by the
+planner one gate per cycle), the entry shown, and the three 64-bit compares
+against the look-ahead PHC, which are now the largest part of
+``bf_psfp_gate_state``.
 
 The full-size ``make synth`` of the design with one engine per gate gave
 ``bf_psfp`` 1,349,319 standard cells, of which the 32 engines with their
-executors took 1,190,240. The flow keeps the hierarchy, so unused engine
-outputs such as the guard band horizon were kept there, while the generic
-run above removes them. ``make synth`` has not been run on the shared
-engine.
+executors took 1,190,240. The flow keeps the hierarchy and maps without
+ABC, so its count runs well above the generic estimate. ``make synth`` has
+not been run on the shared engine, so whether ``bf_psfp`` meets its target
+of 150,000 standard cells there is open.
 
 Meter arithmetic
 ----------------

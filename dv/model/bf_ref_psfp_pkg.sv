@@ -269,7 +269,7 @@ package bf_ref_psfp_pkg;
   localparam longint SgateMinIntervalNs = 160;
   localparam longint SgateMinCycleNs = 160;
   localparam int SgateEntries = 16;
-  localparam int SgateKept = 12;
+  localparam longint SgateViewTicks = 1024;
   localparam longint SgateAgeTicks = 16384;
   localparam longint SgateNever = 64'sh3FFF_FFFF_FFFF_FFFF;
 
@@ -584,17 +584,18 @@ package bf_ref_psfp_pkg;
     endfunction
 
     // View that a frame arriving at one tick and checked at another is
-    // judged by: the newest of the last 12 changes at or before its arrival,
-    // with the admin state standing in for changes not yet made. exact is
-    // clear where that rule leaves the kept changes, which the test avoids.
-    // One change of margin is kept below the document's 11.
+    // judged by. Within the view window it is the view at its arrival.
+    // Beyond it, it is the newest change if that is at or before the
+    // arrival, else the view before the newest change. exact is clear where
+    // the two can differ or the arrival is too old for the rule, which the
+    // test avoids. Four ticks of margin are kept below the window.
     function automatic sgate_view_t view_at(longint arrival, longint check_tick, output bit exact);
       int newest = change_index(check_tick);
       int found = change_index(arrival);
-      longint made = dropped_changes + newest + 1;
-      exact = check_tick - arrival < SgateAgeTicks && newest - found <= SgateKept - 2;
+      exact = check_tick - arrival < SgateViewTicks - 4 ||
+          (check_tick - arrival < SgateAgeTicks && newest - found <= 1);
       if (found >= 0) return changes[found].view;
-      if (made > SgateKept - 2) exact = 0;
+      if (dropped_changes != 0) exact = 0;
       return admin_view();
     endfunction
 

@@ -19,18 +19,18 @@ bind bf_psfp bf_psfp_chk u_chk (
 
 bind bf_psfp_gates bf_psfp_gates_chk #(
     .GATES (GATES),
-    .DEPTH (HistoryDepth),
-    .TICK_W(HistoryTickW)
+    .WINDOW(ViewTicks),
+    .TICK_W(LastTickW)
 ) u_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .tick        (tick),
-    .probe_tick  (probe_tick),
-    .check_valid (check_valid),
-    .history_tick(history_tick),
-    .history_old (history_old),
-    .history_view(history_view),
-    .arrival     (arrival1)
+    .clk        (clk),
+    .rst        (rst),
+    .tick       (tick),
+    .probe_tick (probe_tick),
+    .check_valid(check_valid),
+    .view_now   (view_now),
+    .last_tick  (last_tick),
+    .last_old   (last_old),
+    .arrival    (arrival1)
 );
 
 bind bf_psfp_gate_planner bf_psfp_gate_planner_chk #(

@@ -383,7 +383,7 @@ module bf_psfp
       .reg_addr(regs.addr[15:0]),
       .reg_wdata(regs.wdata),
       .reg_error(gate_reg_error),
-      .reg_rdata(gate_reg_rdata),
+      .reg_answer(gate_reg_rdata),
       .irq(irq_gate)
   );
 

@@ -11,7 +11,6 @@ module bf_psfp_gate_sequencer
 ) (
     input  logic                      clk,
     input  logic                      rst,
-    input  logic  [       PhcNsW-1:0] phc_ns,
     input  logic  [       PhcNsW-1:0] phc_ahead_ns,
     input  logic                      step,
     input  logic                      step_now,
@@ -19,11 +18,15 @@ module bf_psfp_gate_sequencer
     input  logic  [$clog2(GATES)-1:0] arm_gate,
     input  logic  [        GATES-1:0] pending,
     input  logic  [        GATES-1:0] running,
-    input  logic  [       PhcNsW-1:0] taken_base      [GATES],
-    input  logic  [             31:0] taken_cycle     [GATES],
-    input  logic  [       PhcNsW-1:0] oper_base       [GATES],
-    input  logic  [             31:0] oper_cycle      [GATES],
-    input  logic  [             31:0] oper_extension  [GATES],
+    // Parameters of the armed list (job_oper clear) or the list in force,
+    // answered one cycle after the read
+    output logic                      job_read,
+    output logic  [$clog2(GATES)-1:0] job_gate,
+    output logic                      job_oper,
+    input  logic  [       PhcNsW-1:0] job_arm_time,
+    input  logic  [       PhcNsW-1:0] job_base,
+    input  logic  [             31:0] job_cycle,
+    input  logic  [             31:0] job_extension,
     // Entry 0 of the administrative list, answered one cycle after the grant
     output logic                      list_request,
     output logic  [$clog2(GATES)-1:0] list_gate,
@@ -64,23 +67,20 @@ module bf_psfp_gate_sequencer
     end
   end
 
-  // Arm times
-  logic [TimeW-1:0] arm_time;
-  logic arm_time_read;
-  logic [GateW-1:0] arm_time_gate;
+  // The parameter row of a gate is written in the cycle after its arm, so
+  // the gate is not picked in that cycle
+  logic [GATES-1:0] fresh;
 
-  bf_ram_1r1w #(
-      .DEPTH(GATES),
-      .WIDTH(TimeW)
-  ) u_arm_time (
-      .clk  (clk),
-      .we   (arm),
-      .waddr(arm_gate),
-      .wdata(phc_ns),
-      .re   (arm_time_read),
-      .raddr(arm_time_gate),
-      .rdata(arm_time)
-  );
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fresh <= '0;
+    end else begin
+      fresh <= '0;
+      if (arm) begin
+        fresh[arm_gate] <= 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Change jobs
@@ -99,9 +99,18 @@ module bf_psfp_gate_sequencer
 
   change_state_e change_state;
   logic [GATES-1:0] change_wanted;
+  logic [GATES-1:0] change_ready;
   logic [GATES-1:0] change_from_step;
-  logic [GateW-1:0] job_gate;
+  logic [GateW-1:0] change_next;
+  logic [GateW-1:0] change_gate_taken;
   logic job_from_step;
+  logic change_read;
+  logic extension_read;
+  logic extension_asked;
+  logic extension_due;
+  logic [31:0] extension;
+  logic restart_read;
+  logic [GateW-1:0] restart_next;
   logic change_start;
   logic change_found;
   logic [TimeW-1:0] change_margin;
@@ -113,25 +122,60 @@ module bf_psfp_gate_sequencer
   logic bound_high_equal;
   logic bound_low_ge;
 
-  assign arm_time_read = change_state == CHANGE_IDLE && change_wanted != '0;
-  assign arm_time_gate = lowest(change_wanted);
-  assign change_start  = change_state == CHANGE_FETCH && !step_now;
+  assign change_ready = change_wanted & ~fresh;
+  assign change_next = lowest(change_ready);
+  assign change_read = change_state == CHANGE_IDLE && change_ready != '0 && !step_now;
+  assign extension_read = change_state == CHANGE_REMAINDER && !extension_asked;
+  assign change_start = change_state == CHANGE_FETCH && !step_now;
+
+  // One read port: the change job first, then the restart job
+  always_comb begin
+    job_read = change_read || extension_read || restart_read;
+    if (change_read) begin
+      job_gate = change_next;
+      job_oper = 1'b0;
+    end else if (extension_read) begin
+      job_gate = change_gate_taken;
+      job_oper = 1'b1;
+    end else begin
+      job_gate = restart_next;
+      job_oper = 1'b1;
+    end
+  end
+
+  // The extension of the list in force, zero before the first change
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      extension_asked <= 1'b0;
+      extension_due <= 1'b0;
+    end else begin
+      extension_due <= extension_read;
+      if (change_state != CHANGE_REMAINDER) begin
+        extension_asked <= 1'b0;
+      end else if (extension_read) begin
+        extension_asked <= 1'b1;
+      end
+    end
+    if (extension_due) begin
+      extension <= running[change_gate_taken] ? job_extension : '0;
+    end
+  end
 
   bf_psfp_gate_remainder u_change_remainder (
       .clk        (clk),
       .rst        (rst),
       .abort      (step_now),
       .start      (change_start),
-      .raw        (job_from_step ? step_time : arm_time),
-      .base       (taken_base[job_gate]),
-      .cycle      (taken_cycle[job_gate]),
+      .raw        (job_from_step ? step_time : job_arm_time),
+      .base       (job_base),
+      .cycle      (job_cycle),
       .done       (change_found),
       .margin_time(change_margin),
       .result     (change_result)
   );
 
   assign list_request = change_state == CHANGE_READ;
-  assign list_gate = job_gate;
+  assign list_gate = change_gate_taken;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -151,22 +195,23 @@ module bf_psfp_gate_sequencer
       end else begin
         case (change_state)
           CHANGE_IDLE: begin
-            if (change_wanted != '0) begin
-              job_gate <= arm_time_gate;
-              job_from_step <= change_from_step[arm_time_gate];
+            if (change_read) begin
+              change_gate_taken <= change_next;
+              job_from_step <= change_from_step[change_next];
               change_state <= CHANGE_FETCH;
             end
           end
 
           CHANGE_FETCH: begin
-            change_wanted[job_gate] <= 1'b0;
+            change_wanted[change_gate_taken] <= 1'b0;
             change_state <= CHANGE_REMAINDER;
           end
 
+          // The remainder takes far longer than the extension read
           CHANGE_REMAINDER: begin
             if (change_found) begin
               {bound_carry, bound[31:0]} <=
-                  {1'b0, change_result[31:0]} - {1'b0, oper_extension[job_gate]};
+                  {1'b0, change_result[31:0]} - {1'b0, extension};
               change_state <= CHANGE_BOUND;
             end
           end
@@ -216,7 +261,7 @@ module bf_psfp_gate_sequencer
 
   always_ff @(posedge clk) begin
     if (change_state == CHANGE_READ_WAIT) begin
-      change_gate <= job_gate;
+      change_gate <= change_gate_taken;
       change_time <= change_result;
       extend_bound <= bound;
       change_states <= list_states;
@@ -231,15 +276,18 @@ module bf_psfp_gate_sequencer
   logic [GATES-1:0] restart_wanted;
   logic restart_found;
   logic restart_start;
-  logic [GateW-1:0] restart_next;
   logic restart_running;
+  logic restart_reading;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TimeW-1:0] restart_margin;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TimeW-1:0] restart_result;
 
-  assign restart_next  = lowest(restart_wanted);
-  assign restart_start = !step_now && !restart_running && !restart_valid && restart_wanted != '0;
+  // The remainder starts in the cycle after the parameter read
+  assign restart_next = lowest(restart_wanted);
+  assign restart_read = !step_now && !restart_reading && !restart_running && !restart_valid &&
+      restart_wanted != '0 && !change_read && !extension_read;
+  assign restart_start = restart_reading && !step_now;
 
   bf_psfp_gate_remainder u_restart_remainder (
       .clk        (clk),
@@ -247,8 +295,8 @@ module bf_psfp_gate_sequencer
       .abort      (step_now),
       .start      (restart_start),
       .raw        (step_time),
-      .base       (oper_base[restart_next]),
-      .cycle      (oper_cycle[restart_next]),
+      .base       (job_base),
+      .cycle      (job_cycle),
       .done       (restart_found),
       .margin_time(restart_margin),
       .result     (restart_result)
@@ -257,17 +305,22 @@ module bf_psfp_gate_sequencer
   always_ff @(posedge clk) begin
     if (rst) begin
       restart_wanted <= '0;
+      restart_reading <= 1'b0;
       restart_running <= 1'b0;
       restart_valid <= 1'b0;
       restart_gate <= '0;
     end else if (step_now) begin
       restart_wanted <= running;
+      restart_reading <= 1'b0;
       restart_running <= 1'b0;
       restart_valid <= 1'b0;
     end else begin
-      if (restart_start) begin
+      restart_reading <= restart_read;
+      if (restart_read) begin
         restart_wanted[restart_next] <= 1'b0;
         restart_gate <= restart_next;
+      end
+      if (restart_start) begin
         restart_running <= 1'b1;
       end
       if (restart_found) begin

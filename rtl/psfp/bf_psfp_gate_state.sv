@@ -16,13 +16,13 @@ module bf_psfp_gate_state
     input  logic  [             PhcNsW-1:0] phc_ahead_ns,
     input  logic                              step,
     input  tick_t                             tick,
-    // Arm, with the administrative parameters of the armed gate
+    // Arm, and the cycle time and length of the armed list a cycle later
     input  logic                              arm,
     input  logic  [        $clog2(GATES)-1:0] arm_gate,
-    input  logic  [             PhcNsW-1:0] admin_base,
-    input  logic  [                     31:0] admin_cycle,
-    input  logic  [                     31:0] admin_extension,
-    input  logic  [      $clog2(ENTRIES):0] admin_length,
+    input  logic                              taken_load,
+    input  logic  [        $clog2(GATES)-1:0] taken_gate,
+    input  logic  [                     31:0] taken_cycle,
+    input  logic  [      $clog2(ENTRIES):0] taken_length,
     // Change time from the sequencer
     input  logic                              change_done,
     input  logic  [        $clog2(GATES)-1:0] change_gate,
@@ -48,15 +48,12 @@ module bf_psfp_gate_state
     output logic  [                GATES-1:0] oper_bank,
     output logic  [             PhcNsW-1:0] change_time     [GATES],
     output logic  [                     31:0] change_interval [GATES],
-    output logic  [             PhcNsW-1:0] taken_base      [GATES],
-    output logic  [                     31:0] taken_cycle     [GATES],
-    output logic  [             PhcNsW-1:0] oper_base       [GATES],
     output logic  [                     31:0] oper_cycle      [GATES],
-    output logic  [                     31:0] oper_extension  [GATES],
     output logic  [      $clog2(ENTRIES):0] oper_length     [GATES],
     // States in the cycle of phc_ns
     output logic  [              STATE_W-1:0] shown           [GATES],
-    output tick_t                             entry_tick      [GATES]
+    output tick_t                             entry_tick      [GATES],
+    output logic  [                GATES-1:0] entry_start
 );
 
   localparam int LengthW = $clog2(ENTRIES) + 1;
@@ -103,8 +100,8 @@ module bf_psfp_gate_state
   logic [GATES-1:0] time_valid;
   logic [TimeW-1:0] bound[GATES];
   logic [STATE_W-1:0] change_states[GATES];
-  logic [31:0] taken_extension[GATES];
-  logic [LengthW-1:0] taken_length[GATES];
+  logic [31:0] cycle_taken[GATES];
+  logic [LengthW-1:0] length_taken[GATES];
   logic [STATE_W-1:0] current_states[GATES];
   logic [GATES-1:0] current_started;
 
@@ -215,13 +212,12 @@ module bf_psfp_gate_state
     end
   end
 
-  // Administrative parameters taken at arm
+  // Cycle time and length taken at arm. Base time and extension stay in the
+  // parameter RAM, where the change flips only the bank.
   always_ff @(posedge clk) begin
-    if (arm) begin
-      taken_base[arm_gate] <= admin_base;
-      taken_cycle[arm_gate] <= admin_cycle;
-      taken_extension[arm_gate] <= admin_extension;
-      taken_length[arm_gate] <= admin_length;
+    if (taken_load) begin
+      cycle_taken[taken_gate]  <= taken_cycle;
+      length_taken[taken_gate] <= taken_length;
     end
   end
 
@@ -235,9 +231,7 @@ module bf_psfp_gate_state
       current_started <= '0;
       for (int g = 0; g < GATES; g++) begin
         current_states[g] <= '0;
-        oper_base[g] <= '0;
         oper_cycle[g] <= '0;
-        oper_extension[g] <= '0;
         oper_length[g] <= '0;
       end
     end else begin
@@ -248,10 +242,8 @@ module bf_psfp_gate_state
         end else if (change_take[g]) begin
           current_states[g] <= change_states[g];
           oper_bank[g] <= !oper_bank[g];
-          oper_base[g] <= taken_base[g];
-          oper_cycle[g] <= taken_cycle[g];
-          oper_extension[g] <= taken_extension[g];
-          oper_length[g] <= taken_length[g];
+          oper_cycle[g] <= cycle_taken[g];
+          oper_length[g] <= length_taken[g];
           running[g] <= 1'b1;
           pending[g] <= 1'b0;
           step_hold[g] <= 1'b0;
@@ -273,7 +265,9 @@ module bf_psfp_gate_state
         shown[g] <= '0;
         entry_tick[g] <= '0;
       end
+      entry_start <= '0;
     end else begin
+      entry_start <= current_started;
       for (int g = 0; g < GATES; g++) begin
         shown[g] <= current_states[g];
         if (current_started[g]) begin

@@ -1,11 +1,10 @@
 // Stream gates of the stream policing stage.
 // The 32 gates share one list RAM, one planner and one sequencer, and keep
-// per gate only the entry shown, the next entry and the pending change. We
-// also keep each gate's last twelve changes with the tick of each. When a
-// beat enters the stage we compare its capture tick with every change,
-// shifted the way the history itself shifts at that edge. In the next cycle
-// each gate picks the newest change at or before the capture, and the gate
-// check selects one gate and compares the octets left.
+// per gate only the entry shown, the next entry and the pending change. What
+// every gate shows is written to a RAM at each tick, and a beat entering the
+// stage reads the row of its capture tick. In the next cycle the gate check
+// selects one gate and compares the octets left. A capture older than the
+// RAM holds is judged by the last change of its gate and the view before it.
 module bf_psfp_gates
   import bf_pkg::*;
 #(
@@ -44,7 +43,7 @@ module bf_psfp_gates
     input  logic  [             15:0] reg_addr,
     input  logic  [             31:0] reg_wdata,
     output logic                      reg_error,
-    output logic  [             31:0] reg_rdata,
+    output logic  [             31:0] reg_answer,
     output logic                      irq
 );
 
@@ -55,14 +54,13 @@ module bf_psfp_gates
   localparam int StateW = 1 + 3 + 1 + OctetW;
   localparam int ReadWait = 4;
   localparam int ListAddressW = $clog2(2 * GATES * ENTRIES);
-  localparam logic [31:0] CycleMin = 32'd160;
   localparam logic [31:0] IntervalMin = 32'd160;
-  // Twelve changes cover 2 us of 200 ns entries. The ticks are cut to 16
-  // bits, which is safe because a change older than 2^14 ticks is marked old
-  // by the age sweep, and a frame that old is judged by the oldest change.
-  localparam int HistoryDepth = 12;
-  localparam int HistoryTickW = 16;
-  localparam logic [TickW-1:0] OldAge = TickW'(1) << (HistoryTickW - 2);
+  // Views are kept for 1,024 ticks (3.28 us), which covers a frame of the
+  // longest length stored before its check
+  localparam int ViewTicks = 1024;
+  localparam int ViewAddressW = $clog2(ViewTicks);
+  localparam int LastTickW = 16;
+  localparam logic [TickW-1:0] OldAge = TickW'(1) << (LastTickW - 2);
 
   typedef struct packed {
     logic [OctetW-1:0] octets;
@@ -71,19 +69,13 @@ module bf_psfp_gates
     logic open;
   } state_t;
 
-  // What a frame sees at a gate, and one change of it
+  // What a frame sees at a gate
   typedef struct packed {
     logic running;
     logic open;
     logic ipv_valid;
     logic [2:0] ipv;
   } view_t;
-
-  typedef struct packed {
-    view_t view;
-    logic [HistoryTickW-1:0] tick;
-    logic old;
-  } change_t;
 
   // Registers of a gate
   typedef struct packed {
@@ -97,21 +89,17 @@ module bf_psfp_gates
   logic [GATES-1:0] invalid_latch;
   logic [GATES-1:0] octets_latch;
   logic [GATES-1:0] config_error;
-  logic [PhcNsW-1:0] admin_base[GATES];
-  logic [31:0] admin_cycle[GATES];
-  logic [31:0] admin_extension[GATES];
-  logic [IndexW:0] admin_length[GATES];
   logic [31:0] drops[GATES];
 
   // Gate state outputs
   logic [GATES-1:0] pending;
   logic [GATES-1:0] running;
   logic [PhcNsW-1:0] change_time[GATES];
-  logic [PhcNsW-1:0] oper_base[GATES];
   logic [31:0] oper_cycle[GATES];
   logic [IndexW:0] oper_length[GATES];
   state_t shown[GATES];
   tick_t entry_tick[GATES];
+  logic [GATES-1:0] entry_start;
   logic [StateW-1:0] shown_bits[GATES];
 
   // List command fields
@@ -147,9 +135,6 @@ module bf_psfp_gates
   logic [GATES-1:0] step_hold;
   logic [GATES-1:0] oper_bank;
   logic [31:0] change_interval[GATES];
-  logic [PhcNsW-1:0] taken_base[GATES];
-  logic [31:0] taken_cycle[GATES];
-  logic [31:0] oper_extension[GATES];
 
   logic change_done;
   logic [GateW-1:0] change_gate;
@@ -172,6 +157,56 @@ module bf_psfp_gates
   logic list_write_ok;
   logic [ListAddressW-1:0] list_write_address;
 
+  // Parameters
+  logic [GATES-1:0] admin_ok;
+  logic taken_load;
+  logic [GateW-1:0] taken_gate;
+  logic [31:0] taken_cycle;
+  logic [IndexW:0] taken_length;
+  logic job_read;
+  logic [GateW-1:0] job_gate;
+  logic job_oper;
+  logic [PhcNsW-1:0] job_arm_time;
+  logic [PhcNsW-1:0] job_base;
+  logic [31:0] job_cycle;
+  logic [31:0] job_extension;
+  logic parameter_hit;
+  logic [31:0] parameter_rdata;
+  logic [GateW-1:0] reg_gate;
+  logic [5:0] reg_offset;
+  logic reg_in_range;
+
+  bf_psfp_gate_parameters #(
+      .GATES  (GATES),
+      .ENTRIES(ENTRIES)
+  ) u_parameters (
+      .clk          (clk),
+      .rst          (rst),
+      .reg_valid    (reg_valid && reg_in_range),
+      .reg_write    (reg_write),
+      .reg_gate     (reg_gate),
+      .reg_offset   (reg_offset),
+      .reg_wdata    (reg_wdata),
+      .admin_ok     (admin_ok),
+      .arm          (arm),
+      .phc_ns       (phc_ns),
+      .oper_bank    (oper_bank),
+      .running      (running),
+      .taken_load   (taken_load),
+      .taken_gate   (taken_gate),
+      .taken_cycle  (taken_cycle),
+      .taken_length (taken_length),
+      .job_read     (job_read),
+      .job_gate     (job_gate),
+      .job_oper     (job_oper),
+      .job_arm_time (job_arm_time),
+      .job_base     (job_base),
+      .job_cycle    (job_cycle),
+      .job_extension(job_extension),
+      .read_hit     (parameter_hit),
+      .read_data    (parameter_rdata)
+  );
+
   bf_psfp_gate_state #(
       .GATES  (GATES),
       .ENTRIES(ENTRIES),
@@ -184,10 +219,10 @@ module bf_psfp_gates
       .tick                 (tick),
       .arm                  (arm),
       .arm_gate             (arm_gate),
-      .admin_base           (admin_base[arm_gate]),
-      .admin_cycle          (admin_cycle[arm_gate]),
-      .admin_extension      (admin_extension[arm_gate]),
-      .admin_length         (admin_length[arm_gate]),
+      .taken_load           (taken_load),
+      .taken_gate           (taken_gate),
+      .taken_cycle          (taken_cycle),
+      .taken_length         (taken_length),
       .change_done          (change_done),
       .change_gate          (change_gate),
       .change_found         (change_found),
@@ -209,14 +244,11 @@ module bf_psfp_gates
       .oper_bank            (oper_bank),
       .change_time          (change_time),
       .change_interval      (change_interval),
-      .taken_base           (taken_base),
-      .taken_cycle          (taken_cycle),
-      .oper_base            (oper_base),
       .oper_cycle           (oper_cycle),
-      .oper_extension       (oper_extension),
       .oper_length          (oper_length),
       .shown                (shown_bits),
-      .entry_tick           (entry_tick)
+      .entry_tick           (entry_tick),
+      .entry_start          (entry_start)
   );
 
   bf_psfp_gate_planner #(
@@ -266,7 +298,6 @@ module bf_psfp_gates
   ) u_sequencer (
       .clk            (clk),
       .rst            (rst),
-      .phc_ns         (phc_ns),
       .phc_ahead_ns   (phc_ahead_ns),
       .step           (step),
       .step_now       (step_now),
@@ -274,11 +305,13 @@ module bf_psfp_gates
       .arm_gate       (arm_gate),
       .pending        (pending),
       .running        (running),
-      .taken_base     (taken_base),
-      .taken_cycle    (taken_cycle),
-      .oper_base      (oper_base),
-      .oper_cycle     (oper_cycle),
-      .oper_extension (oper_extension),
+      .job_read       (job_read),
+      .job_gate       (job_gate),
+      .job_oper       (job_oper),
+      .job_arm_time   (job_arm_time),
+      .job_base       (job_base),
+      .job_cycle      (job_cycle),
+      .job_extension  (job_extension),
       .list_request   (sequencer_list_request),
       .list_gate      (sequencer_list_gate),
       .list_grant     (sequencer_list_grant),
@@ -313,7 +346,6 @@ module bf_psfp_gates
 
   logic [OctetW-1:0] octets_left[GATES];
   logic [GATES-1:0] octets_unlimited;
-  tick_t seen_tick[GATES];
   logic take_octets;
   logic [GateW-1:0] take_gate;
   len_t take_len;
@@ -322,14 +354,12 @@ module bf_psfp_gates
     if (rst) begin
       for (int g = 0; g < GATES; g++) begin
         octets_left[g] <= '0;
-        seen_tick[g]   <= '0;
       end
       octets_unlimited <= '1;
     end else begin
       for (int g = 0; g < GATES; g++) begin
         // Every entry start begins a pass, also the restart of a one-entry list
-        seen_tick[g] <= entry_tick[g];
-        if (entry_tick[g] != seen_tick[g]) begin
+        if (entry_start[g]) begin
           octets_left[g]      <= shown[g].octets;
           octets_unlimited[g] <= shown[g].octets == '0;
         end else if (take_octets && take_gate == GateW'(g)) begin
@@ -339,32 +369,31 @@ module bf_psfp_gates
     end
   end
 
-  // Change history
+  // Views by tick
 
-  change_t history[GATES][HistoryDepth];
+  // The view of every gate is written each cycle at its tick, so a frame
+  // checked within ViewTicks of its capture reads exactly what it met.
+  view_t [GATES-1:0] view_now;
+  view_t [GATES-1:0] view_before;
+  view_t [GATES-1:0] views1;
   logic [GATES-1:0] running_shown;
-  logic [GateW-1:0] age_gate;
-  logic [HistoryDepth-1:0] age_old;
+  logic [ViewAddressW:0] written;
+  logic [GATES-1:0] view_change;
 
   // The engine raises running one cycle before it shows the first states
   always_ff @(posedge clk) begin
     if (rst) begin
       running_shown <= '0;
+      view_before   <= '0;
+      written       <= '0;
     end else begin
       running_shown <= running;
+      view_before   <= view_now;
+      if (written != (ViewAddressW + 1)'(ViewTicks)) begin
+        written <= written + 1'b1;
+      end
     end
   end
-
-  // Age sweep, one gate per cycle
-  always_comb begin
-    for (int k = 0; k < HistoryDepth; k++) begin
-      age_old[k] = tick[HistoryTickW-1:0] - history[age_gate][k].tick >= HistoryTickW'(OldAge);
-    end
-  end
-
-  // A gate records a change when its view differs from the newest one kept
-  view_t [GATES-1:0] view_now;
-  logic  [GATES-1:0] history_shift;
 
   always_comb begin
     for (int g = 0; g < GATES; g++) begin
@@ -372,97 +401,86 @@ module bf_psfp_gates
           running: running_shown[g],
           open: shown[g].open,
           ipv_valid: shown[g].ipv_valid,
-          ipv: shown[g].ipv
+          ipv: shown[g].ipv_valid ? shown[g].ipv : 3'd0
       };
-      history_shift[g] = view_now[g] != history[g][0].view;
+      view_change[g] = view_now[g] != view_before[g];
     end
   end
+
+  bf_ram_1r1w #(
+      .DEPTH(ViewTicks),
+      .WIDTH(GATES * $bits(view_t))
+  ) u_views (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(tick[ViewAddressW-1:0]),
+      .wdata(view_now),
+      .re   (1'b1),
+      .raddr(probe_tick[ViewAddressW-1:0]),
+      .rdata(views1)
+  );
+
+  // Last change of each gate
+
+  // Beyond the window a frame sees the newest change if that is at or before
+  // its capture, else the view before it. The ticks are cut to 16 bits,
+  // which is safe because the age sweep marks a change older than 2^14 ticks
+  // as old, and an old change counts as before every frame.
+  logic [LastTickW-1:0] last_tick[GATES];
+  logic [GATES-1:0] last_old;
+  view_t [GATES-1:0] last_before;
+  logic [GateW-1:0] age_gate;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       age_gate <= '0;
+      last_old <= '1;
+      last_before <= '0;
       for (int g = 0; g < GATES; g++) begin
-        for (int k = 0; k < HistoryDepth; k++) begin
-          history[g][k] <= '{view: '0, tick: '0, old: 1'b1};
-        end
+        last_tick[g] <= '0;
       end
     end else begin
       age_gate <= (age_gate == GateW'(GATES - 1)) ? '0 : age_gate + 1'b1;
+      if (tick[LastTickW-1:0] - last_tick[age_gate] >= LastTickW'(OldAge)) begin
+        last_old[age_gate] <= 1'b1;
+      end
       for (int g = 0; g < GATES; g++) begin
-        change_t aged[HistoryDepth];
-        for (int k = 0; k < HistoryDepth; k++) begin
-          aged[k] = history[g][k];
-          if (age_gate == GateW'(g) && age_old[k]) begin
-            aged[k].old = 1'b1;
-          end
-        end
-        if (history_shift[g]) begin
-          history[g][0] <= '{view: view_now[g], tick: tick[HistoryTickW-1:0], old: 1'b0};
-          for (int k = 1; k < HistoryDepth; k++) begin
-            history[g][k] <= aged[k-1];
-          end
-        end else begin
-          for (int k = 0; k < HistoryDepth; k++) begin
-            history[g][k] <= aged[k];
-          end
+        if (view_change[g]) begin
+          last_tick[g]   <= tick[LastTickW-1:0];
+          last_old[g]    <= 1'b0;
+          last_before[g] <= view_before[g];
         end
       end
     end
   end
 
-  // Records for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ HistoryTickW-1:0] history_tick[GATES] [HistoryDepth];
-  logic [ HistoryDepth-1:0] history_old [GATES];
-  logic [$bits(view_t)-1:0] history_view[GATES] [HistoryDepth];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Cycle 0: where the capture tick lies
 
-  always_comb begin
-    for (int g = 0; g < GATES; g++) begin
-      for (int k = 0; k < HistoryDepth; k++) begin
-        history_tick[g][k] = history[g][k].tick;
-        history_old[g][k]  = history[g][k].old;
-        history_view[g][k] = history[g][k].view;
-      end
-    end
-  end
-
-  // Cycle 0: capture tick against every change
-
-  // A change counts when it is at or before the capture, or old. The change
-  // that the history takes in at this edge carries the present tick.
-  logic [GATES-1:0][HistoryDepth-1:0] early1;
-  view_t [GATES-1:0] oldest1;
+  // A capture in the present cycle takes the view being written
+  view_t [GATES-1:0] fallback1;
+  logic in_window1;
   logic [GATES-1:0] in_entry1;
   control_t control1[GATES];
-  logic probe_recent1;
-  logic probe_recent;
   tick_t probe_age;
+  logic probe_recent;
 
   assign probe_age = tick - probe_tick;
   assign probe_recent = probe_age < OldAge;
 
   always_ff @(posedge clk) begin
-    probe_recent1 <= probe_recent;
+    in_window1 <= probe_age != '0 && probe_age < tick_t'(ViewTicks) &&
+        probe_age <= tick_t'(written);
     for (int g = 0; g < GATES; g++) begin
-      logic [HistoryDepth-1:0] early;
-      logic [HistoryTickW-1:0] to_now;
+      logic [LastTickW-1:0] distance;
       tick_t since_entry;
-      for (int k = 0; k < HistoryDepth; k++) begin
-        logic [HistoryTickW-1:0] distance;
-        distance = probe_tick[HistoryTickW-1:0] - history[g][k].tick;
-        early[k] = history[g][k].old || !distance[HistoryTickW-1];
-      end
-      to_now = probe_tick[HistoryTickW-1:0] - tick[HistoryTickW-1:0];
-      if (history_shift[g]) begin
-        early1[g] <= {early[HistoryDepth-2:0], !to_now[HistoryTickW-1]};
+      distance = probe_tick[LastTickW-1:0] - last_tick[g];
+      if (probe_age == '0) begin
+        fallback1[g] <= view_now[g];
+      end else if (last_old[g] || (probe_recent && !distance[LastTickW-1])) begin
+        fallback1[g] <= view_before[g];
       end else begin
-        early1[g] <= early;
+        fallback1[g] <= last_before[g];
       end
-
-      // The oldest change stands in when none of the kept ones is early
-      // enough, also the one that the shift drops at this edge
-      oldest1[g] <= history[g][HistoryDepth-1].view;
       since_entry = probe_tick - entry_tick[g];
       in_entry1[g] <= !since_entry[TickW-1];
       control1[g]  <= control[g];
@@ -477,19 +495,7 @@ module bf_psfp_gates
   logic [GATES-1:0] ipv_valid1;
   logic [2:0] ipv1[GATES];
 
-  // Newest change at or before the capture
-  always_comb begin
-    for (int g = 0; g < GATES; g++) begin
-      arrival1[g] = oldest1[g];
-      if (probe_recent1) begin
-        for (int k = HistoryDepth - 1; k >= 0; k--) begin
-          if (early1[g][k]) begin
-            arrival1[g] = history[g][k].view;
-          end
-        end
-      end
-    end
-  end
+  assign arrival1 = in_window1 ? views1 : fallback1;
 
   always_comb begin
     for (int g = 0; g < GATES; g++) begin
@@ -604,9 +610,6 @@ module bf_psfp_gates
 
   // Registers, latches and drop counts
 
-  logic [GateW-1:0] reg_gate;
-  logic [5:0] reg_offset;
-  logic reg_in_range;
   logic arm_request;
   logic arm_ok;
 
@@ -616,20 +619,15 @@ module bf_psfp_gates
       reg_offset <= 6'h34 && reg_offset[1:0] == 2'b00;
   assign arm_request  = reg_valid && reg_write && reg_in_range && reg_offset == 6'h00 &&
       reg_wdata[31];
-  assign arm_ok       = !pending[reg_gate] && admin_length[reg_gate] != '0 &&
-      admin_length[reg_gate] <= (IndexW + 1)'(ENTRIES) && admin_cycle[reg_gate] >= CycleMin;
+  assign arm_ok       = !pending[reg_gate] && admin_ok[reg_gate];
   assign arm          = arm_request && arm_ok;
   assign arm_gate     = reg_gate;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int g = 0; g < GATES; g++) begin
-        control[g]         <= '0;
-        admin_base[g]      <= '0;
-        admin_cycle[g]     <= '0;
-        admin_extension[g] <= '0;
-        admin_length[g]    <= '0;
-        drops[g]           <= '0;
+        control[g] <= '0;
+        drops[g]   <= '0;
       end
       invalid_latch <= '0;
       octets_latch  <= '0;
@@ -665,11 +663,6 @@ module bf_psfp_gates
             if (reg_wdata[2]) octets_latch[reg_gate] <= 1'b0;
             if (reg_wdata[4]) config_error[reg_gate] <= 1'b0;
           end
-          6'h08:   admin_base[reg_gate][31:0] <= reg_wdata;
-          6'h0C:   admin_base[reg_gate][63:32] <= reg_wdata;
-          6'h10:   admin_cycle[reg_gate] <= reg_wdata;
-          6'h14:   admin_extension[reg_gate] <= reg_wdata;
-          6'h18:   admin_length[reg_gate] <= reg_wdata[IndexW:0];
           6'h1C:   drops[reg_gate] <= '0;
           default: ;
         endcase
@@ -678,6 +671,12 @@ module bf_psfp_gates
   end
 
   // Read data and refusals. Only the registers marked RW or W1C take writes.
+  // The parameter RAMs answer the base times, cycle times, extension and
+  // administrative length.
+  logic [31:0] reg_rdata;
+
+  assign reg_answer = parameter_hit ? parameter_rdata : reg_rdata;
+
   always_ff @(posedge clk) begin
     reg_error <= !reg_in_range || (reg_write && reg_offset >= 6'h20);
     reg_rdata <= '0;
@@ -697,15 +696,7 @@ module bf_psfp_gates
           reg_rdata[3] <= pending[reg_gate];
           reg_rdata[4] <= config_error[reg_gate];
         end
-        6'h08:   reg_rdata <= admin_base[reg_gate][31:0];
-        6'h0C:   reg_rdata <= admin_base[reg_gate][63:32];
-        6'h10:   reg_rdata <= admin_cycle[reg_gate];
-        6'h14:   reg_rdata <= admin_extension[reg_gate];
-        6'h18:   reg_rdata <= 32'(admin_length[reg_gate]);
         6'h1C:   reg_rdata <= drops[reg_gate];
-        6'h20:   reg_rdata <= oper_base[reg_gate][31:0];
-        6'h24:   reg_rdata <= oper_base[reg_gate][63:32];
-        6'h28:   reg_rdata <= oper_cycle[reg_gate];
         6'h2C:   reg_rdata <= 32'(oper_length[reg_gate]);
         6'h30:   reg_rdata <= change_time[reg_gate][31:0];
         6'h34:   reg_rdata <= change_time[reg_gate][63:32];

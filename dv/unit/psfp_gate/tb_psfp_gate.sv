@@ -71,6 +71,7 @@ module tb_psfp_gate;
   int stat_short_pass = 0;
   int stat_long_pass = 0;
   int stat_short_oldest = 0;
+  int stat_short_window = 0;
   int wide_checked = 0;
   longint wide_base;
   longint cycle_end;
@@ -678,9 +679,11 @@ module tb_psfp_gate;
     end
     $display("200 ns entries: %0d dropped, %0d passed", stat_short_drop, stat_short_pass);
 
-    // Waits of 2.56 and 4.8 us pass more than 11 changes of gate 7, and such
-    // a frame is judged by the oldest of the 12 changes kept at its lookup.
-    // Change j is at base + 200j ns and shows in the first tick at or after.
+    // A wait of 2.56 us passes 12 or more changes of gate 7 and stays within
+    // the 1,024 ticks of views kept, so the frame is judged by its arrival.
+    // A wait of 4.8 us lies beyond them, and such a frame is judged by the
+    // view before the newest change at its lookup. Change j is at base +
+    // 200j ns and shows in the first tick at or after.
     foreach (long_wait[w]) begin
       longint first;
       first = cycle + 4;
@@ -696,29 +699,34 @@ module tb_psfp_gate;
         newest   = (phc_of(cycle) - gates[ShortGate].base) / 200;
         captured = (phc_of(arrival) - gates[ShortGate].base) / 200;
         judged   = arrival;
-        if (captured < newest - 11) begin
-          judged = ((gates[ShortGate].base + 200 * (newest - 11)) * 5 + 15) / 16;
+        if (long_wait[w] >= 1024 && captured < newest) begin
+          judged = ((gates[ShortGate].base + 200 * (newest - 1)) * 5 + 15) / 16;
           stat_short_oldest++;
+        end else if (captured < newest - 11) begin
+          stat_short_window++;
         end
         beat = whole_frame(ShortStream, 3, 1514, arrival);
         want = model_frame(beat, judged);
         drive(1'b1, beat, want);
       end
     end
-    $display("200 ns entries, long waits: %0d judged by the oldest change", stat_short_oldest);
-    if (stat_short_oldest != 1250) fail("long waits not judged by the oldest change");
+    $display("200 ns entries, long waits: %0d past 11 changes judged by arrival, %0d judged by the view before the last change",
+             stat_short_window, stat_short_oldest);
+    if (stat_short_window != 625 || stat_short_oldest != 625)
+      fail("long waits not judged by arrival within the views kept and by the view before the last change beyond");
     if (stat_short_drop < 1200 || stat_short_pass < 1800) fail("200 ns entries not all seen");
 
     // Gate 8 has not changed for more than 2^16 ticks when these frames
     // arrive late in its open entry, so they pass only if the old change is
-    // still taken as the state at their capture
+    // still taken as the state at their capture. Every other frame is
+    // captured beyond the views kept, where the last change decides.
     idle(2);
     while (!(cycle_offset(LongGate) inside {[240000 : 250000]})) idle(1);
     for (int n = 0; n < 50; n++) begin
       beat_t  beat;
       beat_t  want;
       longint arrival;
-      arrival = cycle + 1 - $urandom_range(20, 600);
+      arrival = cycle + 1 - ((n % 2 == 0) ? $urandom_range(20, 600) : $urandom_range(1100, 1600));
       beat = whole_frame(LongStream, 4, 500, arrival);
       want = model_frame(beat, arrival);
       if (want.frame.drop == DROP_NONE) stat_long_pass++;

@@ -14,8 +14,8 @@ module tb_psfp_gates_all;
   localparam longint ShortCycleNs = SgateMinCycleNs;
   localparam longint ShortTicks = ShortNs * 5 / 16;
 
-  // Frames arrive at most three short entries before their check, so that
-  // every judgment stays within the changes a gate keeps
+  // Frames arrive at most three short entries before their check, well
+  // within the views the gates keep
   localparam longint MaxBack = 3 * ShortTicks;
 
   // The low word of the PHC wraps about 30 us into the first lists
@@ -116,7 +116,7 @@ module tb_psfp_gates_all;
       .reg_addr       (reg_addr),
       .reg_wdata      (reg_wdata),
       .reg_error      (reg_error),
-      .reg_rdata      (reg_rdata),
+      .reg_answer     (reg_rdata),
       .irq            (irq)
   );
 
