@@ -80,6 +80,15 @@ module bf_psfp_gate_state
     return order.high_greater || (order.high_equal && order.low_ge);
   endfunction
 
+  // Against the PHC the high order comes from a flag instead. Between steps
+  // the high word of the PHC only counts up, so a time whose high word was
+  // ahead of it stays ahead until the two are equal, and every time is
+  // taken again after a step.
+  function automatic logic order_ge_ahead(input logic high_equal, input logic low_ge,
+                                          input logic ahead);
+    return (!high_equal && !ahead) || (high_equal && low_ge);
+  endfunction
+
   logic stage_step;
 
   always_ff @(posedge clk) begin
@@ -102,13 +111,20 @@ module bf_psfp_gate_state
   logic [STATE_W-1:0] change_states[GATES];
   logic [31:0] cycle_taken[GATES];
   logic [LengthW-1:0] length_taken[GATES];
-  logic [STATE_W-1:0] current_states[GATES];
-  logic [GATES-1:0] current_started;
+  logic [GATES-1:0] took_change;
+  logic [GATES-1:0] took_next;
 
   // Compares
+  // The PHC compares leave their high order bit unused
+  /* verilator lint_off UNUSEDSIGNAL */
   order_t head_order[GATES];
   order_t change_order[GATES];
+  /* verilator lint_on UNUSEDSIGNAL */
   order_t bound_order[GATES];
+  logic [GATES-1:0] head_ahead;
+  logic [GATES-1:0] change_ahead;
+  logic push_ahead;
+  logic change_found_ahead;
   logic [GATES-1:0] head_order_valid;
   logic [GATES-1:0] change_order_valid;
   logic [GATES-1:0] bound_order_valid;
@@ -137,6 +153,30 @@ module bf_psfp_gate_state
     end
   end
 
+  // High order flags, set by one shared compare when a time is written
+  assign push_ahead = push_at[63:32] > phc_ahead_ns[63:32];
+  assign change_found_ahead = change_found[63:32] > phc_ahead_ns[63:32];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_ahead <= '0;
+      change_ahead <= '0;
+    end else begin
+      for (int g = 0; g < GATES; g++) begin
+        if (push && push_gate == $clog2(GATES)'(g)) begin
+          head_ahead[g] <= push_ahead;
+        end else if (phc_ahead_ns[63:32] == next_at[g][63:32]) begin
+          head_ahead[g] <= 1'b0;
+        end
+        if (change_done && change_gate == $clog2(GATES)'(g)) begin
+          change_ahead[g] <= change_found_ahead;
+        end else if (phc_ahead_ns[63:32] == change_time[g][63:32]) begin
+          change_ahead[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // A compare that saw the new time base of a step is dropped
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -152,9 +192,9 @@ module bf_psfp_gate_state
         change_order_valid[g] <= pending[g] && time_valid[g] && !step_now && !change_hit[g];
         bound_order_valid[g] <= next_valid[g] && !shown_next[g] && !flush[g] && time_valid[g];
         head_hit[g] <= head_order_valid[g] && !stage_step && !shown_next[g] && !flush[g] &&
-            order_ge(head_order[g]);
+            order_ge_ahead(head_order[g].high_equal, head_order[g].low_ge, head_ahead[g]);
         change_hit[g] <= change_order_valid[g] && !stage_step && !change_hit[g] && !step_now &&
-            order_ge(change_order[g]);
+            order_ge_ahead(change_order[g].high_equal, change_order[g].low_ge, change_ahead[g]);
         bound_reached[g] <= bound_order_valid[g] && !shown_next[g] && !flush[g] &&
             order_ge(bound_order[g]);
       end
@@ -228,19 +268,19 @@ module bf_psfp_gate_state
       running <= '0;
       step_hold <= '0;
       oper_bank <= '0;
-      current_started <= '0;
+      took_change <= '0;
+      took_next <= '0;
       for (int g = 0; g < GATES; g++) begin
-        current_states[g] <= '0;
         oper_cycle[g] <= '0;
         oper_length[g] <= '0;
       end
     end else begin
-      current_started <= change_take | shown_next;
+      took_change <= change_take;
+      took_next <= shown_next;
       for (int g = 0; g < GATES; g++) begin
         if (step_now) begin
           step_hold[g] <= running[g];
         end else if (change_take[g]) begin
-          current_states[g] <= change_states[g];
           oper_bank[g] <= !oper_bank[g];
           oper_cycle[g] <= cycle_taken[g];
           oper_length[g] <= length_taken[g];
@@ -248,7 +288,6 @@ module bf_psfp_gate_state
           pending[g] <= 1'b0;
           step_hold[g] <= 1'b0;
         end else if (shown_next[g]) begin
-          current_states[g] <= next_states[g];
           step_hold[g] <= 1'b0;
         end
       end
@@ -258,7 +297,9 @@ module bf_psfp_gate_state
     end
   end
 
-  // Output register and entry start
+  // Output register and entry start. The states are taken one cycle after
+  // the event, which is safe because neither the next entry nor entry 0 of a
+  // change can be written again that soon.
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int g = 0; g < GATES; g++) begin
@@ -267,10 +308,14 @@ module bf_psfp_gate_state
       end
       entry_start <= '0;
     end else begin
-      entry_start <= current_started;
+      entry_start <= took_change | took_next;
       for (int g = 0; g < GATES; g++) begin
-        shown[g] <= current_states[g];
-        if (current_started[g]) begin
+        if (took_change[g]) begin
+          shown[g] <= change_states[g];
+        end else if (took_next[g]) begin
+          shown[g] <= next_states[g];
+        end
+        if (took_change[g] || took_next[g]) begin
           entry_tick[g] <= tick + 1'b1;
         end
       end

@@ -348,7 +348,7 @@ module bf_psfp_gates
   logic [GATES-1:0] octets_unlimited;
   logic take_octets;
   logic [GateW-1:0] take_gate;
-  len_t take_len;
+  logic [OctetW-1:0] take_rest;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -363,7 +363,7 @@ module bf_psfp_gates
           octets_left[g]      <= shown[g].octets;
           octets_unlimited[g] <= shown[g].octets == '0;
         end else if (take_octets && take_gate == GateW'(g)) begin
-          octets_left[g] <= octets_left[g] - OctetW'(take_len);
+          octets_left[g] <= take_rest;
         end
       end
     end
@@ -521,12 +521,16 @@ module bf_psfp_gates
   logic latched;
   logic octets_short;
   logic closed;
+  logic octets_borrow;
+  logic [OctetW-1:0] octets_rest;
+
+  // One subtraction gives both the compare and what a passing frame leaves
+  assign {octets_borrow, octets_rest} = {1'b0, octets_left[check_gate]} - {1'b0, OctetW'(check_len)};
 
   always_comb begin
     latched = control[check_gate].enable && (invalid_latch[check_gate] || octets_latch[check_gate]);
     closed = !open1[check_gate];
-    octets_short = counts1[check_gate] && !octets_unlimited[check_gate] &&
-        (octets_left[check_gate] < OctetW'(check_len));
+    octets_short = counts1[check_gate] && !octets_unlimited[check_gate] && octets_borrow;
     check_drop = latched || closed || octets_short;
     check_ipv_valid = ipv_valid1[check_gate];
     check_ipv = ipv1[check_gate];
@@ -534,7 +538,7 @@ module bf_psfp_gates
 
   assign take_octets = check_valid && !check_drop && counts1[check_gate];
   assign take_gate   = check_gate;
-  assign take_len    = check_len;
+  assign take_rest   = octets_rest;
 
   // List commands
 
