@@ -518,52 +518,61 @@ keeps the hierarchy and maps without ABC.
      - 99
      - 0.6 GB
      - 5.5 min (both runs)
+   * - the same, with ahead flags for the high order of the PHC compares
+     - 132,751
+     - 32,894
+     - 99
+     - 0.58 GB
+     - 6.0 min (both runs)
 
 The first two rows were measured with ``syn/psfp_stat.ys`` alone, before
-``make psfp-stat`` existed, and on a less loaded machine than the third
-(load average about 20 on eight cores). The tiles of the third row are 88
-of 128 x 64, 5 of 64 x 64 and 6 of 32 x 46. Per module, without
-flattening, the last two designs split as follows (the earlier one measured
-with the same script before the change):
+``make psfp-stat`` existed, and on a less loaded machine than the last two
+(load average about 20 on eight cores). The tiles of the last two rows are
+88 of 128 x 64, 5 of 64 x 64 and 6 of 32 x 46. Per module, without
+flattening, the design with the history and the present one split as
+follows (the earlier one measured with the same script before the
+change):
 
 .. list-table::
    :header-rows: 1
 
    * - module, with its RAM wrappers and tiles (one cell each)
      - history of 12 changes
-     - views by tick
+     - views by tick, ahead flags
    * - ``bf_psfp_gates`` itself (views or history, gate check, registers)
      - 117,141
-     - 34,319
+     - 31,678
    * - view RAM and list copy (tile wrappers and tiles)
      - 1,631
-     - 5,701
+     - 5,738
    * - ``bf_psfp_gate_state``
      - 56,480
-     - 50,393
+     - 43,793
    * - ``bf_psfp_gate_sequencer`` with its remainder units and arm time RAM
      - 28,491
-     - 6,260
+     - 6,254
    * - ``bf_psfp_gate_planner`` with its RAMs
      - 15,000
-     - 14,905
+     - 14,968
    * - ``bf_psfp_gate_parameters`` with its RAMs
      - none
      - 4,230
    * - ``bf_psfp_meter`` with its RAM
      - 16,128
-     - 16,128
+     - 16,121
    * - rest of ``bf_psfp`` (filters, pipeline, queue)
      - 9,432
-     - 9,419
+     - 9,413
    * - total
      - 244,303
-     - 141,355
+     - 132,195
 
-The generic estimate of 141,626 cells is below the target of 150,000, but
-the target applies to the standard cells of ``make synth``, which has not
-run on the shared engine and counts more than the generic run. The bf_psfp
-unit document, section Area of the stream gates, explains the split.
+Two runs of the same design can differ by a few cells (the meter above),
+because ABC does not always map alike. The generic estimate of 132,751
+cells is below the target of 150,000, but the target applies to the
+standard cells of ``make synth``, which has not run on the shared engine
+and counts more than the generic run. The bf_psfp unit document, section
+Area of the stream gates, explains the split.
 
 Gate-level
 ----------

@@ -101,17 +101,21 @@ Per-gate state
 Every gate compares two times every cycle against the look-ahead PHC, the
 time of its prefetched next entry and the change time of its pending
 configuration change, with the split compare of the transmission gates:
-high order, high equality and low order in one cycle, the combination in
-the next. The look-ahead leads ``phc_ns`` by four cycles, and the hit
-shows in the output register two cycles after the compare, so a change
-lands in the first cycle at or after its time without any shared logic in
-its path. A third compare, of the next entry against the extension bound,
-decides whether a cycle start is shown or waits for the change. The rules
-are those of the transmission gates:
+high equality and low order in one cycle, the combination in the next. The
+high order needs no compare of its own. Between steps the high word of the
+PHC only counts up, so each of the two times has an ahead flag, set when
+the time is written if its high word is ahead of the PHC (one compare
+shared by all gates) and cleared when the high words are equal. A step drops
+both times, and they are written again with new flags. The look-ahead leads
+``phc_ns`` by four cycles, and the hit shows in the output register two
+cycles after the compare, so a change lands in the first cycle at or after
+its time without any shared logic in its path. A third compare, of the next
+entry against the extension bound, decides whether a cycle start is shown
+or waits for the change. The rules are those of the transmission gates:
 
-* A change hit swaps the banks, takes the parameters sampled at the arm,
-  shows entry 0 of the new list (kept since the change time was found) and
-  drops the prefetched entry.
+* A change hit flips the bank of the gate (lists and parameters), takes the
+  cycle time and length sampled at the arm, shows entry 0 of the new list
+  (kept since the change time was found) and drops the prefetched entry.
 * A next-entry hit shows the entry, unless it is a cycle start at or after
   the bound while a change is pending, in which case the entry is dropped
   and the last entry stays until the change.
@@ -193,7 +197,7 @@ writes a field with a read of the row in the cycle of the request and the
 merged write in the next, and a host read takes the field from the row
 read. Register requests of the window come at most every other cycle
 (``bf_psfp`` acknowledges each in the next cycle), so the next request
-always sees the write. The RAM holds no reset value, so a bit per field and
+always sees the write, and ``bf_psfp_gates_chk`` asserts that spacing. The RAM holds no reset value, so a bit per field and
 gate marks the fields written since reset, and the others read as zero. Two
 bits per gate tell whether the length and the cycle time are within their
 limits, which the arm checks in the cycle of the request.
@@ -323,9 +327,11 @@ most of that the multiplexers of the taken and operational parameters of
 remains per gate is what the compares and an exact change need: the time
 and states of the next entry, the change time, bound and entry 0 of a
 pending change, the cycle time and length taken and in force (read by the
-planner one gate per cycle), the entry shown, and the three 64-bit compares
-against the look-ahead PHC, which are now the largest part of
-``bf_psfp_gate_state``.
+planner one gate per cycle), the entry shown, and the three compares, which
+are now the largest part of ``bf_psfp_gate_state``. The two compares against
+the PHC take their high order from a flag (Per-gate state), and the entry
+shown is taken straight from the next entry or entry 0 of the change one
+cycle after the event, without a copy of the states in between.
 
 The full-size ``make synth`` of the design with one engine per gate gave
 ``bf_psfp`` 1,349,319 standard cells, of which the 32 engines with their

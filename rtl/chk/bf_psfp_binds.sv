@@ -27,6 +27,7 @@ bind bf_psfp_gates bf_psfp_gates_chk #(
     .tick       (tick),
     .probe_tick (probe_tick),
     .check_valid(check_valid),
+    .reg_valid  (reg_valid),
     .view_now   (view_now),
     .last_tick  (last_tick),
     .last_old   (last_old),

@@ -12,6 +12,7 @@ module bf_psfp_gates_chk
     input tick_t                          tick,
     input tick_t                          probe_tick,
     input logic                           check_valid,
+    input logic                           reg_valid,
     input logic  [ GATES-1:0][VIEW_W-1:0] view_now,
     input logic  [TICK_W-1:0]             last_tick  [GATES],
     input logic  [ GATES-1:0]             last_old,
@@ -36,6 +37,12 @@ module bf_psfp_gates_chk
   a_last_age :
   assert property (@(posedge clk) disable iff (rst) too_old == '0)
   else $error("bf_psfp_gates: a change older than the sweep bound is not marked old");
+
+  // The parameter RAMs merge a register write into its row in the cycle
+  // after the request, so the next request must come a cycle later
+  a_register_spacing :
+  assert property (@(posedge clk) disable iff (rst) reg_valid |=> !reg_valid)
+  else $error("bf_psfp_gates: register requests in consecutive cycles");
 
   // Our own record: the views of the last WINDOW ticks since reset, and the
   // last change of each gate with its whole tick

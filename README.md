@@ -105,7 +105,7 @@ Synthesis, layout and gate level:
 - The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
 - Units are timed alone with ideal wires, because the whole needs about 12 GB in OpenSTA and 24 GB in repair.
 - The top-level tests have not run on the shared stream gate engine yet, so the figures of `top-psfp_gate_short`, `top-uc5_babbler`, `top-uc5_babbler_ct` and the other stream tests above come from the earlier design with one gate list engine per stream gate. The engine passes `unit-psfp_gate` and `unit-psfp_gates_all`, and the bridge passes `lint`.
-- `bf_psfp` is estimated at 141,626 generic cells against its target of 150,000 standard cells (`make psfp-stat`), with the stream gate views kept by tick and the gate parameters in RAMs; `make synth` has not run since the engine was shared, and its ASAP7 count runs above the generic one, so the target is not shown to be met.
+- `bf_psfp` is estimated at 132,751 generic cells against its target of 150,000 standard cells (`make psfp-stat`), with the stream gate views kept by tick and the gate parameters in RAMs; `make synth` has not run since the engine was shared, and its ASAP7 count runs above the generic one, so the target is not shown to be met.
 - A stream gate judges a frame exactly only when the frame is checked within 1,024 ticks (3.28 µs) of its arrival or its gate changed at most once in between, because only that many views are kept. A preemptable frame held up longer by express traffic, or a slow host frame, at a gate with short entries can be judged by the state before the last change instead (Interface document, Stream gates). The history of 12 changes that this replaced covered such frames for up to 11 changes.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
 - `make pnr` has passed only `bf_frer`, `bf_sched_port` and `bf_edit_ctx` after two attempts, because each layout takes 15 to 60 minutes here; `bf_time` (43,474 cells) was stopped, and the MAC port, stream identification, stream gate engine, `bf_fdb` and counters have no block under 40,000 cells.
