@@ -805,7 +805,10 @@ module tb_psfp_gates_all;
     while (model[ExtendGate].pending || model[CutGate].pending ||
            !change_probed[0] || !change_probed[1])
     begin
-      automatic int g = (frames % 2 == 0) ? ExtendGate : CutGate;
+      // Inside the extended entry every frame goes to its gate, because the
+      // extension can be short
+      automatic bit extending = model[ExtendGate].extended_tick >= 0 && model[ExtendGate].pending;
+      automatic int g = (frames % 2 == 0 || extending) ? ExtendGate : CutGate;
       automatic longint arrival = cycle - $urandom_range(0, 1);
       automatic bit sent;
       frame_at(g, arrival, sent);
@@ -871,10 +874,25 @@ module tb_psfp_gates_all;
       while (cycle + 1 < due - leads[i]) idle();
       arm_accepted(LateGate);
       late_arm = request_tick;
-      while (model[RearmGate].pending || model[planned].pending) idle();
-      idle(6);
-      probe_landing(RearmGate);
-      probe_landing(planned);
+      // Each landing is probed six cycles after it, well within the views
+      // kept, because the two changes can lie a whole cycle apart
+      begin
+        automatic bit rearm_probed = 1'b0;
+        automatic bit planned_probed = 1'b0;
+        while (!rearm_probed || !planned_probed) begin
+          if (!rearm_probed && !model[RearmGate].pending &&
+              cycle >= model[RearmGate].change_tick + 6) begin
+            probe_landing(RearmGate);
+            rearm_probed = 1'b1;
+          end else if (!planned_probed && !model[planned].pending &&
+                       cycle >= model[planned].change_tick + 6) begin
+            probe_landing(planned);
+            planned_probed = 1'b1;
+          end else begin
+            idle();
+          end
+        end
+      end
       check_registers(RearmGate);
       traffic_until_tick(cycle + (model[LateGate].change_ns - phc_of(cycle)) * 5 / 16 + 4);
       while (model[LateGate].pending) idle();
