@@ -312,8 +312,8 @@ run, which reads the unit with slang, builds the RAMs over 4,096 bits from
 register file tiles and leaves the tiles as black boxes. It counts generic
 cells once flattened (``syn/psfp_stat.ys``) and once per module
 (``syn/psfp_stat_units.ys``). Synthesis and timing, section Estimate of the
-stream gates, lists the results of the designs so far. The same scripts ran
-on the design with one ``bf_gate_engine`` per gate (with
+stream gates, lists the results of the designs so far. The flattened run
+also served for the design with one ``bf_gate_engine`` per gate (with
 ``-f rtl/sched/sched.f`` added to its file list).
 
 The shared engine first kept a history of 12 changes per gate and every
@@ -332,6 +332,14 @@ are now the largest part of ``bf_psfp_gate_state``. The two compares against
 the PHC take their high order from a flag (Per-gate state), and the entry
 shown is taken straight from the next entry or entry 0 of the change one
 cycle after the event, without a copy of the states in between.
+
+The largest part left outside the compares is the planner's selection of
+the change time, entry 0's interval and the cycle time and length of one
+gate out of 32 in stage 1 (about 130 bits). A change record in a RAM,
+written by the sequencer at the end of a change job with C + I(0) and
+C + cycle time already summed, and the cycle time and length carried in
+the plan RAM would remove those multiplexers and the per-gate registers of
+cycle time and length. That is not done.
 
 The full-size ``make synth`` of the design with one engine per gate gave
 ``bf_psfp`` 1,349,319 standard cells, of which the 32 engines with their
