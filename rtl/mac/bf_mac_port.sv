@@ -280,6 +280,8 @@ module bf_mac_port
   logic [1:0][TX_FIFO_DEPTH_LOG2:0] tx_rd_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign tx_active = tx_wr_active;
+
   for (genvar c = 0; c < 2; c++) begin : g_tx_ctx
     bf_mac_tx_core #(
         .CT_START_WORDS(CT_START_WORDS),
@@ -301,7 +303,6 @@ module bf_mac_port
         .ct          (tx_ct[c]),
         .ts_request  (tx_ts_request[c]),
         .ts_tag      (tx_ts_tag[c]),
-        .active      (tx_active[c]),
         .fifo_valid  (tx_wr_valid[c]),
         .fifo_ready  (tx_wr_ready[c]),
         .fifo_data   (tx_wr_data[c]),
