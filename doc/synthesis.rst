@@ -732,9 +732,20 @@ at the top, which no layout of the whole bridge has shown. The same script
 raises the resizer's buffer limit from 20 % to 60 % of the instances,
 because hold repair still buffers many input bits of a small block.
 
-A combinational path from a unit input to a unit output has no time left
-once both halves of the period are spent, so it always fails setup. Such a
-path is listed as a failure of its block and is left to the RTL.
+A reset input is the one port whose driver is known exactly. Inside the
+bridge every unit's reset is the top-level reset of its domain, wired
+straight through, so a block's ``rst`` (or ``wr_rst`` and ``rd_rst``) takes
+that port's maximum input delay from the top-level constraints, 1,000 ps for
+``rst_core`` and 2,000 ps for an XGMII reset, instead of half a period. The
+minimum stays 0. This matters where a ready or active flag must be low in the
+first cycle of a reset and so is combinational from it, as in
+``bf_cdc_fifo``: such a flag then has the rest of the half period before the
+output budget. The distribution of a reset from the top-level port to a
+block is not budgeted, as no wire between two blocks is.
+
+Any other combinational path from a unit input to a unit output has no time
+left once both halves of the period are spent, so it always fails setup. Such
+a path is listed as a failure of its block and is left to the RTL.
 
 OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
 fast library (a later release than the slow one) have timing groups that

@@ -4,6 +4,11 @@
 set core_period  3200
 set xgmii_period 6400
 set ports        8
+
+# Maximum input delays of the top-level ports, which a layout block's reset
+# port also takes below
+set core_input_delay  1000
+set xgmii_input_delay 2000
 set top [expr {[llength [get_ports -quiet clk_core]] == 1}]
 set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 
@@ -57,7 +62,7 @@ if {$top} {
   set core_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast
     m_axis_tvalid s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready
     s_axil_rdata* s_axil_rresp* s_axil_rvalid irq pps_out}]
-  set_input_delay  -max 1000 -clock clk_core $core_inputs
+  set_input_delay  -max $core_input_delay -clock clk_core $core_inputs
   set_input_delay  -min  100 -clock clk_core $core_inputs
   set_output_delay -max 1000 -clock clk_core $core_outputs
   set_output_delay -min -100 -clock clk_core $core_outputs
@@ -83,6 +88,21 @@ if {$top} {
     set_input_delay  -min 0 -clock $name $inputs
     set_output_delay -max $budget -clock $name $outputs
     set_output_delay -min 0 -clock $name $outputs
+
+    # Inside the bridge every reset of a unit is the top-level reset port of
+    # its domain, with no logic in between, so a reset input gets that port's
+    # delay. A ready or active flag that must be low in the first cycle of a
+    # reset is combinational from the reset and passes on to the next unit.
+    set resets {}
+    foreach port $inputs {
+      if {[string match *rst [get_name $port]]} {
+        lappend resets $port
+      }
+    }
+    if {[llength $resets] > 0} {
+      set reset_delay [expr {[string match xgmii* $name] ? $xgmii_input_delay : $core_input_delay}]
+      set_input_delay -max $reset_delay -clock $name $resets
+    }
   }
 }
 
@@ -102,9 +122,9 @@ for {set port 0} {$xgmii && $port < $ports} {incr port} {
   set tx_inputs [get_ports [port_bits xgmii_tx_rst $port 1]]
   set tx_outputs [get_ports [concat [port_bits xgmii_txd [expr {64 * $port}] 64] \
     [port_bits xgmii_txc [expr {8 * $port}] 8]]]
-  set_input_delay  -max 2000 -clock xgmii_rx_clk_$port $rx_inputs
+  set_input_delay  -max $xgmii_input_delay -clock xgmii_rx_clk_$port $rx_inputs
   set_input_delay  -min  200 -clock xgmii_rx_clk_$port $rx_inputs
-  set_input_delay  -max 2000 -clock xgmii_tx_clk_$port $tx_inputs
+  set_input_delay  -max $xgmii_input_delay -clock xgmii_tx_clk_$port $tx_inputs
   set_input_delay  -min  200 -clock xgmii_tx_clk_$port $tx_inputs
   set_output_delay -max 2000 -clock xgmii_tx_clk_$port $tx_outputs
   set_output_delay -min -200 -clock xgmii_tx_clk_$port $tx_outputs
