@@ -114,17 +114,8 @@ module bf_mac_port
   logic rx_wr_ready;
   rx_word_t rx_wr_data;
   logic rx_wr_active;
-  logic [1:0] rx_rd_valid;
-  logic [1:0] rx_rd_ready;
-  rx_word_t [1:0] rx_rd_data;
-  logic [1:0] rx_rd_active;
   logic pre_wr_active;
   logic pre_wr_ready;
-  // FIFO levels are observed by the checkers only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0][RX_FIFO_DEPTH_LOG2:0] rx_wr_level;
-  logic [1:0][RX_FIFO_DEPTH_LOG2:0] rx_rd_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [63:0] rx_aligned_data;
   logic [7:0] rx_aligned_ctrl;
@@ -169,84 +160,30 @@ module bf_mac_port
       .fifo_active  (pre_wr_active)
   );
 
-  bf_cdc_fifo #(
-      .WIDTH     ($bits(rx_word_t)),
-      .DEPTH_LOG2(RX_FIFO_DEPTH_LOG2)
-  ) u_rx_fifo (
-      .wr_clk   (rx_clk),
-      .wr_rst   (rx_rst),
-      .wr_valid (rx_wr_valid),
-      .wr_ready (rx_wr_ready),
-      .wr_data  (rx_wr_data),
-      .wr_level (rx_wr_level[0]),
-      .wr_active(rx_wr_active),
-      .rd_clk   (clk),
-      .rd_rst   (rst),
-      .rd_valid (rx_rd_valid[0]),
-      .rd_ready (rx_rd_ready[0]),
-      .rd_data  (rx_rd_data[0]),
-      .rd_level (rx_rd_level[0]),
-      .rd_active(rx_rd_active[0])
-  );
-
-  bf_cdc_fifo #(
-      .WIDTH     ($bits(rx_word_t)),
-      .DEPTH_LOG2(RX_FIFO_DEPTH_LOG2)
-  ) u_rx_pre_fifo (
-      .wr_clk   (rx_clk),
-      .wr_rst   (rx_rst),
-      .wr_valid (pre_wr_valid),
-      .wr_ready (pre_wr_ready),
-      .wr_data  (pre_wr_data),
-      .wr_level (rx_wr_level[1]),
-      .wr_active(pre_wr_active),
-      .rd_clk   (clk),
-      .rd_rst   (rst),
-      .rd_valid (rx_rd_valid[1]),
-      .rd_ready (rx_rd_ready[1]),
-      .rd_data  (rx_rd_data[1]),
-      .rd_level (rx_rd_level[1]),
-      .rd_active(rx_rd_active[1])
-  );
-
-  // A context counts as active only when both sides of its FIFO run, so that
-  // a frame starting after active rose is never dropped by the handshake.
-  logic [1:0] rx_wr_active_core;
-  logic [1:0] rx_ctx_active;
-
-  bf_sync #(
-      .WIDTH(2)
-  ) u_rx_active_sync (
-      .clk(clk),
-      .rst(rst),
-      .d  ({pre_wr_active, rx_wr_active}),
-      .q  (rx_wr_active_core)
-  );
-
-  assign rx_ctx_active = rx_rd_active & rx_wr_active_core;
-
   // Receive contexts, core side
   logic [1:0][MacCntCodes-1:0][CntAddW-1:0] rx_add;
 
-  for (genvar c = 0; c < 2; c++) begin : g_rx_ctx
-    bf_mac_rx_core u_rx_core (
-        .clk        (clk),
-        .rst        (rst),
-        .fifo_valid (rx_rd_valid[c]),
-        .fifo_ready (rx_rd_ready[c]),
-        .fifo_data  (rx_rd_data[c]),
-        .fifo_active(rx_ctx_active[c]),
-        .valid      (rx_valid[c]),
-        .sop        (rx_sop[c]),
-        .eop        (rx_eop[c]),
-        .data       (rx_data[c]),
-        .nbytes     (rx_nbytes[c]),
-        .status     (rx_status[c]),
-        .cap        (rx_cap[c]),
-        .active     (rx_active[c]),
-        .cnt_add    (rx_add[c])
-    );
-  end
+  bf_mac_core_rx #(
+      .DEPTH_LOG2(RX_FIFO_DEPTH_LOG2)
+  ) u_core_rx (
+      .wr_clk    (rx_clk),
+      .wr_rst    (rx_rst),
+      .wr_valid  ({pre_wr_valid, rx_wr_valid}),
+      .wr_ready  ({pre_wr_ready, rx_wr_ready}),
+      .wr_data   ({pre_wr_data, rx_wr_data}),
+      .wr_active ({pre_wr_active, rx_wr_active}),
+      .rd_clk    (clk),
+      .rd_rst    (rst),
+      .rd_valid  (rx_valid),
+      .rd_sop    (rx_sop),
+      .rd_eop    (rx_eop),
+      .rd_data   (rx_data),
+      .rd_nbytes (rx_nbytes),
+      .rd_status (rx_status),
+      .rd_cap    (rx_cap),
+      .rd_active (rx_active),
+      .rd_cnt_add(rx_add)
+  );
 
   bf_sync #(
       .WIDTH(1)
@@ -258,9 +195,6 @@ module bf_mac_port
   );
 
   // Transmit contexts, core side
-  logic [1:0] tx_wr_valid;
-  logic [1:0] tx_wr_ready;
-  tx_word_t [1:0] tx_wr_data;
   logic [1:0] tx_wr_active;
   logic [1:0] tx_rd_valid;
   logic [1:0] tx_rd_ready;
@@ -274,7 +208,6 @@ module bf_mac_port
   logic [1:0][TxDropW-1:0] tx_reset_drops;
   tx_word_t [1:0] tx_rd_data;
   logic [1:0] tx_rd_active;
-  logic [1:0][TX_FIFO_DEPTH_LOG2:0] tx_wr_level;
   // The express read level is observed by the checkers only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][TX_FIFO_DEPTH_LOG2:0] tx_rd_level;
@@ -282,59 +215,40 @@ module bf_mac_port
 
   assign tx_active = tx_wr_active;
 
-  for (genvar c = 0; c < 2; c++) begin : g_tx_ctx
-    bf_mac_tx_core #(
-        .CT_START_WORDS(CT_START_WORDS),
-        .RELEASE_W     (ReleaseW),
-        .END_W         (EndW),
-        .LEVEL_W       (TxLevelW),
-        .AHEAD_LIMIT   (c == 0 ? ExpressAheadWords : 0),
-        .DROP_W        (TxDropW)
-    ) u_tx_core (
-        .clk         (clk),
-        .rst         (rst),
-        .valid       (tx_valid[c]),
-        .ready       (tx_ready[c]),
-        .sop         (tx_sop[c]),
-        .eop         (tx_eop[c]),
-        .data        (tx_data[c]),
-        .nbytes      (tx_nbytes[c]),
-        .stomp       (tx_stomp[c]),
-        .ct          (tx_ct[c]),
-        .ts_request  (tx_ts_request[c]),
-        .ts_tag      (tx_ts_tag[c]),
-        .fifo_valid  (tx_wr_valid[c]),
-        .fifo_ready  (tx_wr_ready[c]),
-        .fifo_data   (tx_wr_data[c]),
-        .fifo_active (tx_wr_active[c]),
-        .fifo_level  (tx_wr_level[c]),
-        .release_gray(release_gray[c]),
-        .end_gray    (end_gray[c]),
-        .open        (tx_core_open[c]),
-        .frame_done  (tx_frame_done[c]),
-        .reset_drops (tx_reset_drops[c])
-    );
-
-    bf_cdc_fifo #(
-        .WIDTH     ($bits(tx_word_t)),
-        .DEPTH_LOG2(TX_FIFO_DEPTH_LOG2)
-    ) u_tx_fifo (
-        .wr_clk   (clk),
-        .wr_rst   (rst),
-        .wr_valid (tx_wr_valid[c]),
-        .wr_ready (tx_wr_ready[c]),
-        .wr_data  (tx_wr_data[c]),
-        .wr_level (tx_wr_level[c]),
-        .wr_active(tx_wr_active[c]),
-        .rd_clk   (tx_clk),
-        .rd_rst   (tx_rst),
-        .rd_valid (tx_rd_valid[c]),
-        .rd_ready (tx_rd_ready[c]),
-        .rd_data  (tx_rd_data[c]),
-        .rd_level (tx_rd_level[c]),
-        .rd_active(tx_rd_active[c])
-    );
-  end
+  bf_mac_core_tx #(
+      .DEPTH_LOG2    (TX_FIFO_DEPTH_LOG2),
+      .CT_START_WORDS(CT_START_WORDS),
+      .RELEASE_W     (ReleaseW),
+      .END_W         (EndW),
+      .AHEAD_WORDS   (ExpressAheadWords),
+      .DROP_W        (TxDropW)
+  ) u_core_tx (
+      .wr_clk         (clk),
+      .wr_rst         (rst),
+      .wr_valid       (tx_valid),
+      .wr_ready       (tx_ready),
+      .wr_sop         (tx_sop),
+      .wr_eop         (tx_eop),
+      .wr_data        (tx_data),
+      .wr_nbytes      (tx_nbytes),
+      .wr_stomp       (tx_stomp),
+      .wr_ct          (tx_ct),
+      .wr_ts_request  (tx_ts_request),
+      .wr_ts_tag      (tx_ts_tag),
+      .wr_active      (tx_wr_active),
+      .wr_release_gray(release_gray),
+      .wr_end_gray    (end_gray),
+      .wr_open        (tx_core_open),
+      .wr_frame_done  (tx_frame_done),
+      .wr_reset_drops (tx_reset_drops),
+      .rd_clk         (tx_clk),
+      .rd_rst         (tx_rst),
+      .rd_valid       (tx_rd_valid),
+      .rd_ready       (tx_rd_ready),
+      .rd_data        (tx_rd_data),
+      .rd_level       (tx_rd_level),
+      .rd_active      (tx_rd_active)
+  );
 
   // Transmit domain
   tick_t tx_tick;

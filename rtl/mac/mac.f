@@ -6,6 +6,8 @@ rtl/mac/bf_mac_merge_tx.sv
 rtl/mac/bf_mac_tx.sv
 rtl/mac/bf_mac_merge_rx.sv
 rtl/mac/bf_mac_verify.sv
+rtl/mac/bf_mac_core_rx.sv
+rtl/mac/bf_mac_core_tx.sv
 rtl/mac/bf_mac_port.sv
 rtl/mac/bf_mac_cnt.sv
 rtl/mac/bf_mac_host_rx.sv

@@ -14,6 +14,8 @@ rtl/mac/bf_mac_merge_tx.sv
 rtl/mac/bf_mac_tx.sv
 rtl/mac/bf_mac_merge_rx.sv
 rtl/mac/bf_mac_verify.sv
+rtl/mac/bf_mac_core_rx.sv
+rtl/mac/bf_mac_core_tx.sv
 rtl/mac/bf_mac_port.sv
 -f rtl/chk/chk_common.f
 -f rtl/chk/mac_chk.f
