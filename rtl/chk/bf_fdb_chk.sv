@@ -38,4 +38,18 @@ module bf_fdb_chk
 
 endmodule
 
-bind bf_fdb bf_fdb_chk u_chk (.*);
+bind bf_fdb bf_fdb_chk u_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .f0_valid       (u_lookup.f0_valid),
+    .f2_valid       (u_lookup.f2_valid),
+    .f3_valid       (u_lookup.f3_valid),
+    .f3_frame_lookup(u_lookup.f3_frame_lookup),
+    .f2_mac_access  (u_lookup.f2_mac_access),
+    .f4_we          (u_lookup.f4_we),
+    .f5_valid       (u_lookup.f5_valid),
+    .f5_event       (u_lookup.f5_event),
+    .drop_valid     (drop_valid),
+    .init_busy      (init_busy),
+    .f6_valid       (f6_valid)
+);
