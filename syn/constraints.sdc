@@ -104,6 +104,33 @@ if {$top} {
       set_input_delay -max $reset_delay -clock $name $resets
     }
   }
+
+  # Port budgets of layout blocks other than half a period. Each splits a
+  # path between two units of the bridge at the port, from the driver or the
+  # load it has there, and is given on both sides (Synthesis and timing,
+  # section Port budgets): block, direction, port, maximum delay.
+  set port_budgets {
+    bf_buf_writer output alloc_request 2800
+    bf_buf_writer output alloc_urgent  2800
+    bf_buf_alloc  input  request*      400
+    bf_buf_alloc  input  urgent*       400
+    bf_buf_stage  output status_re     1000
+    bf_buf_alloc  input  status_grant  2200
+    bf_buf_alloc  output free_ready    300
+  }
+  set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+  foreach {block direction pattern delay} $port_budgets {
+    if {$block ne $design} {
+      continue
+    }
+    foreach {name period clock_pattern} $unit_clocks {
+      set ports [get_ports -quiet $pattern]
+      if {[llength $ports] == 0 || ![string match $clock_pattern $pattern]} {
+        continue
+      }
+      set_${direction}_delay -max $delay -clock $name $ports
+    }
+  }
 }
 
 # XGMII ports, each on its own clock. The packed per-port buses are flat
