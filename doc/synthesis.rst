@@ -745,7 +745,48 @@ block is not budgeted, as no wire between two blocks is.
 
 Any other combinational path from a unit input to a unit output has no time
 left once both halves of the period are spent, so it always fails setup. Such
-a path is listed as a failure of its block and is left to the RTL.
+a path is listed as a failure of its block and is fixed in the RTL, with a
+register on one side, unless the path runs from a flop of one unit to a flop
+of another in the bridge. Then the port gets a budget of its own, derived
+from the driver or the load it has there, and the block on the other side of
+the port gets the rest of the period, so that each layout checks its own
+part of the path. The budgets are listed in ``syn/constraints.sdc``
+(``port_budgets``), and only the maximum delay changes:
+
+.. list-table:: Port budgets other than half a period
+   :header-rows: 1
+
+   * - block
+     - port
+     - maximum delay
+     - why
+   * - ``bf_buf_alloc``
+     - ``request``, ``urgent`` (inputs)
+     - 400 ps
+     - each bit is one gate behind the pre-allocation count flops of a
+       ``bf_buf_writer`` (``pre_count != 2`` and ``pre_count == 0``), and
+       400 ps covers the flop, the gate and the wire to the allocator. The
+       round-robin arbiters take about 525 ps from a request to its grant at
+       the slow corner.
+   * - ``bf_buf_writer``
+     - ``alloc_request``, ``alloc_urgent`` (outputs)
+     - 2,800 ps
+     - the other side of the budget above
+   * - ``bf_buf_alloc``
+     - ``status_grant`` (input)
+     - 2,200 ps
+     - the inverted ``status_re`` of ``bf_buf_stage``, which looks up the
+       beat's head among the open frames of its context behind the stage's
+       own input (1,600 ps), with 600 ps for that lookup
+   * - ``bf_buf_stage``
+     - ``status_re`` (output)
+     - 1,000 ps
+     - the other side of the budget above
+   * - ``bf_buf_alloc``
+     - ``free_ready`` (output)
+     - 300 ps
+     - its load is the ``bf_skid`` in front of the free input at the top of
+       ``bf_buf``, whose two flops are one gate behind ``out_ready``
 
 OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
 fast library (a later release than the slow one) have timing groups that
@@ -833,28 +874,57 @@ Blocks
      - ``u_mac.g_port[0].u_port.u_merge_tx``
      - the transmit merge sublayer of each port, on the XGMII transmit clock
    * - ``bf_mac_rx_fifo``
-     - ``u_mac.g_port[0].u_port.u_rx_fifo``
+     - ``u_mac.g_port[0].u_port.u_core_rx.u_rx_fifo``
      - each of the two receive FIFOs of a port, from the XGMII receive clock
        to the core clock
    * - ``bf_mac_rx_core``
-     - ``u_mac.g_port[0].u_port.g_rx_ctx[0].u_rx_core``
+     - ``u_mac.g_port[0].u_port.u_core_rx.g_rx_ctx[0].u_rx_core``
      - the core side of each receive context
    * - ``bf_mac_tx_core``
-     - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_core``
+     - ``u_mac.g_port[0].u_port.u_core_tx.g_tx_ctx[0].u_tx_core``
      - the core side of each transmit context
    * - ``bf_mac_tx_fifo``
-     - ``u_mac.g_port[0].u_port.g_tx_ctx[0].u_tx_fifo``
+     - ``u_mac.g_port[0].u_port.u_core_tx.g_tx_ctx[0].u_tx_fifo``
      - each of the two transmit FIFOs of a port, from the core clock to the
        XGMII transmit clock
+   * - ``bf_mac_core_rx``
+     - ``u_mac.g_port[0].u_port.u_core_rx``
+     - the core side of both receive contexts of a port with their FIFOs,
+       from the XGMII receive clock to the core clock
+   * - ``bf_mac_core_tx``
+     - ``u_mac.g_port[0].u_port.u_core_tx``
+     - the core side of both transmit contexts of a port with their FIFOs,
+       from the core clock to the XGMII transmit clock
    * - ``bf_parse_extract``
      - ``u_parse.g_ctx[0].u_extract``
      - each of the 17 header extractors
    * - ``bf_parse_arb``
      - ``u_parse.u_arb``
      - the pipeline arbiter
+   * - ``bf_parse_sid_key``
+     - ``u_parse.u_sid.u_key``
+     - the key build and hashes of stream identification
+   * - ``bf_parse_sid_lookup``
+     - ``u_parse.u_sid.u_lookup``
+     - the cuckoo lookup of stream identification with its ways and stashes
    * - ``bf_psfp_meter``
      - ``u_psfp.u_meter``
      - the meters
+   * - ``bf_psfp_gates``
+     - ``u_psfp.u_gates``
+     - the shared stream gate engine of both stream gates
+   * - ``bf_psfp_gate_state``
+     - ``u_psfp.u_gates.u_state``
+     - the per-gate state of the shared stream gate engine
+   * - ``bf_psfp_gate_planner``
+     - ``u_psfp.u_gates.u_planner``
+     - the planner of the shared stream gate engine with its plan RAM
+   * - ``bf_psfp_gate_sequencer``
+     - ``u_psfp.u_gates.u_sequencer``
+     - the change and restart times of the shared stream gate engine
+   * - ``bf_fdb_lookup``
+     - ``u_fdb.u_lookup``
+     - the lookup and table access pipeline with the four table RAMs
    * - ``bf_fdb_learn``
      - ``u_fdb.u_learn``
      - learning and aging
@@ -870,8 +940,8 @@ A block of the MAC runs on an XGMII clock. Its row in ``blocks.txt`` ends in
 names the block's ``clk`` ``xgmii_clk`` with the 6,400 ps period. Its ports
 get half of that (3,200 ps) as their maximum delay and 0 as their minimum.
 
-A clock-crossing FIFO has a write clock (``wr_clk``) and a read clock
-(``rd_clk``). Its row names the two domains as write and read
+A clock-crossing FIFO, and ``bf_mac_core_rx`` and ``bf_mac_core_tx`` with
+their FIFOs, have a write clock (``wr_clk``) and a read clock (``rd_clk``). Its row names the two domains as write and read
 (``xgmii:core`` for a receive FIFO), and the SDC creates one clock per side
 (``xgmii_clk_wr`` and ``clk_core_rd``, for example) with that domain's
 period. The ``wr_`` ports get the budget of the write clock and the ``rd_``
@@ -888,8 +958,8 @@ flattened, its memories mapped and its cells mapped to Yosys' own gates
 synthesis: it is 36,330 for ``bf_time`` against 37,867 cells in the flow's
 synthesis, and 27,951 for ``bf_sched_port`` against 15,873 cells after
 routing. Every block above was cut with the steps of ``run.sh``. The FIFOs
-have their two clock ports, and every other block has a single clock port
-``clk``.
+and the two core-side blocks of the MAC have their two clock ports, and every
+other block has a single clock port ``clk``.
 
 .. list-table:: Gate counts after ``techmap`` of the new blocks
    :header-rows: 1
@@ -1004,8 +1074,8 @@ have their two clock ports, and every other block has a single clock port
      - 0
 
 Some parts of the bridge still have no block. They are larger than 40,000
-gates at the same count or have no clock, and a cut of them needs their
-RTL split into modules first:
+gates at the same count, and a cut of them needs their RTL split into
+modules first:
 
 .. list-table:: Parts without a layout block
    :header-rows: 1
@@ -1015,32 +1085,15 @@ RTL split into modules first:
      - why
    * - ``u_mac.g_port[0].u_port``
      - 60,108
-     - too large. Its XGMII side is cut as the four MAC and merge sublayer
-       blocks and its core side as the two FIFO and two core blocks, which
-       leaves the synchronizers, the verify handshake and the port's own
-       logic outside every block
+     - too large (43,727 with ``opt``). Its XGMII side is cut as the four
+       MAC and merge sublayer blocks and its core side as ``bf_mac_core_rx`` and
+       ``bf_mac_core_tx``, which leaves the synchronizers of the settings and
+       counts, the verify handshake, the transmit result FIFO and the port's
+       counter sums outside every block
    * - ``u_mac.u_cnt``
      - 41,148
      - too large, and ``bf_mac_cnt`` holds the counters of every port and
        code in one module with no instance below it
-   * - ``u_parse.u_sid``
-     - 42,194
-     - too large. Its four ways are 4,158 gates together, so the
-       stream identification logic itself is about 38,000. The key build,
-       the hashes and the cuckoo lookup with its stash are all local logic
-       of ``bf_parse_sid``, so no instance stands for one of them
-   * - ``u_psfp.u_gates.g_gate[0].u_engine``
-     - 52,189
-     - too large (each of the two stream gates of the reduced build). The
-       instance is gone, because the stream gates now share one engine,
-       which has not been counted at this size
-   * - ``u_fdb``
-     - 53,790
-     - too large as a whole. Learning and aging (``bf_fdb_learn``) and the
-       register window (``bf_fdb_regs``) are blocks. The lookup and the
-       table access pipeline are local logic of ``bf_fdb``, and
-       ``u_fdb.u_bucket`` (7,849) and ``u_fdb.u_decide`` (2,111) have no
-       clock
    * - ``u_csr.u_counters``
      - 105,868
      - too large as a whole. One of its 25 lanes is a block
@@ -1050,6 +1103,63 @@ RTL split into modules first:
      - 118,052
      - too large
 
+Stream identification, the lookup of ``bf_fdb`` and the core side of the
+MAC port had no block either, because their logic was local to
+``bf_parse_sid``, ``bf_fdb`` and ``bf_mac_port``. Each is now a module of its
+own below an unchanged parent: ``bf_parse_sid_key`` (stages 1 and 2, keys and
+CRC hashes) and ``bf_parse_sid_lookup`` (ways, stashes, precedence and
+counters) below ``bf_parse_sid``, ``bf_fdb_lookup`` (the initialization sweep
+and stages 0 to 6 with the four table RAMs, ``u_bucket`` and ``u_decide``)
+below ``bf_fdb``, and ``bf_mac_core_rx`` and ``bf_mac_core_tx`` below
+``bf_mac_port``. The stream gates of ``bf_psfp`` now share one engine,
+``bf_psfp_gates``, which is a block as a whole and in its three parts. The
+gates of these blocks were counted as above but with Yosys' ``opt`` after
+each step, which gives lower figures: 737 gates for ``bf_fdb_regs`` against
+1,449 without it and 926 cells after routing.
+
+.. list-table:: Gate counts with ``opt`` of the blocks cut in this release
+   :header-rows: 1
+
+   * - block
+     - gates
+     - flops
+     - macros
+   * - ``bf_mac_core_rx``
+     - 4,987
+     - 2,212
+     - 0
+   * - ``bf_mac_core_tx``
+     - 13,272
+     - 6,276
+     - 0
+   * - ``bf_parse_sid_key``
+     - 6,180
+     - 2,102
+     - 0
+   * - ``bf_parse_sid_lookup``
+     - 26,954
+     - 10,934
+     - 16
+   * - ``bf_fdb_lookup``
+     - 23,671
+     - 9,648
+     - 7
+   * - ``bf_psfp_gates``
+     - 28,656
+     - 5,487
+     - 4
+   * - ``bf_psfp_gate_state``
+     - 4,471
+     - 1,388
+     - 0
+   * - ``bf_psfp_gate_planner``
+     - 4,339
+     - 1,569
+     - 2
+   * - ``bf_psfp_gate_sequencer``
+     - 9,353
+     - 1,268
+     - 0
 The cell RAM of ``bf_buf`` is not a block, because its tile array does not
 fit one run, and the local logic of a unit outside its instances (the
 top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut
