@@ -786,7 +786,19 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - ``free_ready`` (output)
      - 300 ps
      - its load is the ``bf_skid`` in front of the free input at the top of
-       ``bf_buf``, whose two flops are one gate behind ``out_ready``
+       ``bf_buf``, whose two flops are one or two gates behind ``out_ready``
+   * - ``bf_mac_tx_fifo``, ``bf_mac_core_tx``
+     - ``rd_data`` (outputs)
+     - 2,400 ps
+     - the word is read from storage flops of the core clock, so the path to
+       the flop that takes it in the transmit domain has the crossing limit
+       of 3,200 ps in all (Constraints), whichever period either clock has.
+       The FIFO gets 800 ps of it for the read mux of 32 words
+   * - ``bf_mac_tx``, ``bf_mac_merge_tx``
+     - ``fifo_data`` (inputs)
+     - 4,000 ps
+     - the other side of the budget above: 2,400 ps of the XGMII period for
+       the transmit MAC and the look-ahead
 
 OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
 fast library (a later release than the slow one) have timing groups that

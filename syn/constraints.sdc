@@ -117,6 +117,10 @@ if {$top} {
     bf_buf_stage  output status_re     1000
     bf_buf_alloc  input  status_grant  2200
     bf_buf_alloc  output free_ready    300
+    bf_mac_tx_fifo  output rd_data*  2400
+    bf_mac_core_tx  output rd_data*  2400
+    bf_mac_tx       input  fifo_data 4000
+    bf_mac_merge_tx input  fifo_data 4000
   }
   set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
   foreach {block direction pattern delay} $port_budgets {
