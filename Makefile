@@ -124,19 +124,23 @@ psfp-stat:
 # Synthesis of the full-size design in the OpenROAD flow, one partition per
 # unique repeated module and unit, then timing unit by unit at the slow and
 # fast corners. The flow runs outside CI and needs FLOW_HOME.
-# SYNTH_SIZE=small synthesizes the reduced build into build/synth-small, and
-# SYNTH_STOP=netlist ends the run once the netlist is written.
+# SYNTH_SIZE=small synthesizes the reduced build into build/synth-small,
+# SYNTH_STOP=netlist ends the run once the netlist is written, and
+# SYNTH_UNIT=<module> (bf_psfp) synthesizes the partitions of that unit alone
+# and prints its cells, macros and flops, with no timing.
 SYNTH_SIZE  ?= full
 SYNTH_DIR   := $(abspath $(BUILD)/$(if $(filter small,$(SYNTH_SIZE)),synth-small,synth))
 SYNTH_CORES ?= 2
 SYNTH_JOBS  ?= 2
 SYNTH_STOP  ?=
+SYNTH_UNIT  ?=
 OPENROAD    ?= openroad
 OPENSTA     ?= sta
 
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
 	@SYNTH_DIR=$(SYNTH_DIR) SYNTH_JOBS=$(SYNTH_JOBS) SYNTH_CORES=$(SYNTH_CORES) SYNTH_STOP=$(SYNTH_STOP) \
+	  SYNTH_UNIT=$(SYNTH_UNIT) \
 	  SYNTH_PARAMS="$(if $(filter small,$(SYNTH_SIZE)),$(subst =, ,$(SMALL_G)))" \
 	  OPENROAD=$(OPENROAD) OPENSTA=$(OPENSTA) PYTHON=$(PYTHON) bash syn/synth.sh
 

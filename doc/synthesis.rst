@@ -75,6 +75,11 @@ partitions, one Yosys process each:
    netlist at both corners follow, with the peak memory of each run. A whole
    run that failed or is missing fails the report.
 
+``SYNTH_UNIT=<module>`` (for example ``make synth SYNTH_UNIT=bf_psfp``)
+synthesizes the partitions of that unit alone after the same elaboration and
+split, prints its cells, macros by kind and flops as step 8 counts a unit,
+and ends without stitch, repair or timing.
+
 The partitions depart from the stock flow, which synthesizes the whole
 design in one process. That process was stopped after about two hours, and
 partitions by unit alone still flattened every copy and stalled in ABC for
@@ -483,8 +488,9 @@ on its memory limit.
 Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table above predates the shared stream gate engine. Until ``make synth``
-runs again, ``bf_psfp`` is estimated with a generic Yosys run at full size,
+The table above predates the shared stream gate engine. The present
+``bf_psfp`` was measured on its own with the partitions of ``make synth``
+(below), and it is also estimated with a generic Yosys run at full size,
 ``make psfp-stat`` (slang front end, register file tiles as black boxes,
 ``synth -flatten`` in ``syn/psfp_stat.ys``, then the same without
 flattening in ``syn/psfp_stat_units.ys`` for the share of each module). Its
@@ -568,11 +574,61 @@ change):
      - 132,195
 
 Two runs of the same design can differ by a few cells (the meter above),
-because ABC does not always map alike. The generic estimate of 132,751
-cells is below the target of 150,000, but the target applies to the
-standard cells of ``make synth``, which has not run on the shared engine
-and counts more than the generic run. The bf_psfp unit document, section
+because ABC does not always map alike. The bf_psfp unit document, section
 Area of the stream gates, explains the split.
+
+The target of 150,000 applies to the standard cells of ``make synth``.
+``make synth SYNTH_UNIT=bf_psfp SYNTH_JOBS=2 SYNTH_CORES=2`` ran the same
+elaboration, split and flow synthesis on the present design (the last row
+of the first table), with every copy of a partition counted as
+``syn/report.py`` counts a unit. The split gives ``bf_psfp`` two
+partitions, the unit itself and ``bf_psfp_gates``, each with one instance:
+
+.. list-table:: ``bf_psfp`` in ``make synth``
+   :header-rows: 1
+
+   * - design
+     - standard cells
+     - flops
+     - ``fakeregfile_128x64``
+     - ``fakeregfile_64x64``
+     - ``fakeregfile_32x46``
+   * - one gate list engine per stream gate (Results above)
+     - 1,349,319
+     - not counted
+     - 32
+     - 0
+     - 0
+   * - shared engine, views by tick and parameter RAMs, ahead flags
+     - 166,572
+     - 32,944
+     - 88
+     - 5
+     - 6
+   * - of these, ``bf_psfp_gates``
+     - 140,215
+     - 23,876
+     - 56
+     - 5
+     - 6
+   * - of these, the rest of ``bf_psfp`` (filters, meter, pipeline, queue)
+     - 26,357
+     - 9,068
+     - 32
+     - 0
+     - 0
+
+Every flop is a ``DFFHQx4``, and the area with the tiles is 50,527 um2.
+The shared engine takes ``bf_psfp`` down by a factor of eight, but at
+166,572 standard cells it is 16,572 above the target of 150,000, so the
+target is not met. The flow counts 25 % more cells than the generic
+estimate of 132,751, with 50 more flops and the same 99 tiles. The run took
+10 minutes on the shared machine (load average about 14 on eight cores):
+2.4 minutes for the elaboration of the whole bridge, 0.3 minutes for the
+split and 7.3 minutes for the two partitions side by side, of which
+``bf_psfp_gates`` took 7.2 minutes, most of it in ABC. The largest process
+was the elaboration at 1.2 GB, and the run as a whole, sampled every five
+seconds, never held more than 1.2 GB.
 
 Gate-level
 ----------
@@ -1235,6 +1291,7 @@ each step, which gives lower figures: 737 gates for ``bf_fdb_regs`` against
      - 9,353
      - 1,268
      - 0
+
 The cell RAM of ``bf_buf`` is not a block, because its tile array does not
 fit one run, and the local logic of a unit outside its instances (the
 top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut

@@ -6,6 +6,7 @@ import re
 import sys
 
 MACRO = re.compile(r"^fake(regfile|ram)\w*$")
+FLOP = re.compile(r"^(DFF|SDF|ASYNC_DFF)\w*_ASAP7_75t_\w+$")
 SECTION = re.compile(r"^=== \\?(.+?) ===$")
 COUNT = re.compile(r"^\s+(\d+)\s+(-|[\d.]+(?:E[+-]\d+)?)(\s+)(\S+)$")
 AREA = re.compile(r"^\s+Chip area for (?:top )?module '\\?(.+?)':\s+([\d.]+)$")
@@ -134,17 +135,39 @@ def whole_timing(folder):
     return None
 
 
+def print_unit(unit, parts, local, instances, flops, cells, macros, area):
+    """Cells, macros and flops of one unit, every copy of its partitions counted."""
+    for name, (count, _) in parts.items():
+        if name not in instances or instances[name] > count:
+            fail(f"partition {name} has {instances.get(name, 0)} instances in {unit}, "
+                 f"the split found {count} in the design")
+    print(f"{'partition':<26} {'in unit':>7} {'cells each':>10} {'macros each':>11} {'flops each':>10}")
+    for name in parts:
+        print(f"{name:<26} {instances[name]:>7} {local[name][0]:>10} {sum(local[name][1].values()):>11} "
+              f"{flops[name]:>10}")
+    print()
+    total_flops = sum(instances[name] * flops[name] for name in parts)
+    print(f"unit {unit}: {cells} standard cells, of which {total_flops} flops, "
+          f"{sum(macros.values())} macros, {area:.0f} um2")
+    for kind in sorted(macros):
+        print(f"macros {kind}: {macros[kind]}")
+    print("PASS synth unit")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts", required=True, help="partition list of the split step")
-    parser.add_argument("--timing", required=True, nargs="+",
+    parser.add_argument("--timing", nargs="+",
                         help="timing reports of syn/timing.tcl, every unit at WC and BC")
     parser.add_argument("--stats", required=True, help="flow reports folder with part_<name>")
     parser.add_argument("--units", required=True, help="unit list of the split step")
-    parser.add_argument("--repair", required=True, nargs="+",
+    parser.add_argument("--repair", nargs="+",
                         help="repair reports of syn/repair.tcl, one per unit")
-    parser.add_argument("--whole", required=True, help="folder of the whole-netlist timing")
+    parser.add_argument("--whole", help="folder of the whole-netlist timing")
+    parser.add_argument("--unit", help="module of the one unit whose partitions were synthesized")
     args = parser.parse_args()
+    if args.unit is None and not (args.timing and args.repair and args.whole):
+        fail("the report of the whole bridge needs its timing, repair and whole-netlist results")
 
     # Partitions: name, instances in the design, RTLIL lines, first instance
     parts = {}
@@ -155,21 +178,30 @@ def main():
         parts[fields[0]] = (int(fields[1]), fields[3])
     if "bf_bridge" not in parts:
         fail(f"no top in {args.parts}")
+    top = "bf_bridge"
+    if args.unit is not None:
+        below = [line.split()[2:] for line in read(args.units) if line.split()[1:2] == [args.unit]]
+        if not below:
+            fail(f"no unit {args.unit} in {args.units}")
+        top = args.unit
+        parts = {name: parts[name] for name in [args.unit] + below[0]}
 
     # Cells of each partition alone, then with the partitions below it
     local = {}
+    flops = {}
     for name in parts:
         cells, types, area = parse_stat(f"{args.stats}/part_{name}/synth_stat.txt", name)
         macros = {kind: count for kind, count in types.items() if MACRO.match(kind)}
         boxes = {kind: count for kind, count in types.items() if kind in parts}
         local[name] = (cells - sum(macros.values()) - sum(boxes.values()), macros, boxes, area)
+        flops[name] = sum(count for kind, count in types.items() if FLOP.match(kind))
     instances = {}
 
     def count_instances(name, copies):
         instances[name] = instances.get(name, 0) + copies
         for child, count in local[name][2].items():
             count_instances(child, copies * count)
-    count_instances("bf_bridge", 1)
+    count_instances(top, 1)
     total = {}
 
     def roll_up(name):
@@ -184,7 +216,10 @@ def main():
                     macros[kind] = macros.get(kind, 0) + count * number
             total[name] = (cells, macros, area)
         return total[name]
-    cells, macros, area = roll_up("bf_bridge")
+    cells, macros, area = roll_up(top)
+    if args.unit is not None:
+        print_unit(args.unit, parts, local, instances, flops, cells, macros, area)
+        return
     for name, (count, _) in parts.items():
         if instances.get(name) != count:
             fail(f"partition {name} has {instances[name]} instances, the split found {count}")

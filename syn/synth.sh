@@ -7,7 +7,8 @@
 # SYNTH_TIMING_JOBS and SYNTH_TIMING_GB (units repaired and timed at once,
 # and the memory they may hold together), SYNTH_CORES, SYNTH_PARAMS
 # (top-level parameters as "NAME VALUE ...", empty for full size), SYNTH_STOP
-# (netlist to end after the stitch), SYNTH_WHOLE_GB (memory of the
+# (netlist to end after the stitch), SYNTH_UNIT (module of one unit, whose
+# partitions alone are synthesized and counted), SYNTH_WHOLE_GB (memory of the
 # whole-netlist timing), OPENROAD, OPENSTA, PYTHON.
 set -u -o pipefail
 
@@ -18,6 +19,7 @@ SYNTH_JOBS=${SYNTH_JOBS:-2}
 SYNTH_CORES=${SYNTH_CORES:-2}
 SYNTH_PARAMS=${SYNTH_PARAMS:-}
 SYNTH_STOP=${SYNTH_STOP:-}
+SYNTH_UNIT=${SYNTH_UNIT:-}
 SYNTH_MIN_FREE_GB=${SYNTH_MIN_FREE_GB:-4}
 SYNTH_TIMING_JOBS=${SYNTH_TIMING_JOBS:-2}
 SYNTH_TIMING_GB=${SYNTH_TIMING_GB:-12}
@@ -75,8 +77,13 @@ fi
 # largest first (the split writes them in that order, the top last). A
 # partition is not synthesized again while its design and the configuration
 # are unchanged.
-stamp "synthesis of $(wc -l < "$SYNTH_DIR/parts.txt") partitions, $SYNTH_JOBS at a time"
 names=$(cut -d' ' -f1 "$SYNTH_DIR/parts.txt")
+if [ -n "$SYNTH_UNIT" ]; then
+  unit_parts=$(awk -v unit="$SYNTH_UNIT" '$2 == unit {$1 = ""; print; exit}' "$SYNTH_DIR/units.txt")
+  [ -n "$unit_parts" ] || fail "no unit $SYNTH_UNIT in $SYNTH_DIR/units.txt"
+  names=$(printf '%s\n' $names | grep -Fx -f <(printf '%s\n' $unit_parts))
+fi
+stamp "synthesis of $(echo "$names" | wc -w) partitions, $SYNTH_JOBS at a time"
 export -f flow_make stamp wait_memory
 export root SYNTH_DIR SYNTH_MIN_FREE_GB SYNTH_CORES SYNTH_PARAMS FLOW_HOME results
 # shellcheck disable=SC2016
@@ -100,6 +107,13 @@ printf '%s\n' $names | xargs -P "$SYNTH_JOBS" -I{} bash -c '
   fi'
 status=$?
 [ $status -eq 0 ] || fail "synthesis of a partition (see $SYNTH_DIR/steps.log)"
+
+# A single unit ends with its cell count
+if [ -n "$SYNTH_UNIT" ]; then
+  stamp "report of $SYNTH_UNIT, no stitch, repair or timing (SYNTH_UNIT)"
+  exec "$PYTHON" "$here/report.py" --parts "$SYNTH_DIR/parts.txt" --stats "$SYNTH_DIR/reports/$base" \
+    --units "$SYNTH_DIR/units.txt" --unit "$SYNTH_UNIT"
+fi
 
 # 4. Stitch: every partition's netlist defines its module once
 stamp "stitch"

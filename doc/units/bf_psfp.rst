@@ -344,9 +344,12 @@ cycle time and length. That is not done.
 The full-size ``make synth`` of the design with one engine per gate gave
 ``bf_psfp`` 1,349,319 standard cells, of which the 32 engines with their
 executors took 1,190,240. The flow keeps the hierarchy and maps without
-ABC, so its count runs well above the generic estimate. ``make synth`` has
-not been run on the shared engine, so whether ``bf_psfp`` meets its target
-of 150,000 standard cells there is open.
+ABC, so its count runs well above the generic estimate. The shared engine
+with views by tick, measured the same way with
+``make synth SYNTH_UNIT=bf_psfp``, comes to 166,572 standard cells, of
+which 140,215 are in ``bf_psfp_gates``, so ``bf_psfp`` misses its target of
+150,000 standard cells by 16,572 (Synthesis and timing, section Estimate of
+the stream gates).
 
 Meter arithmetic
 ----------------
