@@ -688,6 +688,13 @@ Tests
        against the model, in which the discarded copies add nothing to
        ``B``, and the run fails below 30 discards or when no frame is
        selected in the 100 ns after the reset.
+       A saturation case feeds class 2 with 1,500-byte copies that their
+       readers discard as bad within a few cycles, until the backlog, which
+       the model holds at 65,535 and compares with the design in every cycle,
+       has taken three adds at that limit. A 1,500-byte class 6 frame then
+       queued in a 30,000 ns window, which a wrapped backlog would let start
+       at once, must wait for the backlog to drain and start as its next
+       window opens.
    * - ``sched_tx_enable``
      - ``make unit-sched_tx_enable``
      - ``bf_sched`` with a shaped class 2 (idle slope 3,277) and an unshaped
@@ -749,10 +756,16 @@ Limits of the tests:
   reader but count in the backlog, because the scheduler does not know the
   outcome when it selects them. A long run of such copies of long frames,
   for example cut-through frames that queued behind a closed gate and then
-  ended bad, can add about 1,500 bytes every few cycles. No test makes this
-  happen.
+  ended bad, can add about 1,500 bytes every few cycles. Only the
+  saturation case of ``sched_port`` makes this happen.
 * The checker covers backlog saturation but does not assert against it,
   because a run of copies discarded as bad (above) can reach it.
+* Near the limit two sums still wrap, which no test reaches. The span of a
+  frame selected within about 1,550 bytes of 65,535 (its backlog plus its
+  guard band or wire bytes, for the overrun counter and the shaper) is
+  formed in 16 bits and comes out short. When both parts together pass
+  65,535, the sum saturates while the parts do not, and the checker's sum
+  assertion fires. ``sched_port`` saturates the express part alone.
 * ``held_rest`` is driven by the testbench in ``sched_port``. The MAC side
   is checked in ``make unit-mac_hold``, and the two together only in the
   top-level tests.

@@ -10,6 +10,7 @@ module tb_sched_port;
   localparam longint unsigned HorizonMax = (1 << GateHorizonW) - 1;
   localparam int MaxFrame = 1522;
   localparam int Tolerance = 24;
+  localparam longint BacklogMax = 65535;
 
   logic clk;
   logic rst;
@@ -316,6 +317,14 @@ module tb_sched_port;
     return sent_length(frame.len, frame.vlan_valid, frame.untag, frame.rtag_op, frame.l2_len) + 24;
   endfunction
 
+  // The backlog adds saturate rather than wrap
+  function automatic longint add_clamped(input longint value, input longint bytes);
+    if (value + bytes <= BacklogMax) return value + bytes;
+    saturated_adds++;
+    clamped_bytes += value + bytes - BacklogMax;
+    return BacklogMax;
+  endfunction
+
   // Model state
   longint backlog_express;
   longint backlog_preemptable;
@@ -358,6 +367,9 @@ module tb_sched_port;
   int held_waits;
   int discards;
   int trims;
+  int saturated_adds;
+  longint clamped_bytes;
+  bit check_backlog;
   int add_frag_size;
   int picked_class;
   longint unsigned picked_at;
@@ -466,6 +478,15 @@ module tb_sched_port;
 
     t = time_base.phc_ns;
     gates = states_at(0, t);
+    if (check_backlog && (u_dut.g_dest[0].g_port.u_port.backlog_express !== 16'(backlog_express) ||
+                          u_dut.g_dest[0].g_port.u_port.backlog_all !==
+                          16'(backlog_express + backlog_preemptable))) begin
+      $display("cycle %0d backlog %0d express %0d, model %0d express %0d", cycle,
+               u_dut.g_dest[0].g_port.u_port.backlog_all,
+               u_dut.g_dest[0].g_port.u_port.backlog_express,
+               backlog_express + backlog_preemptable, backlog_express);
+      fail("backlog");
+    end
     for (int c = 0; c < NumClasses; c++) begin
       if (slope[c] != 0 && longint'($signed(
               u_dut.g_dest[0].g_port.u_port.credit[c]
@@ -629,7 +650,7 @@ module tb_sched_port;
     if (preemptable_before != 0 && ((hold_now && !hold_recent[0]) ||
                                     (chosen >= 0 && context_of == 0 && backlog_express_before == 0 &&
                                      pstate.state[0].tx_active))) begin
-      backlog_preemptable += 24;
+      backlog_preemptable = add_clamped(backlog_preemptable, 24);
       if (hold_now && !hold_recent[0]) hold_cuts++;
       else express_cuts++;
     end
@@ -673,9 +694,9 @@ module tb_sched_port;
       if (!pstate.state[0].tx_active) begin
         discards++;
       end else if (context_of == 0) begin
-        backlog_express += wire_bytes(queue[chosen][0]);
+        backlog_express = add_clamped(backlog_express, wire_bytes(queue[chosen][0]));
       end else begin
-        backlog_preemptable += wire_bytes(queue[chosen][0]);
+        backlog_preemptable = add_clamped(backlog_preemptable, wire_bytes(queue[chosen][0]));
       end
       if (pstate.state[0].tx_active && !queue[chosen][0].known) begin
         length_open[context_of] = 1;
@@ -1057,6 +1078,110 @@ module tb_sched_port;
     end
   endtask
 
+  // Backlog saturation. Entry 0 opens classes 2 and 6 for 30,000 ns and
+  // entry 1 class 2 alone for 50,000 ns. Class 2 is fed with copies of
+  // 1,500-byte frames that ended bad, which their readers discard within a
+  // few cycles but which count 1,524 bytes each, so the backlog reaches
+  // 65,535 about 2 us into entry 0. Class 2 keeps fitting there, because
+  // its horizon is the cycle end. After three adds at the limit the feed
+  // stops and a 1,500-byte class 6 frame is queued. A wrapped backlog would
+  // hold less than the bytes cut off by the limit and let it start at once.
+  // Held at the limit, the backlog drains at the pace of the horizon, so
+  // the frame must wait for the next window and start as it opens. The
+  // backlog is compared with the model in every cycle.
+  task automatic saturation_case();
+    longint unsigned base;
+    longint unsigned window_at;
+    longint unsigned queued_at;
+    longint unsigned drained_at;
+    longint unsigned left;
+    int saturated_before;
+    int stream_class;
+    int scheduled_class;
+
+    preempt_active = 0;
+    express_class = '1;
+    pstate.state[0].preempt_active = 1'b0;
+    cfg.port_cfg[0].express_class = '1;
+    cqf_send = 0;
+    beat_in.valid = 1'b0;
+    repeat (10) @(negedge clk);
+    beats_sent.delete();
+    beats_cycle.delete();
+    settle(400);
+    rst = 1'b1;
+    repeat (8) @(negedge clk);
+    rst = 1'b0;
+    while (init_busy) @(negedge clk);
+    list_start[1] = '1;
+    stream_class = 2;
+    scheduled_class = 6;
+    base = time_base.phc_ns + 64'd20_000;
+    program_list(0, 8'((1 << stream_class) | (1 << scheduled_class)), 8'(1 << stream_class),
+                 30_000, 50_000, base);
+    while (time_base.phc_ns < base + 64'd500) settle(1);
+
+    backlog_express = 0;
+    backlog_preemptable = 0;
+    backlog_all_before = 0;
+    backlog_express_before = 0;
+    hold_recent = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      credit[c]  = 0;
+      sending[c] = 0;
+    end
+    charge_pending = '{0, 0};
+    length_open = '{0, 0};
+    trim_pending = '{0, 0};
+    tracked = '{default: '0};
+    issued_last = '0;
+    issued_before = 0;
+    active_used = 0;
+    express_used = '1;
+    tolerant_until = 0;
+    picked_class = -1;
+    check_backlog = 1;
+
+    // Fill up to the limit
+    saturated_before = saturated_adds;
+    clamped_bytes = 0;
+    while (saturated_adds - saturated_before < 3) begin
+      if (time_base.phc_ns > base + 64'd10_000) fail("saturation case: backlog not saturated");
+      if (queue[stream_class].size() < 2) queue[stream_class].push_back(plain_frame(1500));
+      model_until(time_base.phc_ns + 64'd1);
+    end
+    while (queue[stream_class].size() != 0) model_until(time_base.phc_ns + 64'd1);
+
+    // Class 6 behind the saturated backlog
+    queued_at = time_base.phc_ns;
+    left = horizon_left(scheduled_class, queued_at);
+    if (backlog_express + 1512 <= left + left / 4) fail("saturation case: class 6 fits at once");
+    if (left + left / 4 < clamped_bytes + 1512)
+      fail("saturation case: a wrapped backlog would not let class 6 fit");
+    queue[scheduled_class].push_back(plain_frame(1500));
+    window_at = base + 64'd80_000;
+    drained_at = 0;
+    picked_class = -1;
+    while (picked_class != scheduled_class && time_base.phc_ns < window_at + 64'd2000) begin
+      model_until(time_base.phc_ns + 64'd1);
+      if (backlog_express == 0 && drained_at == 0) drained_at = time_base.phc_ns;
+    end
+    $display("saturation case: %0d adds at the limit cut off %0d bytes, drained %0d ns after class 6 was queued, class 6 selected %0d ns into its next window",
+             saturated_adds - saturated_before, clamped_bytes, drained_at - queued_at,
+             picked_at - window_at);
+    if (picked_class != scheduled_class) fail("saturation case: class 6 never selected");
+    if (picked_at < window_at) fail("saturation case: class 6 started behind a saturated backlog");
+    if (picked_at >= window_at + 64'd100) fail("saturation case: class 6 late in its next window");
+    if (drained_at == 0 || drained_at > window_at) fail("saturation case: backlog did not drain");
+    check_backlog = 0;
+    for (int c = 0; c < NumClasses; c++) queue[c].delete();
+    head_valid = '0;
+    settle(400);
+    for (int c = 0; c < NumClasses; c++) begin
+      reg_expect(16'h0080 + 16'(4 * c), 32'd0, "overrun counter after the saturation case");
+    end
+  endtask
+
   // Test
 
   initial begin
@@ -1134,6 +1259,9 @@ module tb_sched_port;
     found_left = '{0, 0};
     paced_readers = 0;
     trims = 0;
+    saturated_adds = 0;
+    clamped_bytes = 0;
+    check_backlog = 0;
     idle_delay = '{0, 0};
     reader_has = '{0, 0};
     next_cell = 1;
@@ -1275,6 +1403,9 @@ module tb_sched_port;
 
     // Scheduled frame behind trimmed cut-through copies
     cut_through_case();
+
+    // Saturated backlog ahead of a scheduled frame
+    saturation_case();
 
     $display("%0d selections (%0d preemptable), waits: %0d guard band, %0d credit, %0d eligibility",
              selections, preemptable_picks, guard_waits, credit_waits, elig_waits);
