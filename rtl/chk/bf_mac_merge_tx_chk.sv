@@ -10,7 +10,7 @@ module bf_mac_merge_tx_chk (
 );
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (rst) count <= 4'd9)
+  assert property (@(posedge clk) disable iff (rst) count <= 4'd8)
   else $error("bf_mac_merge_tx: look-ahead holds %0d words", count);
 
   a_pop_valid :
