@@ -25,8 +25,7 @@ express MAC of port ``p`` and context ``2p+1`` the preemptable MAC.
      - FIFO read onto ``bf_rx_if``, truncation on reset, receive counters
    * - ``bf_mac_tx_core``
      - core
-     - ``bf_tx_if`` into the FIFO through a two-word queue, frame release
-       count, drop while inactive
+     - ``bf_tx_if`` into the FIFO, frame release count, drop while inactive
    * - ``bf_mac_tx``
      - transmit
      - frame start, preamble or SMD, FCS or mCRC, terminate, deficit idle
@@ -35,7 +34,7 @@ express MAC of port ``p`` and context ``2p+1`` the preemptable MAC.
        frames
    * - ``bf_mac_merge_tx``
      - transmit
-     - nine-word look-ahead of the preemptable FIFO that tells whether a
+     - eight-word look-ahead of the preemptable FIFO that tells whether a
        fragment may end before the next word, and whether enough of the
        frame is in hand to start a fragment
    * - ``bf_mac_merge_rx``
@@ -183,19 +182,7 @@ for the start threshold, headers and arbiter wait.
 The express context holds at most 24 words in its FIFO (``ExpressAheadWords``
 in ``bf_mac_port``). Its core side drops ``ready`` at that level, so the reader
 behind it stops asking for read slots and leaves them to the preemptable
-context of the port.
-
-Between ``bf_tx_if`` and the FIFO, ``bf_mac_tx_core`` passes every word through
-a queue of two registers, so that ``ready``, ``fifo_valid`` and the word all
-come from flops and no path runs from the FIFO's status through the core side
-to ``bf_edit`` in one cycle. ``ready`` is computed a cycle ahead: it is set
-while the queue will have a free place and the FIFO level, the words queued
-and a write in this cycle stay below the limit. Releases and frame ends are
-counted as words enter the FIFO, as before. A word costs one more core cycle,
-``ready`` is low from the second cycle of a core reset on (as for ``bf_skid``),
-and the core side stalls for one cycle when the FIFO goes inactive, before it
-drops words again. The queue empties at that point, and a frame whose first
-word was still queued is counted as lost to the reset. The limit is twice the cut-through threshold and covers
+context of the port. The limit is twice the cut-through threshold and covers
 the refill time of the reader (one revolution of 32 ns and the read), so a
 copy on the express context never runs dry because of it.
 
@@ -470,14 +457,11 @@ is taken as the top bit. In our byte order (FCS byte 0 in bits 7 to 0) it is
 ``~crc ^ 32'hFFFF0000``. A CRC register run over a fragment and its mCRC
 ends at 0x609D321C instead of 0xDEBB20E3.
 
-To know whether 60 bytes are left, ``bf_mac_merge_tx`` holds up to nine
+To know whether 60 bytes are left, ``bf_mac_merge_tx`` holds up to eight
 words of the preemptable FIFO and adds up the bytes from its head to the
-first eop. Without an eop in view eight words are enough. It takes a word from
-the FIFO only while it holds fewer than nine, whether or not the MAC takes one
-in the same cycle, so that ``fifo_ready`` does not depend on the MAC. The
-ninth word keeps eight in view while the MAC takes one every cycle. The
-look-ahead refills no faster than it is drained, so a preemptable frame that
-may be cut only starts when eight words or its eop are in view. Back to back frames
+first eop. Without an eop in view eight words are enough. The look-ahead
+refills no faster than it is drained, so a preemptable frame that may be cut
+only starts when eight words or its eop are in view. Back to back frames
 keep the view full, and only the first frame after an idle period waits for
 it (at most eight transmit cycles once the words are in the FIFO).
 
@@ -500,14 +484,7 @@ the eop, the core side counts frame ends written into the preemptable FIFO and
 sends the count as Gray code, and ``bf_mac_merge_tx`` compares it with the ends
 it has taken out. The count crosses one stage slower than the FIFO's write
 pointer, so an end that it shows is already readable, and a count that lags
-behind is seen as a negative difference and ignored. The end count and the
-read level (less the word taken in that cycle) pass through a register
-first, and so does the FIFO's active flag for ``out_valid`` and
-``fifo_ready``, so that every output of ``bf_mac_merge_tx`` comes from a
-flop. Both counts can then only be low by a cycle, which delays a start by at
-most one transmit cycle. The MAC gates every use of the look-ahead with the
-active flag itself, and the word at the output is zero while
-``out_valid`` is low. The price is a later
+behind is seen as a negative difference and ignored. The price is a later
 start of a long preemptable frame after an idle period (at most 32 words at
 16 Gb/s, about 130 ns).
 
@@ -667,7 +644,7 @@ and the checker still asserts that the FIFO never fills while both sides
 run.
 
 Transmit, express. The core side stops taking words when the level it sees
-and its queued words reach 24 (Transmit path). That level counts words that the transmit side
+reaches 24 (Transmit path). That level counts words that the transmit side
 has already read until their pointer crosses back, so it is never below the
 true fill, and the FIFO never holds more than 24 words. The release of a
 cut-through frame at its 12th word (Transmit path) fits below that, and 32 is
@@ -676,8 +653,8 @@ the next power of two. The write side never sees the FIFO full.
 Transmit, preemptable. A fragment that may be cut starts or resumes only when
 the frame's eop is in hand or the FIFO read level and the eight-word
 look-ahead of ``bf_mac_merge_tx`` together reach 32 words (Merge sublayer).
-With eight words in the look-ahead the read level must reach 24, so the depth
-must be at least 24, and 32 is the next power of two. A deeper FIFO does not start a
+With a full look-ahead the read level must reach 24, so the depth must be at
+least 24, and 32 is the next power of two. A deeper FIFO does not start a
 fragment earlier or give it more words, because the start only waits for the
 32 words. The 32 words in hand cover the express reads that can stop the
 refill of a running fragment (Merge sublayer), so a fragment never runs dry

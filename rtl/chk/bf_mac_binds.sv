@@ -50,8 +50,7 @@ bind bf_mac_tx_core bf_mac_tx_core_chk #(
     .fifo_active(fifo_active),
     .fifo_valid (fifo_valid),
     .fifo_ready (fifo_ready),
-    .fifo_level (fifo_level),
-    .fifo_data  (fifo_data)
+    .fifo_level (fifo_level)
 );
 
 bind bf_mac_port bf_mac_port_chk u_chk (

@@ -3,36 +3,26 @@ module bf_mac_tx_core_chk #(
     parameter int LEVEL_W     = 7,
     parameter int AHEAD_LIMIT = 0
 ) (
-    input logic                               clk,
-    input logic                               rst,
-    input logic                               valid,
-    input logic                               ready,
-    input logic                               fifo_active,
-    input logic                               fifo_valid,
-    input logic                               fifo_ready,
-    input logic                 [LEVEL_W-1:0] fifo_level,
-    input bf_mac_pkg::tx_word_t               fifo_data
+    input logic               clk,
+    input logic               rst,
+    input logic               valid,
+    input logic               ready,
+    input logic               fifo_active,
+    input logic               fifo_valid,
+    input logic               fifo_ready,
+    input logic [LEVEL_W-1:0] fifo_level
 );
 
-  // Ready is a flop, so it follows the FIFO's active flag and the reset one
-  // cycle late
   a_drop_while_inactive :
-  assert property (@(posedge clk) disable iff (rst) (!fifo_active && !$past(
-      fifo_active
-  ) && !$past(
-      rst
-  ) && valid) |-> ready)
+  assert property (@(posedge clk) disable iff (rst) (!fifo_active && valid) |-> ready)
   else $error("bf_mac_tx_core: stalled while the FIFO is inactive");
 
-  a_word_held :
-  assert property (@(posedge clk) disable iff (rst)
-      (fifo_valid && !fifo_ready && fifo_active) |=> fifo_valid && $stable(
-      fifo_data
-  ))
-  else $error("bf_mac_tx_core: word withdrawn before the FIFO took it");
+  a_write_accepted :
+  assert property (@(posedge clk) disable iff (rst) (fifo_valid && ready) |-> fifo_ready)
+  else $error("bf_mac_tx_core: word taken but not written");
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) rst |=> !ready && !fifo_valid)
+  assert property (@(posedge clk) rst |-> !ready)
   else $error("bf_mac_tx_core: ready in reset");
 
   // The limit leaves read slots to the other context of the port

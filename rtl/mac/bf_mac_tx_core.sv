@@ -1,12 +1,10 @@
 // Core side of one transmit context: writes bf_tx_if words into the
 // clock-crossing FIFO and counts released frames for the transmit side.
 // A frame is released at its first word, or for cut-through at its
-// CT_START_WORDS-th word or its eop, counted as the words enter the FIFO.
-// While the FIFO is inactive we take and drop the words of any frame in
-// flight, so the egress reader never waits long. With AHEAD_LIMIT set, we hold
-// at most that many words in the FIFO and our queue, so that this context
-// leaves read slots to the other one. A two-word queue of registers sits
-// between the two sides, so that every output comes from a flop.
+// CT_START_WORDS-th word or its eop. While the FIFO is inactive we take and
+// drop the words of any frame in flight, so the egress reader never stalls.
+// With AHEAD_LIMIT set, we hold at most that many words in the FIFO, so that
+// this context leaves read slots to the other one.
 module bf_mac_tx_core
   import bf_pkg::*;
   import bf_mac_pkg::*;
@@ -44,38 +42,31 @@ module bf_mac_tx_core
 
   localparam int WordCountW = $clog2(CT_START_WORDS + 1);
   localparam logic [WordCountW-1:0] StartWords = WordCountW'(CT_START_WORDS);
-  localparam int AheadW = LEVEL_W + 2;
 
-  logic                      in_frame;
-  logic                      dropping;
-  logic                      drop_word;
-  logic                      accept;
-  logic                      take;
-  logic                      write;
-  logic                      held;
-  logic     [WordCountW-1:0] words;
-  logic     [ RELEASE_W-1:0] released;
-  logic                      release_now;
-  logic     [     END_W-1:0] ends;
-  logic                      was_active;
-  logic     [    DROP_W-1:0] outstanding;
-  logic     [           1:0] frames_lost;
+  logic                  in_frame;
+  logic                  dropping;
+  logic                  drop_word;
+  logic                  accept;
+  logic                  write;
+  logic                  held;
+  logic [WordCountW-1:0] words;
+  logic [ RELEASE_W-1:0] released;
+  logic                  release_now;
+  logic [     END_W-1:0] ends;
+  logic                  room;
+  logic                  was_active;
+  logic [    DROP_W-1:0] outstanding;
+  logic                  sop_dropped;
 
-  // Word queue in front of the FIFO
-  tx_word_t                  word_in;
-  tx_word_t                  spare;
-  logic                      spare_valid;
-  logic     [           1:0] queued;
-  logic     [           1:0] queued_next;
-  logic                      room_next;
-
-  assign drop_word = dropping || !fifo_active;
-  assign accept    = valid && ready;
-  assign take      = accept && !drop_word;
-  assign write     = fifo_valid && fifo_ready;
+  assign room       = (AHEAD_LIMIT == 0) || (fifo_level < LEVEL_W'(AHEAD_LIMIT));
+  assign drop_word  = dropping || !fifo_active;
+  assign ready      = !rst && (drop_word || (fifo_ready && room));
+  assign accept     = valid && ready;
+  assign write      = accept && !drop_word;
+  assign fifo_valid = valid && !drop_word && !rst && room;
 
   always_comb begin
-    word_in = '{
+    fifo_data = '{
         sop: sop,
         eop: eop,
         nbytes: nbytes,
@@ -87,55 +78,14 @@ module bf_mac_tx_core
     };
   end
 
-  // Ready for the next cycle. One free place in the queue is enough, because
-  // at most one word comes in per cycle. The ahead limit counts the queue
-  // too, and the FIFO level it reads is at most one write old, so no word is
-  // ever written to the FIFO at or beyond the limit.
-  assign queued_next = !fifo_active ? 2'd0 : queued + 2'(take) - 2'(write);
-  assign room_next = (AHEAD_LIMIT == 0) ||
-      (AheadW'(fifo_level) + AheadW'(write) + AheadW'(queued_next) < AheadW'(AHEAD_LIMIT));
-
-  // The queue empties whenever the FIFO is inactive
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ready       <= 1'b0;
-      fifo_valid  <= 1'b0;
-      spare_valid <= 1'b0;
-      queued      <= '0;
-    end else begin
-      ready  <= (queued_next != 2'd2) && room_next;
-      queued <= queued_next;
-      if (!fifo_active) begin
-        fifo_valid  <= 1'b0;
-        spare_valid <= 1'b0;
-      end else if (!fifo_valid || write) begin
-        fifo_valid  <= spare_valid || take;
-        spare_valid <= 1'b0;
-      end else if (take) begin
-        spare_valid <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      fifo_data <= '0;
-    end else if (!fifo_valid || write) begin
-      fifo_data <= spare_valid ? spare : word_in;
-    end
-    if (take && !spare_valid) begin
-      spare <= word_in;
-    end
-  end
-
-  // Release point of the frame being written to the FIFO
+  // Release point of the frame being written
   always_comb begin
     release_now = 1'b0;
     if (write) begin
-      if (fifo_data.sop) begin
-        release_now = !fifo_data.ct || fifo_data.eop || (StartWords <= WordCountW'(1));
+      if (sop) begin
+        release_now = !ct || eop || (StartWords <= WordCountW'(1));
       end else if (held) begin
-        release_now = fifo_data.eop || (words + 1'b1 >= StartWords);
+        release_now = eop || (words + 1'b1 >= StartWords);
       end
     end
   end
@@ -166,7 +116,7 @@ module bf_mac_tx_core
       end
 
       if (write) begin
-        if (fifo_data.sop) begin
+        if (sop) begin
           words <= WordCountW'(1);
           held  <= !release_now;
         end else begin
@@ -188,7 +138,7 @@ module bf_mac_tx_core
 
       if (!fifo_active) begin
         ends <= '0;
-      end else if (write && fifo_data.eop) begin
+      end else if (write && eop) begin
         ends <= ends + 1'b1;
       end
     end
@@ -198,14 +148,8 @@ module bf_mac_tx_core
   // outstanding until its result comes back. The results of frames that
   // ended before the reset have all crossed before the FIFO handshake
   // completes, so whatever is still outstanding then was discarded. A frame
-  // whose first word arrives while the FIFO is inactive, or still waits in
-  // the queue when it goes inactive, is lost at once.
-  always_comb begin
-    frames_lost = 2'(accept && sop && drop_word);
-    if (!fifo_active) begin
-      frames_lost = frames_lost + 2'(fifo_valid && fifo_data.sop) + 2'(spare_valid && spare.sop);
-    end
-  end
+  // whose first word arrives while the FIFO is inactive is lost at once.
+  assign sop_dropped = accept && sop && drop_word;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -214,13 +158,12 @@ module bf_mac_tx_core
       reset_drops <= '0;
     end else begin
       was_active  <= fifo_active;
-      reset_drops <= DROP_W'(frames_lost);
+      reset_drops <= DROP_W'(sop_dropped);
       if (fifo_active && !was_active) begin
-        reset_drops <= outstanding + DROP_W'(frames_lost);
-        outstanding <= DROP_W'(write && fifo_data.sop);
+        reset_drops <= outstanding + DROP_W'(sop_dropped);
+        outstanding <= DROP_W'(write && sop);
       end else begin
-        outstanding <= outstanding + DROP_W'(write && fifo_data.sop) -
-            DROP_W'(frame_done && outstanding != '0);
+        outstanding <= outstanding + DROP_W'(write && sop) - DROP_W'(frame_done && outstanding != '0);
       end
     end
   end
