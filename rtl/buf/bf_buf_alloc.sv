@@ -194,8 +194,11 @@ module bf_buf_alloc
     end
   end
 
+  // The held head is the status read address, which leaves reset known
   always_ff @(posedge clk) begin
-    if (free_valid && free_ready) begin
+    if (rst) begin
+      hold_head <= '0;
+    end else if (free_valid && free_ready) begin
       hold_head <= free_head;
     end
     if (hold_valid && status_grant) begin
