@@ -575,6 +575,9 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
      - ``mac_tx``
      - the express transmit core (the preemptable one has no look-ahead and
        keeps the RTL) and both transmit FIFOs
+   * - ``bf_mac_merge_tx``
+     - ``mac_preempt``
+     - the look-ahead of the port
 
 The other blocks have no unit test that builds their module at the
 parameters they were cut with, so only the reset check runs on them. The
@@ -588,23 +591,48 @@ netlist has no such signal.
    * - block
      - reset from X
      - unit test on the netlist
-   * - ``bf_edit_ctx``
+     - wall time
+     - peak memory
+   * - ``bf_fdb_regs``
      - PASS
-     - ``edit`` PASS, 16 netlist instances, 11,012 frames checked in 415 us
-       of simulated time (259 s)
+     - none listed
+     - 1 s
+     - 30 MB
+   * - ``bf_edit_regs``
+     - PASS
+     - none listed
+     - 1 s
+     - 33 MB
    * - ``bf_mac_tx_core``
      - PASS
      - ``mac_tx`` PASS, the express context's core from the netlist
+     - 33 s
+     - 0.3 GB
    * - ``bf_mac_merge_tx``
-     - FAIL, ``out_data`` unknown (every other output known)
+     - PASS
+     - ``mac_preempt`` PASS, the look-ahead from the netlist
+     - 86 s
+     - 0.4 GB
+   * - ``bf_buf_alloc``, before the reset of the held head
+     - FAIL, ``status_raddr`` unknown (every other output known)
      - none listed
+     - 1 s
+     - 58 MB
+   * - ``bf_edit_ctx``, earlier RTL
+     - PASS
+     - ``edit`` PASS, 16 netlist instances, 11,012 frames checked in 415 us
+       of simulated time
+     - 259 s
+     -
 
-The transmit merge sublayer does not reset its output word, so the reset
-check fails on it, although ``out_valid`` and the other outputs are known.
-The requirements ask for known control outputs, while this check asks for
-every output, so the failure stands until either the word is reset or the
-check is narrowed with a written reason. The other blocks have no routed netlist
-yet, so ``make gl`` over all of ``blocks.txt`` fails on them.
+Each row of this release was run with ``make gl GL_BLOCKS=<block> JOBS=2``
+right after the block's layout, while its netlist was newer than every RTL
+source. Wall time and peak memory are those of the whole target, Icarus and
+Verilator builds included. The word of ``bf_mac_merge_tx`` is zero while
+``out_valid`` is low, so that block now leaves reset with every output known,
+as every production block must. Its earlier netlist failed the reset check on
+``out_data`` alone. The other blocks have no routed netlist of this release,
+so ``make gl`` over all of ``blocks.txt`` fails on them.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~
@@ -1172,6 +1200,7 @@ each step, which gives lower figures: 737 gates for ``bf_fdb_regs`` against
      - 9,353
      - 1,268
      - 0
+
 The cell RAM of ``bf_buf`` is not a block, because its tile array does not
 fit one run, and the local logic of a unit outside its instances (the
 top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut
@@ -1194,6 +1223,15 @@ long as on a quiet machine. ``bf_edit_ctx`` was laid out once more that way
 and gave exactly the figures of its first passing run, in 65 minutes from
 the cut to the signoff report.
 
+The runs of this release were made with ``PNR_CORES`` of 2 while a CI run and
+a full-size ``make synth`` loaded the machine (load average 20 to 24). Their
+wall time runs from the start of ``make pnr`` to its report and includes the
+elaboration of the reduced bridge (about 2.5 minutes) where the RTL had
+changed since the run before. Their peak memory is the largest sum of the
+resident memory of the run's processes, sampled every five seconds, and the
+elaboration alone takes 1.3 GB. Rows marked earlier RTL are from runs before
+this release and have not been repeated.
+
 .. list-table:: ``make pnr``
    :header-rows: 1
 
@@ -1208,11 +1246,97 @@ the cut to the signoff report.
      - hold BC
      - DRC
      - unrouted
+     - wall time
+     - peak memory
      - result
+   * - ``bf_fdb_regs``
+     - 926
+     - 0
+     - 139.1
+     - 44.6 %
+     - 1,075.1
+     - 20.9
+     - 1,369.4
+     - 9.8
+     - 0
+     - 0
+     - 13 min
+     - 1.3 GB
+     - PASS
+   * - ``bf_edit_regs``
+     - 1,336
+     - 0
+     - 182.3
+     - 45.2 %
+     - 992.9
+     - 19.0
+     - 1,340.1
+     - 10.9
+     - 0
+     - 0
+     - 17 min
+     - 1.4 GB
+     - PASS
+   * - ``bf_mac_tx_core``
+     - 1,258
+     - 0
+     - 177.3
+     - 42.9 %
+     - 1,108.6
+     - 24.7
+     - 1,374.6
+     - 14.2
+     - 0
+     - 0
+     - 16 min
+     - 2.1 GB
+     - PASS
+   * - ``bf_mac_merge_tx``
+     - 5,125
+     - 0
+     - 700.6
+     - 40.7 %
+     - 2,164.9
+     - 25.4
+     - 2,727.6
+     - 12.1
+     - 0
+     - 0
+     - 32 min
+     - 2.4 GB
+     - PASS
+   * - ``bf_buf_alloc``
+     - 3,932
+     - 2
+     - 1,089.0
+     - 41.3 %
+     - 426.0
+     - 27.8
+     - 594.5
+     - 9.2
+     - 0
+     - 0
+     - 26 min
+     - 2.2 GB
+     - PASS, before the reset of the held head
+   * - ``bf_buf_alloc``, half-period budgets
+     - 4,039
+     - 2
+     - 1,098.7
+     - 41.7 %
+     - -506.7
+     - 27.8
+     - -234.3
+     - 10.0
+     - 0
+     - 0
+     - 35 min
+     - 2.2 GB
+     - FAIL, setup at ``request`` to ``grant`` and ``status_grant`` to ``free_ready``
    * - ``bf_frer``
      - 20,242
      - 2
-     - 
+     -
      - 45.8 %
      - 461.7
      - 30.7
@@ -1220,7 +1344,9 @@ the cut to the signoff report.
      - 4.9
      - 0
      - 0
-     - PASS
+     -
+     -
+     - PASS, earlier RTL
    * - ``bf_edit_ctx``
      - 5,154
      - 0
@@ -1232,7 +1358,9 @@ the cut to the signoff report.
      - 7.5
      - 0
      - 0
-     - PASS
+     - 15 min
+     -
+     - PASS, earlier RTL
    * - ``bf_edit_ctx``, skid buffer outside
      - 4,547
      - 0
@@ -1244,6 +1372,8 @@ the cut to the signoff report.
      - 11.7
      - 0
      - 0
+     -
+     -
      - FAIL, setup at ``in_ready``
    * - ``bf_sched_port``
      - 19,801
@@ -1256,31 +1386,9 @@ the cut to the signoff report.
      - 11.1
      - 0
      - 0
-     - PASS
-   * - ``bf_mac_tx_core``
-     - 273
-     - 0
-     - 38.5
-     - 39.5 %
-     - -128.4
-     - -2.7
-     - -62.9
-     - -1.6
-     - 0
-     - 0
-     - FAIL, setup and hold at port-to-port paths
-   * - ``bf_mac_merge_tx``
-     - 4,176
-     - 0
-     - 588.4
-     - 41.5 %
-     - -298.4
-     - 29.0
-     - -137.4
-     - 12.6
-     - 0
-     - 0
-     - FAIL, setup at port-to-port paths
+     - 38 min
+     - 7.3 GB
+     - PASS, earlier RTL
    * - ``bf_sched_port``, before the registered outputs
      - 15,873
      - 0
@@ -1292,7 +1400,37 @@ the cut to the signoff report.
      - 15.4
      - 0
      - 0
+     -
+     -
      - FAIL, setup at ``may_start``
+   * - ``bf_mac_tx_core``, before the register queue
+     - 273
+     - 0
+     - 38.5
+     - 39.5 %
+     - -128.4
+     - -2.7
+     - -62.9
+     - -1.6
+     - 0
+     - 0
+     - 12 min
+     -
+     - FAIL, setup and hold at port-to-port paths
+   * - ``bf_mac_merge_tx``, before the registered outputs
+     - 4,176
+     - 0
+     - 588.4
+     - 41.5 %
+     - -298.4
+     - 29.0
+     - -137.4
+     - 12.6
+     - 0
+     - 0
+     - 20 min
+     -
+     - FAIL, setup at port-to-port paths
 
 The macro input hold of ``bf_frer`` was 4.9 ps, at the fast corner.
 
@@ -1323,25 +1461,49 @@ the eight bits of ``may_start``, then combinational from the block's
 inputs. The worst path started at ``tick[0]`` and passed 21 cells (842 ps at
 the slow corner) to ``may_start[4]``.
 
-``bf_mac_tx_core`` fails only on paths from a block input to a block
-output, which have no time left under the half-period budgets. For setup
-these are the six outputs ``fifo_valid``, ``ready`` and ``active``, each
-combinational from ``rst``, ``fifo_level``, ``fifo_ready`` or
+``bf_mac_tx_core`` failed its first run only on paths from a block input to
+a block output, which have no time left under the half-period budgets. For
+setup these were the six outputs ``fifo_valid``, ``ready`` and ``active``,
+each combinational from ``rst``, ``fifo_level``, ``fifo_ready`` or
 ``fifo_active`` (worst 128.4 ps short from ``rst`` to ``fifo_valid`` at the
-slow corner). For hold they are the 86 bits of the transmit word, which
-pass from ``data`` and the frame flags straight to ``fifo_data``. Such a
-path has zero minimum delay at both ends and the clock tree insertion
-between the two reference pins, and the resizer left it 2.7 ps short. In
-the bridge the same bits run from a register of ``bf_edit`` to the storage
-of the transmit FIFO, so the block alone says nothing about them. A
-register on the word, or a budget agreed with ``bf_edit``, would clear
-these failures. It took 12 minutes from the cut to the signoff report.
+slow corner). For hold they were the bits of the transmit word, which passed
+from ``data`` and the frame flags straight to ``fifo_data``, 2.7 ps short.
+The core side now passes every word through a queue of two registers (the
+bf_mac unit document, Transmit path), so ``ready``, ``fifo_valid`` and the
+word come from flops, and ``tx_active`` is taken from the FIFO in
+``bf_mac_port`` instead of passing through the block. The block passes with
+1,258 cells, and its worst setup path at the slow corner runs from ``valid``
+to the spare register of the queue.
 
-``bf_mac_merge_tx`` runs on the XGMII clock and fails only at three paths
-from a block input to a block output: ``ends_written[0]`` to ``in_hand``
-through eight cells (298.4 ps short at the slow corner), ``out_ready`` to
-``fifo_ready`` and ``fifo_active`` to ``out_valid``. Its hold is met. It
-took 20 minutes from the cut to the signoff report.
+``bf_mac_merge_tx`` failed its first run at three paths from a block input to
+a block output: ``ends_written[0]`` to ``in_hand`` through eight cells (298.4
+ps short at the slow corner), ``out_ready`` to ``fifo_ready`` and
+``fifo_active`` to ``out_valid``. The look-ahead now holds nine words and
+takes a word from the FIFO only below nine, whatever the MAC takes in the
+same cycle, and the FIFO's active flag, its read level and the end count
+pass through a register first (the bf_mac unit document, Merge sublayer).
+Every output then comes from a flop, and the block passes. Its worst setup
+path at the slow corner runs from the head pointer through the search of the
+view to ``cut_ok``. Its ``fifo_data`` inputs have 2,914.8 ps of slack at the
+slow corner with the 3,200 ps input delay of this run, so they also meet the
+4,000 ps budget in the port budgets of Flow above, which was set after the
+run.
+
+``bf_buf_alloc`` failed its first run, under half-period budgets, on two
+kinds of paths from a block input to a block output. The round-robin
+arbiters of the pre-allocation requests take about 525 ps from ``request``
+to ``grant`` (17 endpoints, worst 506.7 ps short at the slow corner), and
+``status_grant`` reaches ``free_ready`` (139.5 ps short). Both run from a
+flop of one unit to a flop of another in the bridge, so they got the budgets
+in the port budgets of Flow above. With them it passes, and its worst setup
+path at the slow corner still runs from ``request[10]`` to ``grant[14]``,
+426.0 ps inside the 1,600 ps output budget. Its gate-level reset check then found
+``status_raddr`` unknown after reset, the only output that was. It is the
+held head of a free, the read address of the frame status RAM, and only
+meaningful with ``status_re``. The head is now reset, because a production
+block leaves reset with every output known, but the block has not been laid
+out again with that change, so its row and its ``make gl`` result are those
+of the netlist before it.
 
 ``bf_time`` has no result as one block. Its first run had 43,474 cells after global
 routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
@@ -1354,8 +1516,19 @@ gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
 
 It is now cut into five blocks (see Blocks).
 
-Every other block of ``blocks.txt`` has not been laid out on the current
-RTL: ``bf_frer`` and ``bf_sched_port`` (the figures in the table are from
-their earlier runs), ``bf_gate_engine``, ``bf_buf_writer``,
-``bf_buf_reader``, ``bf_qm_slice``, the five parts of ``bf_time``, the
-other MAC blocks and the blocks chosen from the gate counts.
+Every other block of ``blocks.txt`` has not been laid out on the RTL of this
+release: ``bf_frer``, ``bf_edit_ctx`` and ``bf_sched_port`` (their rows are
+from earlier runs), ``bf_gate_engine``, ``bf_buf_writer``, ``bf_buf_reader``,
+``bf_buf_stage``, ``bf_qm_slice``, ``bf_qm_refcount``, ``bf_qm_regs``,
+``bf_sched_ats``, the five parts of ``bf_time``, ``bf_mac_rx``,
+``bf_mac_merge_rx``, ``bf_mac_tx``, ``bf_mac_rx_fifo``, ``bf_mac_rx_core``,
+``bf_parse_extract``, ``bf_parse_arb``, ``bf_psfp_meter``, ``bf_fdb_learn``,
+``bf_csr_global``, ``bf_csr_cnt_lane`` and every block cut in this release
+(``bf_mac_core_rx``, ``bf_mac_core_tx``, ``bf_parse_sid_key``,
+``bf_parse_sid_lookup``, ``bf_fdb_lookup``, ``bf_psfp_gates`` and its three
+parts). The layouts of this release ran one at a time on the loaded machine
+and took 13 to 35 minutes each, so the rest did not fit. The output budgets
+of ``bf_buf_writer`` and ``bf_buf_stage`` and the input budget of
+``bf_mac_tx`` in the port budgets of Flow have therefore not been checked
+by a layout yet. ``bf_mac_rx_fifo`` did not finish in an earlier run either,
+and the reason was not kept.
