@@ -722,12 +722,12 @@ netlist has no such signal.
      - none listed
      - 1 s
      - 33 MB
-   * - ``bf_mac_tx_core``
+   * - ``bf_mac_tx_core``, register queue (withdrawn)
      - PASS
      - ``mac_tx`` PASS, the express context's core from the netlist
      - 33 s
      - 0.3 GB
-   * - ``bf_mac_merge_tx``
+   * - ``bf_mac_merge_tx``, registered outputs (withdrawn)
      - PASS
      - ``mac_preempt`` PASS, the look-ahead from the netlist
      - 86 s
@@ -747,10 +747,10 @@ netlist has no such signal.
 Each row of this release was run with ``make gl GL_BLOCKS=<block> JOBS=2``
 right after the block's layout, while its netlist was newer than every RTL
 source. Wall time and peak memory are those of the whole target, Icarus and
-Verilator builds included. The word of ``bf_mac_merge_tx`` is zero while
-``out_valid`` is low, so that block now leaves reset with every output known,
-as every production block must. Its earlier netlist failed the reset check on
-``out_data`` alone. The other blocks have no routed netlist of this release,
+Verilator builds included. With the withdrawn registered outputs the word of
+``bf_mac_merge_tx`` was zero while ``out_valid`` was low, so that block left
+reset with every output known. The present RTL fails the reset check on
+``out_data`` alone, as its first netlist did. The other blocks have no routed netlist of this release,
 so ``make gl`` over all of ``blocks.txt`` fails on them.
 
 The whole bridge
@@ -1396,7 +1396,7 @@ this release and have not been repeated.
      - 17 min
      - 1.4 GB
      - PASS
-   * - ``bf_mac_tx_core``
+   * - ``bf_mac_tx_core``, register queue (withdrawn)
      - 1,258
      - 0
      - 177.3
@@ -1410,7 +1410,7 @@ this release and have not been repeated.
      - 16 min
      - 2.1 GB
      - PASS
-   * - ``bf_mac_merge_tx``
+   * - ``bf_mac_merge_tx``, registered outputs (withdrawn)
      - 5,125
      - 0
      - 700.6
@@ -1522,7 +1522,7 @@ this release and have not been repeated.
      -
      -
      - FAIL, setup at ``may_start``
-   * - ``bf_mac_tx_core``, before the register queue
+   * - ``bf_mac_tx_core``, present RTL
      - 273
      - 0
      - 38.5
@@ -1536,7 +1536,7 @@ this release and have not been repeated.
      - 12 min
      -
      - FAIL, setup and hold at port-to-port paths
-   * - ``bf_mac_merge_tx``, before the registered outputs
+   * - ``bf_mac_merge_tx``, present RTL
      - 4,176
      - 0
      - 588.4
@@ -1607,6 +1607,14 @@ view to ``cut_ok``. Its ``fifo_data`` inputs have 2,914.8 ps of slack at the
 slow corner with the 3,200 ps input delay of this run, so they also meet the
 4,000 ps budget in the port budgets of Flow above, which was set after the
 run.
+
+Both fixes were taken out of the design again, because each adds a cycle
+between selection and the wire. With them ``top-pre_guard_band``,
+``top-pre_guard_hold`` and ``top-pre_guard_hold_wire`` started frames
+outside the windows of their latency model. The present RTL therefore has
+the combinational paths of the first runs, and both blocks fail as in their
+rows marked present RTL. A register on these paths has to be won back
+elsewhere on the path from selection to the wire.
 
 ``bf_buf_alloc`` failed its first run, under half-period budgets, on two
 kinds of paths from a block input to a block output. The round-robin
