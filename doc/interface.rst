@@ -1234,11 +1234,19 @@ within 3.2 ns of that ideal, through rate changes and phase steps.
 A capture can be old when its timestamp is formed. For example, a
 preemptable frame gets its receive timestamp only at its end, and hold and
 express frames can keep it waiting between fragments for as long as they
-last. The bound above holds for every capture after which at most four time
-commands (writes of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``) take effect
-before its timestamp is formed. A capture after which more commands took
-effect is extrapolated from the fourth-last of them, at the increment in force
-before it. The capture is placed by the local tick, which wraps after 2^32
+last. The bound above holds for every capture that is at most 1,020 core
+cycles old when its timestamp is formed, however many time commands (writes
+of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``) took effect in between, because
+the PHC of every core cycle is kept that long and the capture is mapped from
+that of its own cycle. An older capture is extrapolated back from the first
+command that took effect after it, at the increment in force before that
+command, or from the present PHC when none did, and the bound holds for it
+while at most four commands took effect after it. After more than four, a
+fallback extrapolates it from the fourth-last of them instead, again at the
+increment in force before it. The quarter ticks of every capture are interpolated with the
+increment in force when its timestamp is formed, so such a fallback value
+lies within three quarters of the change of increment of that extrapolation.
+The capture is placed by the local tick, which wraps after 2^32
 core cycles, so its timestamp must be formed less than 2^31 core cycles
 (6.87 s) after its start character. A capture that the tick places after the
 moment its timestamp is formed (an age of 2^31 to 2^32 cycles) or before the

@@ -85,12 +85,12 @@
      - ``RX_CLAMPED``
      - R
      - 0
-     - receive captures mapped by a fallback, because more than four time commands took effect after them or their age is out of range (wraps)
+     - receive captures mapped by a fallback of section Timestamps (wraps)
    * - 0x04C
      - ``TX_CLAMPED``
      - R
      - 0
-     - transmit captures mapped by the fallback (wraps)
+     - transmit captures mapped by a fallback of section Timestamps (wraps)
    * - 0x060
      - ``PPS_CONTROL``
      - RW
