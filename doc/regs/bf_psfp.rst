@@ -24,7 +24,7 @@
    * - 0x1004 + 0x40 g
      - ``SGATE_STATUS``
      - W1C
-     - 0
+     - 0x1
      - Bit 0: operational gate state (RO). Bit 1: closed due to invalid
        receive latch. Bit 2: closed due to octets exceeded latch. Bit 3:
        configuration change pending (RO). Bit 4: configuration error, the last

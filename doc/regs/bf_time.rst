@@ -125,7 +125,7 @@
      - ``IRQ_MASK``
      - RW
      - 0
-     - bits 2:0, a set bit passes the matching cause to ``irq``. Bits 31:3 must be 0.
+     - bits 2:0, a set bit passes the matching cause to bit 1 (time) of the global ``IRQ_STATUS``. Bits 31:3 must be 0.
    * - 0x100 + 8p
      - ``RX_LATENCY[p]``
      - RW
