@@ -1291,6 +1291,11 @@ independent. A write that is refused (read-only register, value out of range,
 unmapped address, or a table command while busy) answers SLVERR and changes
 nothing. A read of an unmapped address answers SLVERR with zero data.
 
+Bits outside the fields of a register read as 0. A write that sets one is
+refused, except in the global registers other than ``PORT_MAX_FRAME`` and in
+``SGATE_CTRL``, ``SGATE_ADMIN_LENGTH``, ``SNAPSHOT`` and ``HIGH_WATER``,
+which ignore such bits. W1C and write-only registers ignore them as well.
+
 64-bit values are two registers, the low word at offset A and the high word
 at A+4. A read of A returns the low half and captures the high half in the
 same cycle. In the time window, a read of A+4 returns that capture when the

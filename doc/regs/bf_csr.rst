@@ -102,4 +102,4 @@
      - Bits 11:0: PVID. Bits 18:16: default PCP.
 
 Writes with partial strobes change only the strobed bytes, and range checks
-apply to the merged value. Reserved bits read as 0 and ignore writes.
+apply to the merged value.

@@ -11,5 +11,4 @@
      - RW
      - 0x00FAC688
      - PCP sent for internal priority k in bits 3k+2:3k (k = 0 to 7), used
-       for tags that egress port p inserts or rewrites. Bits 31:24 are
-       reserved, and a write that sets one answers ``err``.
+       for tags that egress port p inserts or rewrites.

@@ -37,7 +37,7 @@
        writing 1 to it. ``IRQ_STATUS`` bit 0 (MAC) follows the OR of bits 7
        to 0. Other bits 0.
 
-A write to a read-only register, a write of 0 or of a value above 0xFFFFF to
-``VERIFY_TIME``, or a write to ``VERIFY_TIME`` with ``wstrb`` other than 0xF
+A write to a read-only register, a write of 0 to ``VERIFY_TIME``, or a
+write to ``VERIFY_TIME`` with ``wstrb`` other than 0xF
 answers ``err``. A write to ``PREEMPT_EVENT`` clears the bits set in byte 0
 when ``wstrb`` bit 0 is set and is otherwise ignored.

@@ -49,6 +49,5 @@
      - Cells charged to all destinations together (bits 23:0).
 
 Destination d is port 0 to 7, or 8 for the host, and c is the traffic class
-0 to 7. A write of a value above 0xFFFF to a threshold is refused. The
-thresholds are read by admission in the cycle after the write.
+0 to 7. The thresholds are read by admission in the cycle after the write.
 Every other offset is unmapped.

@@ -17,15 +17,15 @@ unmapped. Times are PHC nanoseconds.
      - RW
      - 0x00FAC688
      - Priority to class map. Bits 3k+2:3k hold the traffic class of
-       internal priority k. A write that sets any of bits 31:24 is refused.
-       A new map applies to frames that enter the scheduler stage in the
-       cycle after the write.
+       internal priority k. A new map applies to frames that enter the
+       scheduler stage in the cycle after the write.
    * - 0x04
      - ``SCHED_GCL_CONTROL``
      - RW
      - 0
      - Write bit 0 as 1 to arm a configuration change. The write is refused
-       while a change is pending. Writing 0 does nothing. Read: bit 0 change
+       while a change is pending. Writing 0 does nothing, and a write that
+       sets bit 1, 2 or 3 is refused. Read: bit 0 change
        pending, bit 1 change time valid, bit 2 an operational list exists,
        bit 3 gates held after a step until the restart time.
    * - 0x08, 0x0C
@@ -182,8 +182,8 @@ entry of the same port. Each port has its own staging register, so entries
 of different ports may be written interleaved, for example by two drivers
 that program two ports at once. Within one port the two words of an entry
 must not be split by a word 0 write to another entry of that port. A word 0
-write with operation 3 or any of bits 31:10 set, a word 1
-write below 64 and every write to an operational list are refused. Reads
+write with operation 3, a word 1 write below 64 and every write to an
+operational list are refused. Reads
 return the stored entry and may take a few cycles. The lists are RAMs and
 are not reset, so an entry that was never written reads as an unknown
 value.

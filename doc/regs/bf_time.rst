@@ -75,12 +75,12 @@
      - ``RX_CAPTURE_DELAY``
      - RW
      - 18
-     - bits 7:0, receive capture-path delay in quarter ticks (0.8 ns), added to every receive capture. Bits 31:8 must be 0.
+     - bits 7:0, receive capture-path delay in quarter ticks (0.8 ns), added to every receive capture.
    * - 0x044
      - ``TX_CAPTURE_DELAY``
      - RW
      - 34
-     - bits 7:0, transmit capture-path delay in quarter ticks, added to every transmit capture. Bits 31:8 must be 0.
+     - bits 7:0, transmit capture-path delay in quarter ticks, added to every transmit capture.
    * - 0x048
      - ``RX_CLAMPED``
      - R
@@ -95,7 +95,7 @@
      - ``PPS_CONTROL``
      - RW
      - 0
-     - bit 0, PPS enable. Bits 31:1 must be 0.
+     - bit 0, PPS enable.
    * - 0x064
      - ``PPS_WIDTH``
      - RW
@@ -125,7 +125,7 @@
      - ``IRQ_MASK``
      - RW
      - 0
-     - bits 2:0, a set bit passes the matching cause to bit 1 (time) of the global ``IRQ_STATUS``. Bits 31:3 must be 0.
+     - bits 2:0, a set bit passes the matching cause to bit 1 (time) of the global ``IRQ_STATUS``.
    * - 0x100 + 8p
      - ``RX_LATENCY[p]``
      - RW
