@@ -704,7 +704,7 @@ A host frame without the direct bit is classified and looked up as if
 received on a port with the host's own PVID (reset 1) and default PCP 0, and
 bit 8 of the VLAN's member set must be set. A direct frame keeps its tag
 state (a tagged frame stays tagged with its VID, an untagged one stays
-untagged), and its internal priority is the class given in the host
+untagged), and its internal priority is the one given in the host
 header.
 
 Source learning puts (FID, source MAC) with port p into the MAC table once the
@@ -1134,13 +1134,19 @@ most one beat every two core cycles.
      - direct: 1 sends to the port set without lookup, 0 looks the frame up
        as if received on the host port
    * - 11:9
-     - traffic class of a direct frame
+     - internal priority of a direct frame
    * - 12
      - request a transmit timestamp
    * - 31:16
      - timestamp tag, returned in the timestamp record
    * - 63:32, 15:13
      - reserved, zero
+
+A host frame has at least one frame byte, and a header beat that carries
+``tlast`` starts no frame and is not counted. A frame of fewer than 60 frame
+bytes is dropped as a runt and one of more than 1,996 frame bytes as
+oversize, counted in ``CNT_RX_RUNT`` and ``CNT_RX_OVERSIZE`` of index 8, for
+direct and looked-up frames alike.
 
 The bridge sends records on ``m_axis``. Records are never interleaved, and a
 record waits while ``m_axis_tready`` is low.
@@ -1175,6 +1181,10 @@ record waits while ``m_axis_tready`` is low.
    * - 2 onward
      -
      - frame bytes, ``tlast`` and ``tkeep`` on the last beat
+
+A copy to the host carries the frame as received. No R-TAG is inserted or
+removed and no tag, PCP or DEI is changed, whatever the edits of the copies
+to the ports.
 
 .. list-table:: Transmit timestamp record
    :header-rows: 1

@@ -155,8 +155,8 @@ above. The merge sublayer codes are in Frame preemption.
 Codes 26 to 30 are counted by the egress edit once per frame,
 when the frame's first word enters its egress context, with the egress port
 as index. They follow from the frame's metadata alone, also for a frame too
-short to reach the edit. Frames to the host are not edited and count
-nothing. For example, a frame that arrived untagged and leaves port 5 tagged
+short to reach the edit. Copies to the host count nothing. For
+example, a frame that arrived untagged and leaves port 5 tagged
 with an R-TAG inserted counts once in ``CNT_EDIT_TAG_INSERT`` and once in
 ``CNT_EDIT_RTAG_INSERT`` of index 5.
 

@@ -147,7 +147,7 @@ Not built (unit documents):
 - A shared-pool charge per multicast frame rather than per copy.
 
 Open in the Interface document:
-- Admin writes to a stream gate while its change is pending, the class of a host copy whose IPV a stream gate sets, the FCS in `CNT_TX_BYTES` of host records, and the R-TAG of host copies of a stripped stream, because no rule states them; the tests accept either reading.
+- Admin writes to a stream gate while its change is pending, the class of a host copy whose IPV a stream gate sets, and the FCS in `CNT_TX_BYTES` of host records, because no rule states them; the tests accept either reading.
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
