@@ -598,8 +598,11 @@ A preemptable frame is discarded and counted once in
   terminate.
 
 The continuations of a discarded frame (those with its frame count) are
-ignored without a count, up to the next SMD-S. Any other continuation that
-arrives while no frame is open is counted in ``CNT_RX_SMD_ERROR`` and ignored, as is
+ignored without a count, up to the next SMD-S. When an SMD-S discarded the
+frame, that SMD-S ends the window, so a later continuation with the old frame
+count counts in ``CNT_RX_SMD_ERROR`` when no frame is open. Any other
+continuation that arrives while no frame is open is counted in
+``CNT_RX_SMD_ERROR`` and ignored, as is
 an mPacket whose bytes 1 to 5 are 0x55 and whose SMD is none of the codes
 above. An mPacket with a bad byte among bytes 1 to 5 is a preamble error of the
 XGMII section.
@@ -630,7 +633,9 @@ counter of its error (Receive, Resets).
    * - 21
      - ``CNT_RX_ASSEMBLY_ERR``
      - preemptable frames discarded in reassembly, once per frame. Such a
-       frame counts in no other receive counter.
+       frame counts in no other receive counter. It counts once in
+       ``CNT_DROP_BAD_FRAME`` as well, except that one discarded before 32
+       of its frame bytes had arrived may count there or not.
    * - 23
      - ``CNT_RX_SMD_ERROR``
      - continuations with no open frame, and mPackets with an unknown SMD

@@ -108,8 +108,10 @@ copies to the host).
    * - 15
      - ``CNT_DROP_BAD_FRAME``
      - frames that had ended bad when their lookup reached the buffer stage
-       and were not dropped before it. Every bad store-and-forward frame
-       counts here as well as in codes 2 to 6.
+       and were not dropped before it. A bad store-and-forward frame counts
+       here as well as in codes 2 to 6, unless it was dropped before (codes
+       11, 12, 17 and 18) or never reaches the lookup. A frame with a
+       preamble or SFD error and a frame with no frame byte never reach it.
    * - 16
      - ``CNT_LEARN_DROP``
      - learn requests dropped (VLAN and MAC tables)
