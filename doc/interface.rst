@@ -200,10 +200,13 @@ dequeued before the FIFO handshake ends.
        one data word, and none of its bytes reaches XGMII later than five
        transmit clock cycles (32 ns) after the assertion. The fifth cycle
        covers a first transmit edge inside the synchronizer's
-       metastability window, as for ``hold``.
+       metastability window, as for ``hold``. A record being sent on
+       ``m_axis`` ends without ``tlast``.
      - An initialization sweep clears the table valid bits. Until it ends,
        every received frame is dropped (``CNT_DROP_INIT``) and a table command
        is refused with SLVERR. The init status register shows the sweep.
+       The first record on ``m_axis`` starts with its header, so the host
+       discards a record cut by the reset.
 
 Port configuration
 ------------------
@@ -739,7 +742,9 @@ Maximum SDU. A frame identified as a stream whose filter gives a maximum SDU
 is dropped (``CNT_STREAM_SDU``) when its length without FCS exceeds the
 maximum SDU, and the filter is blocked where configured. A cut-through frame
 that ends longer than its maximum SDU after it was admitted is ended as bad:
-copies that have started get a stomped FCS and the others are dropped. The
+copies that have started get a stomped FCS and the others are dropped. A
+started copy ends with the stomped FCS somewhere past the maximum SDU, and
+the point is free, so it need not be the frame's end. The
 check is made exactly once per frame and never applies a limit to another
 frame.
 

@@ -11,4 +11,6 @@
      - RW
      - 0x00FAC688
      - PCP sent for internal priority k in bits 3k+2:3k (k = 0 to 7), used
-       for tags that egress port p inserts or rewrites.
+       for tags that egress port p inserts or rewrites. A new table applies
+       to the copies whose first word enters the egress edit after the
+       write.
