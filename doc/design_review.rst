@@ -279,7 +279,8 @@ top level.
        ``top-sched_uc3_gates``, ``top-cut_through_latency``, layout of
        ``bf_sched_port`` in ``make pnr``
    * - 32
-     - ``make synth`` fails setup by 234.6 ps from ``regs.addr`` of
+     - An earlier ``make synth`` run than that of the Synthesis and timing
+       document fails setup by 234.6 ps from ``regs.addr`` of
        ``bf_sched`` to ``port_cfg`` (33 levels at the slow corner), through
        the address decode, the write check and the idle slope sum.
      - low
@@ -304,7 +305,7 @@ top level.
    * - 34
      - ``make synth`` at full size times the IP five-tuple key hash of
        stream identification from the beat register to the hash register
-       through 78 levels, 1,724.2 ps short of the core clock. The byte loop
+       through 79 levels, 1,796.7 ps short of the core clock. The byte loop
        of the CRC-32 synthesized into a chain of one step per key bit.
      - high
      - Each hash bit is one XOR tree over a constant mask of key bits plus a
@@ -315,7 +316,7 @@ top level.
    * - 35
      - ``make synth`` times the buffer's high-water mark from a context's
        ``rx.nbytes`` through the cell take, the sum of the seventeen takes
-       and the compare, 33 levels and 204.4 ps short.
+       and the compare, 32 levels and 169.5 ps short.
      - medium
      - The compare uses the registered ``CELLS_IN_USE``, so ``HIGH_WATER``
        follows it one cycle later.

@@ -92,13 +92,14 @@ last `.ci/run` or, for the preemption, line-rate and timestamp rows, from
 | line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of 20; the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run | `coverage` |
 | deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
-| cells, full size, earlier design | large arrays in macros | 4,155,252 (`bf_psfp` 1,352,972, `bf_buf` 677,778), 4,332 `fakeregfile_128x64` | `synth` |
-| slack WC, setup / hold (ps), earlier design | not negative | core -1,724.2 / -17.4, rx 1,558.4 / 73.8, tx 1,093.0 / -112.2 | `synth` |
-| slack BC, setup / hold (ps), earlier design | not negative | core -454.0 / -31.1, rx 1,581.3 / 36.7, tx 1,581.3 / -156.8 | `synth` |
+| cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
+| slack WC, setup / hold (ps), earlier design | not negative | core -1,796.7 / -17.4, rx 1,558.4 / 73.8, tx 1,064.5 / -112.2 | `synth` |
+| slack BC, setup / hold (ps), earlier design | not negative | core -557.5 / -33.4, rx 1,581.3 / 36.7, tx 1,581.3 / -156.8 | `synth` |
 | CI, clean clone, empty HOME | 30 min | 63 min on 8 cores beside layouts and builds; 123 of 129 tests passed, the 3 known failures and 3 preemption tests failed (the tree still had the withdrawn MAC output registers; the 3 pass since, by `make top-<test>`) | `.ci/run` |
 
 The earlier design is the one with a gate list engine per stream gate and
-before the path fixes named in the known issues.
+before the path fixes named in the known issues, and its three rows are the
+`make synth` run of the Synthesis and timing document.
 
 Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`), slack in ps,
 and the reset check from X and unit test on the routed netlist
