@@ -1263,9 +1263,10 @@ command that took effect after it, at the increment in force before that
 command, or from the present PHC when none did, and the bound holds for it
 while at most four commands took effect after it. After more than four, a
 fallback extrapolates it from the fourth-last of them instead, again at the
-increment in force before it. The quarter ticks of every capture are interpolated with the
-increment in force when its timestamp is formed, so such a fallback value
-lies within three quarters of the change of increment of that extrapolation.
+increment in force before it. The quarter ticks of every capture are
+interpolated with the increment in force when its timestamp is formed, so a
+fallback value differs from that extrapolation by at most three quarters of
+the difference between the two increments.
 The capture is placed by the local tick, which wraps after 2^32
 core cycles, so its timestamp must be formed less than 2^31 core cycles
 (6.87 s) after its start character. A capture that the tick places after the
