@@ -200,10 +200,13 @@ dequeued before the FIFO handshake ends.
        one data word, and none of its bytes reaches XGMII later than five
        transmit clock cycles (32 ns) after the assertion. The fifth cycle
        covers a first transmit edge inside the synchronizer's
-       metastability window, as for ``hold``.
+       metastability window, as for ``hold``. A record being sent on
+       ``m_axis`` ends without ``tlast``.
      - An initialization sweep clears the table valid bits. Until it ends,
        every received frame is dropped (``CNT_DROP_INIT``) and a table command
        is refused with SLVERR. The init status register shows the sweep.
+       The first record on ``m_axis`` starts with its header, so the host
+       discards a record cut by the reset.
 
 Port configuration
 ------------------
@@ -598,8 +601,11 @@ A preemptable frame is discarded and counted once in
   terminate.
 
 The continuations of a discarded frame (those with its frame count) are
-ignored without a count, up to the next SMD-S. Any other continuation that
-arrives while no frame is open is counted in ``CNT_RX_SMD_ERROR`` and ignored, as is
+ignored without a count, up to the next SMD-S. When an SMD-S discarded the
+frame, that SMD-S ends the window, so a later continuation with the old frame
+count counts in ``CNT_RX_SMD_ERROR`` when no frame is open. Any other
+continuation that arrives while no frame is open is counted in
+``CNT_RX_SMD_ERROR`` and ignored, as is
 an mPacket whose bytes 1 to 5 are 0x55 and whose SMD is none of the codes
 above. An mPacket with a bad byte among bytes 1 to 5 is a preamble error of the
 XGMII section.
@@ -630,7 +636,9 @@ counter of its error (Receive, Resets).
    * - 21
      - ``CNT_RX_ASSEMBLY_ERR``
      - preemptable frames discarded in reassembly, once per frame. Such a
-       frame counts in no other receive counter.
+       frame counts in no other receive counter. It counts once in
+       ``CNT_DROP_BAD_FRAME`` as well, except that one discarded before 32
+       of its frame bytes had arrived may count there or not.
    * - 23
      - ``CNT_RX_SMD_ERROR``
      - continuations with no open frame, and mPackets with an unknown SMD
@@ -704,7 +712,7 @@ A host frame without the direct bit is classified and looked up as if
 received on a port with the host's own PVID (reset 1) and default PCP 0, and
 bit 8 of the VLAN's member set must be set. A direct frame keeps its tag
 state (a tagged frame stays tagged with its VID, an untagged one stays
-untagged), and its internal priority is the class given in the host
+untagged), and its internal priority is the one given in the host
 header.
 
 Source learning puts (FID, source MAC) with port p into the MAC table once the
@@ -734,7 +742,9 @@ Maximum SDU. A frame identified as a stream whose filter gives a maximum SDU
 is dropped (``CNT_STREAM_SDU``) when its length without FCS exceeds the
 maximum SDU, and the filter is blocked where configured. A cut-through frame
 that ends longer than its maximum SDU after it was admitted is ended as bad:
-copies that have started get a stomped FCS and the others are dropped. The
+copies that have started get a stomped FCS and the others are dropped. A
+started copy ends with the stomped FCS somewhere past the maximum SDU, and
+the point is free, so it need not be the frame's end. The
 check is made exactly once per frame and never applies a limit to another
 frame.
 
@@ -1134,13 +1144,19 @@ most one beat every two core cycles.
      - direct: 1 sends to the port set without lookup, 0 looks the frame up
        as if received on the host port
    * - 11:9
-     - traffic class of a direct frame
+     - internal priority of a direct frame
    * - 12
      - request a transmit timestamp
    * - 31:16
      - timestamp tag, returned in the timestamp record
    * - 63:32, 15:13
      - reserved, zero
+
+A host frame has at least one frame byte, and a header beat that carries
+``tlast`` starts no frame and is not counted. A frame of fewer than 60 frame
+bytes is dropped as a runt and one of more than 1,996 frame bytes as
+oversize, counted in ``CNT_RX_RUNT`` and ``CNT_RX_OVERSIZE`` of index 8, for
+direct and looked-up frames alike.
 
 The bridge sends records on ``m_axis``. Records are never interleaved, and a
 record waits while ``m_axis_tready`` is low.
@@ -1175,6 +1191,10 @@ record waits while ``m_axis_tready`` is low.
    * - 2 onward
      -
      - frame bytes, ``tlast`` and ``tkeep`` on the last beat
+
+A copy to the host carries the frame as received. No R-TAG is inserted or
+removed and no tag, PCP or DEI is changed, whatever the edits of the copies
+to the ports.
 
 .. list-table:: Transmit timestamp record
    :header-rows: 1
@@ -1234,11 +1254,20 @@ within 3.2 ns of that ideal, through rate changes and phase steps.
 A capture can be old when its timestamp is formed. For example, a
 preemptable frame gets its receive timestamp only at its end, and hold and
 express frames can keep it waiting between fragments for as long as they
-last. The bound above holds for every capture after which at most four time
-commands (writes of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``) take effect
-before its timestamp is formed. A capture after which more commands took
-effect is extrapolated from the fourth-last of them, at the increment in force
-before it. The capture is placed by the local tick, which wraps after 2^32
+last. The bound above holds for every capture that is at most 1,020 core
+cycles old when its timestamp is formed, however many time commands (writes
+of ``INC_NS``, ``STEP_HI`` or ``SET_NS_HI``) took effect in between, because
+the PHC of every core cycle is kept that long and the capture is mapped from
+that of its own cycle. An older capture is extrapolated back from the first
+command that took effect after it, at the increment in force before that
+command, or from the present PHC when none did, and the bound holds for it
+while at most four commands took effect after it. After more than four, a
+fallback extrapolates it from the fourth-last of them instead, again at the
+increment in force before it. The quarter ticks of every capture are
+interpolated with the increment in force when its timestamp is formed, so a
+fallback value differs from that extrapolation by at most three quarters of
+the difference between the two increments.
+The capture is placed by the local tick, which wraps after 2^32
 core cycles, so its timestamp must be formed less than 2^31 core cycles
 (6.87 s) after its start character. A capture that the tick places after the
 moment its timestamp is formed (an age of 2^31 to 2^32 cycles) or before the
@@ -1282,6 +1311,11 @@ except where a register says that it refuses partial writes. The write address a
 independent. A write that is refused (read-only register, value out of range,
 unmapped address, or a table command while busy) answers SLVERR and changes
 nothing. A read of an unmapped address answers SLVERR with zero data.
+
+Bits outside the fields of a register read as 0. A write that sets one is
+refused, except in the global registers other than ``PORT_MAX_FRAME`` and in
+``SGATE_CTRL``, ``SGATE_ADMIN_LENGTH``, ``SNAPSHOT`` and ``HIGH_WATER``,
+which ignore such bits. W1C and write-only registers ignore them as well.
 
 64-bit values are two registers, the low word at offset A and the high word
 at A+4. A read of A returns the low half and captures the high half in the
