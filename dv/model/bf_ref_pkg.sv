@@ -650,6 +650,7 @@ package bf_ref_pkg;
       bit yellow = 0;
       bit late_sdu = 0;
       bit strip_rtag = 0;
+      bf_frame received;
       real eligible_ps = -1.0;
       int received_number;
       int ipv = -1;
@@ -744,6 +745,8 @@ package bf_ref_pkg;
         end
         eligible_ps = frame.start_ps + real'(eligible_tick - arrival_tick(frame)) * TickPs;
       end
+      // A copy to the host carries the frame as received, R-TAG included
+      received = frame;
       if (strip_rtag) begin
         bf_frame stripped = frame.copy();
         int at = rtag_offset(stripped);
@@ -766,7 +769,8 @@ package bf_ref_pkg;
         if (!destinations[egress]) continue;
         if ((bad || late_sdu) && !(egress < HostPort && ports[egress].ct_enable)) continue;
         copy = new;
-        copy.frame = edit(frame, egress, vid, priority_code, sequence_number, yellow);
+        copy.frame = edit(egress == HostPort ? received : frame, egress, vid, priority_code,
+                          sequence_number, yellow);
         copy.original = frame;
         copy.egress = egress;
         copy.ingress = ingress;
