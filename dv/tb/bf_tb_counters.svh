@@ -274,22 +274,47 @@ function automatic counter_range_t expected_tx_counter(int code, int port);
   return range;
 endfunction
 
-// Host index: every host frame is received good, bytes without FCS
+// Host index: frames received without FCS, runts under 60 frame bytes and
+// oversize ones over 1,996, and the frame records sent
 function automatic counter_range_t expected_host_counter(int code);
   counter_range_t range = '{0, 0};
+  if (code inside {7, 8}) return expected_host_records(code);
   foreach (host_log[i]) begin
     bf_frame frame = host_log[i];
+    bit runt = host_reason[i] == DROP_RUNT;
+    bit oversize = host_reason[i] == DROP_OVERSIZE;
     bit certain;
     if (before_core_reset(frame.end_ps)) continue;
     certain = !near_core_reset(frame.start_ps, frame.end_ps);
     case (code)
-      0: add_count(range, 1, certain);
-      1: add_count(range, frame.data.size() - 4, certain);
+      0: add_count(range, !runt && !oversize, certain);
+      1: add_count(range, runt || oversize ? 0 : frame.data.size() - 4, certain);
+      4: add_count(range, oversize, certain);
+      5: add_count(range, runt, certain);
+      15: add_count(range, runt || oversize, certain);
       11: add_count(range, host_reason[i] == DROP_VLAN, certain);
       12: add_count(range, host_reason[i] == DROP_NO_DEST, certain);
       17: add_count(range, !certain, 0);
       default: ;
     endcase
+  end
+  return range;
+endfunction
+
+// Frame records carry no FCS. Whether CNT_TX_BYTES of the host adds four
+// bytes for it is not settled by the Counters table, and we take the
+// record's frame bytes alone, as for CNT_RX_BYTES of host frames.
+localparam int HostTxFcsBytes = 0;
+
+function automatic counter_range_t expected_host_records(int code);
+  counter_range_t range = '{0, 0};
+  foreach (scoreboard.results[i]) begin
+    bf_match found = scoreboard.results[i];
+    bit certain;
+    if (found.seen.port != HostPort || before_core_reset(found.seen.end_ps)) continue;
+    certain = !near_core_reset(found.seen.start_ps, found.seen.end_ps);
+    if (code == 7) add_count(range, 1, certain);
+    else add_count(range, found.seen.data.size() + HostTxFcsBytes, certain);
   end
   return range;
 endfunction
@@ -570,13 +595,17 @@ task automatic check_end_counters();
   if (counter_waiver(CodeLearnCounters, 0) == "") begin
     counter_range_t learned = '{model.learn_inserts, model.learn_inserts};
     counter_range_t moved = '{model.learn_moves, model.learn_moves};
-    counter_range_t zero = '{0, 0};
+    counter_range_t aged;
+    int aged_low;
+    int aged_high;
     reg_read(RegFdbLearned, word);
     compare_counter("FDB_LEARNED", word, learned, compared);
     reg_read(RegFdbMoved, word);
     compare_counter("FDB_MOVED", word, moved, compared);
+    model.aged_range($realtime, aged_low, aged_high);
+    aged = '{aged_low, aged_high};
     reg_read(RegFdbAged, word);
-    compare_counter("FDB_AGED", word, zero, compared);
+    compare_counter("FDB_AGED", word, aged, compared);
   end else begin
     waived += 3;
   end
