@@ -419,8 +419,9 @@ frame, a new preemptable frame. ``hold`` (through ``bf_sync``) keeps the last
 two back while preemption is active. A preemptable frame that starts while
 preemption is active gets SMD-S with the frame count, which rotates 0 to 3
 over such frames, and it may be cut. Otherwise it goes with the express SFD
-and is never cut. A cut is made before a word, only while an express frame
-is ready or ``hold`` is high, only when the fragment already holds at least
+and is never cut. A cut is made before a word, only while preemption is
+active and an express frame is ready or ``hold`` is high, only when the
+fragment already holds at least
 ``(1 + add_frag_size) * 64 - 4`` frame bytes (with the ``add_frag_size`` in
 force when the frame started), and only when at least 60
 frame bytes are left. The fragment then ends with the mCRC and a terminate
@@ -436,6 +437,19 @@ cycle that launches its terminate. It crosses to the core through
 ``bf_sync`` and goes to the scheduler in ``bf_pstate_if``, which then
 selects no preemptable frame on the port. A transmit reset or an inactive
 preemptable FIFO clears it with the frame.
+
+Each context also tells the scheduler whether it is idle
+(``pstate.state[p].tx_idle``), which the selector needs before it moves a
+class between contexts. The core side of the context clears the bit, from a
+register, while ``bf_edit`` reports part of a frame inside (``busy`` in
+``bf_tx_if``), while a frame is being written, and while a frame written to
+the FIFO has no final result back (the outstanding count of the transmit
+reset case above). A cut fragment gives no final result, so a rest that
+waits between fragments keeps its context busy, and no signal of the
+transmit domain has to cross for it. While the FIFO is inactive the bit is
+set, because nothing in it will reach the wire. Once preemption is inactive
+no fragment is cut, so a preemptable frame on the wire ends whole and a rest
+goes in one continuation.
 
 While the transmit copy of ``tx_enable`` is low, ``bf_mac_tx`` starts no express frame, no preemptable frame and no
 continuation, and with preemption active it treats the low enable as

@@ -18,3 +18,18 @@ bind bf_edit_align bf_edit_align_chk u_chk (
     .skip          (skip),
     .emit          (emit)
 );
+
+bind bf_edit_ctx bf_edit_ctx_chk u_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_sop       (in_sop),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_eop      (out_eop),
+    .word_valid   (word_valid),
+    .mid_valid    (mid_valid),
+    .frames_inside(frames_inside),
+    .busy         (busy)
+);

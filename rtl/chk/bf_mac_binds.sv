@@ -26,17 +26,19 @@ bind bf_mac_rx_core bf_mac_rx_core_chk u_chk (
 );
 
 bind bf_mac_tx bf_mac_tx_chk u_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .txd          (txd),
-    .txc          (txc),
-    .state        (state),
-    .gap_left     (gap_left),
-    .underrun     (underrun),
-    .discarding   (discarding),
-    .start        (start),
-    .start_mpacket(start_mpacket),
-    .enable       (enable)
+    .clk           (clk),
+    .rst           (rst),
+    .txd           (txd),
+    .txc           (txc),
+    .state         (state),
+    .gap_left      (gap_left),
+    .underrun      (underrun),
+    .discarding    (discarding),
+    .start         (start),
+    .start_mpacket (start_mpacket),
+    .enable        (enable),
+    .cut           (cut),
+    .preempt_active(preempt_active)
 );
 
 bind bf_mac_tx_core bf_mac_tx_core_chk #(

@@ -10,7 +10,9 @@ module bf_mac_tx_chk (
     input logic        discarding,
     input logic        start,
     input logic        start_mpacket,
-    input logic        enable
+    input logic        enable,
+    input logic        cut,
+    input logic        preempt_active
 );
 
   logic [7:0] start_lanes;
@@ -37,6 +39,11 @@ module bf_mac_tx_chk (
   a_no_frame_start_disabled :
   assert property (@(posedge clk) disable iff (rst) (start && !enable) |-> start_mpacket)
   else $error("bf_mac_tx: frame or continuation started while transmit enable is low");
+
+  // Once preemption is inactive, every frame on the wire goes to its end
+  a_no_cut_inactive :
+  assert property (@(posedge clk) disable iff (rst) cut |-> preempt_active)
+  else $error("bf_mac_tx: fragment cut while preemption is inactive");
 
   c_underrun :
   cover property (@(posedge clk) disable iff (rst) underrun);

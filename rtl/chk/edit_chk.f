@@ -1,2 +1,3 @@
 rtl/chk/bf_edit_align_chk.sv
+rtl/chk/bf_edit_ctx_chk.sv
 rtl/chk/bf_edit_binds.sv

@@ -51,6 +51,7 @@ module bf_edit
         .out_ts_request(tx[c].ts_request),
         .out_ts_tag    (tx[c].ts_tag),
         .out_host_rec  (tx[c].host_rec),
+        .busy          (tx[c].busy),
         .report_valid  (report_valid[c]),
         .report        (report[c])
     );

@@ -33,6 +33,7 @@ module bf_edit_ctx
     output logic                            out_ts_request,
     output logic      [          15:0]      out_ts_tag,
     output host_rec_t                       out_host_rec,
+    output logic                            busy,
     output logic                            report_valid,
     output logic      [ EditCodes-1:0]      report
 );
@@ -302,5 +303,20 @@ module bf_edit_ctx
   assign out_ts_request = out_side.ts_request;
   assign out_ts_tag     = out_side.ts_tag;
   assign out_host_rec   = out_side.host_rec;
+
+  // Frames inside, from the sop taken in to the eop handed on. The scheduler
+  // counts a context idle only when no frame is left here either.
+  logic [1:0] frames_inside;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frames_inside <= '0;
+    end else begin
+      frames_inside <= frames_inside + 2'(in_valid && in_ready && in_sop) -
+          2'(out_valid && out_ready && out_eop);
+    end
+  end
+
+  assign busy = frames_inside != '0;
 
 endmodule

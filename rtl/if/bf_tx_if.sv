@@ -14,9 +14,11 @@ interface bf_tx_if;
   logic [15:0] ts_tag;
   host_rec_t host_rec;
   logic active;
+  // The edit holds part of a frame
+  logic busy;
 
-  modport src(output valid, sop, eop, data, nbytes, stomp, ct, ts_request, ts_tag, host_rec,
+  modport src(output valid, sop, eop, data, nbytes, stomp, ct, ts_request, ts_tag, host_rec, busy,
               input ready, active);
-  modport mac(input valid, sop, eop, data, nbytes, stomp, ct, ts_request, ts_tag, host_rec,
+  modport mac(input valid, sop, eop, data, nbytes, stomp, ct, ts_request, ts_tag, host_rec, busy,
               output ready, active);
 endinterface

@@ -78,6 +78,8 @@ module bf_mac
     logic       [1:0]       tx_ts_request;
     logic       [1:0][15:0] tx_ts_tag;
     logic       [1:0]       tx_active;
+    logic       [1:0]       tx_busy;
+    logic       [1:0]       tx_idle;
 
     bf_mac_port #(
         .TX_FIFO_DEPTH_LOG2(TX_FIFO_DEPTH_LOG2),
@@ -125,7 +127,9 @@ module bf_mac
         .tx_ct         (tx_ct),
         .tx_ts_request (tx_ts_request),
         .tx_ts_tag     (tx_ts_tag),
+        .tx_busy       (tx_busy),
         .tx_active     (tx_active),
+        .tx_idle       (tx_idle),
         .cap_valid     (cap_valid[p]),
         .cap_ready     (cap_ready[p]),
         .cap_tag       (cap_tag[p]),
@@ -154,6 +158,7 @@ module bf_mac
       assign tx_ct[c] = tx[2*p+c].ct;
       assign tx_ts_request[c] = tx[2*p+c].ts_request;
       assign tx_ts_tag[c] = tx[2*p+c].ts_tag;
+      assign tx_busy[c] = tx[2*p+c].busy;
       assign tx[2*p+c].ready = tx_ready[c];
       assign tx[2*p+c].active = tx_active[c];
     end
@@ -164,7 +169,8 @@ module bf_mac
             rx_active: rx_active[0],
             tx_active: tx_active[0],
             preempt_active: preempt_active[p],
-            held_rest: held_rest[p]
+            held_rest: held_rest[p],
+            tx_idle: tx_idle
         };
   end
 

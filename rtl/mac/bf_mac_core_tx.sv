@@ -30,6 +30,8 @@ module bf_mac_core_tx
     output logic     [1:0]                wr_open,
     input  logic     [1:0]                wr_frame_done,
     output logic     [1:0][   DROP_W-1:0] wr_reset_drops,
+    input  logic     [1:0]                wr_source_busy,
+    output logic     [1:0]                wr_idle,
     input  logic                          rd_clk,
     input  logic                          rd_rst,
     output logic     [1:0]                rd_valid,
@@ -76,7 +78,9 @@ module bf_mac_core_tx
         .end_gray    (wr_end_gray[c]),
         .open        (wr_open[c]),
         .frame_done  (wr_frame_done[c]),
-        .reset_drops (wr_reset_drops[c])
+        .reset_drops (wr_reset_drops[c]),
+        .source_busy (wr_source_busy[c]),
+        .idle        (wr_idle[c])
     );
 
     bf_cdc_fifo #(

@@ -51,7 +51,9 @@ module bf_mac_port
     input  logic       [            1:0]              tx_ct,
     input  logic       [            1:0]              tx_ts_request,
     input  logic       [            1:0][       15:0] tx_ts_tag,
+    input  logic       [            1:0]              tx_busy,
     output logic       [            1:0]              tx_active,
+    output logic       [            1:0]              tx_idle,
     // Transmit capture toward the merge
     output logic                                      cap_valid,
     input  logic                                      cap_ready,
@@ -241,6 +243,8 @@ module bf_mac_port
       .wr_open        (tx_core_open),
       .wr_frame_done  (tx_frame_done),
       .wr_reset_drops (tx_reset_drops),
+      .wr_source_busy (tx_busy),
+      .wr_idle        (tx_idle),
       .rd_clk         (tx_clk),
       .rd_rst         (tx_rst),
       .rd_valid       (tx_rd_valid),

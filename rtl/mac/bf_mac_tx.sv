@@ -226,9 +226,10 @@ module bf_mac_tx
   end
 
   // A fragment may end before the next word once the minimum fragment is
-  // sent and at least 60 bytes of the frame are left.
+  // sent and at least 60 bytes of the frame are left. Once preemption is
+  // inactive a frame on the wire is sent to its end.
   assign cut = (state == TxData) && (source == SrcPreempt) && pre_cuttable && pre_cut_ok &&
-      (can_start || hold_active) && (fragment_bytes >= pre_min_fragment);
+      preempt_active && (can_start || hold_active) && (fragment_bytes >= pre_min_fragment);
   assign underrun = (state == TxData) && !cut && !src_valid;
   assign frame_end = (state == TxData) && (cut || underrun || src_data.eop);
 

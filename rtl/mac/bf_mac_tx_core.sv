@@ -37,7 +37,9 @@ module bf_mac_tx_core
     output logic     [    END_W-1:0] end_gray,
     output logic                     open,
     input  logic                     frame_done,
-    output logic     [   DROP_W-1:0] reset_drops
+    output logic     [   DROP_W-1:0] reset_drops,
+    input  logic                     source_busy,
+    output logic                     idle
 );
 
   localparam int WordCountW = $clog2(CT_START_WORDS + 1);
@@ -165,6 +167,18 @@ module bf_mac_tx_core
       end else begin
         outstanding <= outstanding + DROP_W'(write && sop) - DROP_W'(frame_done && outstanding != '0);
       end
+    end
+  end
+
+  // Idle: no frame of this context in the edit, being written, in the FIFO,
+  // on the wire or waiting as a cut rest. A frame stays outstanding until its
+  // last fragment's result is back, so the transmit side needs no signal of
+  // its own. Frames still counted while the FIFO is inactive are lost.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle <= 1'b1;
+    end else begin
+      idle <= !source_busy && !in_frame && (outstanding == '0 || !fifo_active);
     end
   end
 

@@ -409,6 +409,7 @@ package bf_pkg;
     logic tx_active;
     logic preempt_active;
     logic held_rest;
+    logic [1:0] tx_idle;
   } port_state_t;
 
   // Per-port configuration from bf_csr, used by several units

@@ -45,7 +45,9 @@ logic [1:0] tx_stomp;
 logic [1:0] tx_ct;
 logic [1:0] tx_ts_request;
 logic [1:0][15:0] tx_ts_tag;
+logic [1:0] tx_busy = 2'b00;
 logic [1:0] tx_active;
+logic [1:0] tx_idle;
 logic [63:0] txd;
 logic [7:0] txc;
 logic cap_valid;
@@ -96,7 +98,9 @@ bf_mac_port dut (
     .tx_ct         (tx_ct),
     .tx_ts_request (tx_ts_request),
     .tx_ts_tag     (tx_ts_tag),
+    .tx_busy       (tx_busy),
     .tx_active     (tx_active),
+    .tx_idle       (tx_idle),
     .cap_valid     (cap_valid),
     .cap_ready     (1'b1),
     .cap_tag       (cap_tag),

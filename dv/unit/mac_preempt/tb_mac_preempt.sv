@@ -725,6 +725,54 @@ module tb_mac_preempt;
     wait_sent();
     $display("hold: fragment ended, express sent during hold, frame completed after release");
 
+    // Preemption disabled while a preemptable frame is on the wire. The frame
+    // is sent to its end although an express frame waits, and the context
+    // reports itself busy to the scheduler until the frame has left.
+    begin
+      int c0;
+      split_before = split_frames;
+      queue_frame(1, 1500);
+      wait_monitor(1, 0);
+      repeat (20) @(posedge clk);
+      if (tx_idle[1]) fail("preemptable context idle with a frame on the wire");
+      preempt_enable <= 1'b0;
+      wait_active(1'b0);
+      queue_frame(0, 64);
+      repeat (50) @(posedge clk);
+      if (tx_idle[1]) fail("preemptable context idle before its frame has ended");
+      wait_sent();
+      if (split_frames != split_before) fail("frame cut after preemption became inactive");
+      if (tx_idle != 2'b11) fail($sformatf("contexts not idle after the frames left (%b)", tx_idle));
+
+      // A rest cut by hold is still sent once preemption is inactive, with
+      // one continuation that is not cut again for a waiting express frame
+      preempt_enable <= 1'b1;
+      wait_active(1'b1);
+      split_before = split_frames;
+      queue_frame(1, 1500);
+      wait_monitor(1, 0);
+      hold <= 1'b1;
+      repeat (300) @(posedge clk);
+      if (!assembling) fail("hold did not cut the frame before preemption was disabled");
+      if (tx_idle[1]) fail("preemptable context idle with a held rest");
+      c0 = smd_c_seen;
+      preempt_enable <= 1'b0;
+      wait_monitor(0, 1);
+      queue_frame(0, 64);
+      repeat (50) @(posedge clk);
+      if (tx_idle[1]) fail("preemptable context idle while its rest is sent");
+      wait_sent();
+      if (split_frames != split_before + 1 || smd_c_seen != c0 + 1) begin
+        fail($sformatf("rest after preemption became inactive: %0d continuations",
+                       smd_c_seen - c0));
+      end
+      if (tx_idle != 2'b11) fail("contexts not idle after the rest left");
+      hold <= 1'b0;
+      preempt_enable <= 1'b1;
+      wait_active(1'b1);
+      $display("preemption inactive: frame on the wire not cut, held rest completed whole");
+    end
+
     // Transmit reset while a preemptable frame waits between fragments. Its
     // rest is never sent, and the frame count restarts at 0.
     queue_frame(1, 1500);
@@ -1106,12 +1154,12 @@ module tb_mac_preempt;
     end
     if (dut_count[int'(CNT_TX_UNDERRUN)] != 0) fail("underrun");
 
-    // Verify status changes: verified from reset, three resets that verify
-    // again, one that fails, a receive reset that restarts verification,
-    // then verification disabled
+    // Verify status changes: verified from reset, two disables of
+    // preemption, three resets that verify again, one that fails, a receive
+    // reset that restarts verification, then verification disabled
     begin
       int status_want[$];
-      status_want = {1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 3, 1, 0};
+      status_want = {1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 2, 0, 1, 3, 1, 0};
       if (status_seen != status_want) begin
         string seen_text;
         seen_text = "";

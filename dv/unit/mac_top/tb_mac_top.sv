@@ -186,6 +186,7 @@ module tb_mac_top;
     assign tx[c].ts_request = 1'b1;
     assign tx[c].ts_tag = 16'(c);
     assign tx[c].host_rec = '0;
+    assign tx[c].busy = 1'b0;
     assign tx_ready[c] = tx[c].ready;
     assign tx_active[c] = tx[c].active;
     initial begin
