@@ -503,12 +503,14 @@ the frame count. The frame count starts at 0 after a transmit reset and
 advances by one (modulo 4) with every such frame, also one that is not cut.
 A preemptable frame that starts while preemption is inactive is sent as an
 express frame with SMD-E and is never cut. When preemption becomes inactive,
-frames of the preemptable classes go to the express MAC, and a frame already
-interrupted is still completed with its continuations.
+frames of the preemptable classes go to the express MAC once both contexts
+are idle (Selection). A preemptable frame on the wire is sent to its end, and
+a frame already interrupted is still completed with its continuations, which
+are not cut again.
 
-A preemptable frame is cut only while an express frame waits, ``hold`` is
-asserted or the MAC's copy of ``tx_enable`` is low (Transmit enable), and only
-at a point where all of the following hold:
+A preemptable frame is cut only while preemption is active and an express
+frame waits, ``hold`` is asserted or the MAC's copy of ``tx_enable`` is low
+(Transmit enable), and only at a point where all of the following hold:
 
 * the point is a multiple of 8 frame bytes from the start of the frame;
 * the current fragment already holds at least 60 + 64 x ``addFragSize``
@@ -1519,11 +1521,23 @@ with ``preempt_enable`` set), the classes whose bit in the port's express
 class set is clear are preemptable and the others express. Each context
 takes the highest candidate among its own classes, and both contexts can
 have a frame in flight. With preemption not active every class is express.
-A change of the active state is taken over only in a cycle in which both
-transmit contexts of the port are idle and neither has selected in the two
-cycles before, so it never cuts or strands a frame already dequeued. When
-the takeover moves a class from one context to the other, neither context
-of the port selects in the two cycles after the takeover cycle.
+A change of the active state or of the express class set is taken over only
+in a cycle in which both transmit contexts of the port are idle and neither
+has selected in the two cycles before, so it never cuts or strands a frame
+already dequeued. A context is idle when every frame it has selected has
+ended on XGMII, a preemptable frame with its last fragment, or has been
+discarded. From the cycle after a change that moves a class until its
+takeover, the preemptable context selects nothing, and the express context
+selects nothing once the preemptable context is idle, so the takeover comes
+when the frames already selected have left. When the takeover moves a
+class from one context to the other, neither context of the port selects in
+the two cycles after the takeover cycle.
+
+For example, when preemption becomes inactive while a class 0 frame is on
+the wire as a preemptable frame, that frame and every class 0 frame selected
+before it end first, and only then is class 0 selected on the express
+context. A rest of a cut frame that waits for ``tx_enable`` keeps the
+preemptable context busy, so it is sent before any later class 0 frame.
 
 A context selects at most every other cycle, and after a selection on a
 port neither context of that port selects in the next cycle. When both

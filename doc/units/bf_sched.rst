@@ -291,12 +291,22 @@ Each destination has an express context and a preemptable context, which
 match bit 0 and bit 1 of ``reader_idle``. A class belongs to the preemptable
 context when the port's preemption is active and its bit in
 ``express_class`` is clear. The selector keeps its own copy of
-``preempt_active`` and takes over a new value only when both readers are
-idle and neither context requested in the two cycles before, so a change
-lands between frames. When a takeover moves a class to the other context,
-neither context requests in the next two cycles, because the guard band
-bytes and the fit test of those cycles were formed with the old contexts.
-The host destination uses only its express context.
+``preempt_active`` and ``express_class`` and takes over new values only when
+both readers are idle, both bits of ``tx_idle`` in ``bf_pstate_if`` are set
+and neither context requested in the two cycles before. The MAC clears a bit
+of ``tx_idle`` while the edit, the transmit FIFO, the wire or a cut rest
+still holds a frame of that context, so a class never changes context while
+an earlier frame of it can still be cut for it or overtaken by it. A change
+that moves a class sets ``waiting`` in the cycle after it is seen. While it
+is set the preemptable context makes no request, and ``express_stopped``
+stops the express context from the cycle after the preemptable reader and
+``tx_idle[1]`` show idle, so steady traffic cannot put the takeover off for
+longer than the frames already handed on take to leave. Both are registers,
+so ``tx_idle`` adds no path from a unit input to the request. When a
+takeover moves a class to the other context, neither context requests in the
+next two cycles, because the guard band bytes and the fit test of those
+cycles were formed with the old contexts. The host destination uses only its
+express context.
 
 In every cycle each context looks at the classes it owns that have a head
 (``head_valid``) and may start, and picks the highest one. A context may
@@ -557,7 +567,9 @@ idle, that a context never requests in two cycles in a row, that a class is
 requested on its own context, that no higher class of that context was
 waiting, that no class is requested behind a closed gate or before its
 length copy, that no preemptable request is made while ``held_rest`` is
-set, and that the host never uses the preemptable context.
+set, that the host never uses the preemptable context, that the class split
+changes only after a cycle with both readers and both ``tx_idle`` bits idle,
+and that no request breaks ``waiting`` or ``express_stopped``.
 
 The checker of each gate list engine asserts that no arm comes while a
 change is pending, that a read answer follows a request, and that the gate
@@ -725,6 +737,11 @@ Tests
        preemption states at all nine destinations, against a model of strict
        priority, the express and preemptable split, the reader-idle rule and
        the two cycles without a request after a takeover that moves a class.
+       Each port context keeps a count of frames handed on that drain at
+       random times, which drives ``tx_idle``, and the model takes a change
+       over only with both contexts idle and stops requests while it waits.
+       The run fails if fewer than 20 express requests are made while a
+       change waits, or if a change waits more than 2,000 cycles.
        Every class is picked on each context it can use. The same run sends
        random frame and management beats through the pipeline stage and
        checks the 7-cycle latency, the class map, the eligibility time and

@@ -12,6 +12,9 @@ bind bf_sched_select bf_sched_select_chk #(
     .length_tracked     (length_tracked),
     .preemptable_classes(preemptable_classes),
     .reader_idle        (reader_idle),
+    .tx_idle            (tx_idle),
+    .waiting            (waiting),
+    .express_stopped    (express_stopped),
     .deq_valid          (deq_valid),
     .deq_class          (deq_class),
     .deq_preemptable    (deq_preemptable)

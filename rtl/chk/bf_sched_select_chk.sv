@@ -13,6 +13,9 @@ module bf_sched_select_chk
     input logic   [NumClasses-1:0] length_tracked,
     input logic   [NumClasses-1:0] preemptable_classes,
     input logic   [           1:0] reader_idle,
+    input logic   [           1:0] tx_idle,
+    input logic                    waiting,
+    input logic                    express_stopped,
     input logic                    deq_valid,
     input class_t                  deq_class,
     input logic                    deq_preemptable
@@ -70,6 +73,30 @@ module bf_sched_select_chk
     a_length_tracked :
     assert property (@(posedge clk) disable iff (rst) deq_valid |-> length_tracked[deq_class])
     else $error("bf_sched_select: class %0d requested before its length copy", deq_class);
+
+    // A class changes context only while nothing of either context is on its
+    // way to the wire, so no frame is cut for it or overtaken by it
+    a_split_changes_idle :
+    assert property (@(posedge clk) disable iff (rst) preemptable_classes != $past(
+        preemptable_classes
+    ) |-> $past(
+        reader_idle == 2'b11 && tx_idle == 2'b11
+    ))
+    else $error("bf_sched_select: class split changed while a context was busy");
+
+    a_waiting_stops_preemptable :
+    assert property (@(posedge clk) disable iff (rst) waiting |-> !(deq_valid && deq_preemptable))
+    else $error("bf_sched_select: preemptable request while a change waits");
+
+    a_express_stopped :
+    assert property (@(posedge clk) disable iff (rst) express_stopped |-> waiting && !deq_valid)
+    else $error("bf_sched_select: request while a change waits on a drained port");
+
+    c_express_while_waiting :
+    cover property (@(posedge clk) disable iff (rst) waiting && deq_valid);
+
+    c_takeover_after_wait :
+    cover property (@(posedge clk) disable iff (rst) waiting ##1 !waiting);
   end
 
   if (HOST) begin : g_host

@@ -205,6 +205,7 @@ module bf_sched
     logic preempt_active;
     logic [NumClasses-1:0] dest_gates;
     logic held_rest;
+    logic [1:0] tx_idle;
     // The host destination selects without these
     /* verilator lint_off UNUSEDSIGNAL */
     entry_t head_entry[NumClasses];
@@ -228,11 +229,13 @@ module bf_sched
       assign may_start      = '1;
       assign dest_gates     = '1;
       assign held_rest      = 1'b0;
+      assign tx_idle        = 2'b11;
     end else begin : g_port
       assign express_class  = cfg.port_cfg[d].express_class;
       assign preempt_active = pstate.state[d].preempt_active;
       assign dest_gates     = gate_states[d];
       assign held_rest      = pstate.state[d].held_rest;
+      assign tx_idle        = pstate.state[d].tx_idle;
 
       bf_sched_port u_port (
           .clk                (clk),
@@ -275,6 +278,7 @@ module bf_sched
         .head_len_valid     (head_len_valid),
         .head_len           (head_len),
         .reader_idle        (egress[d].reader_idle),
+        .tx_idle            (tx_idle),
         .express_class      (express_class),
         .preempt_active     (preempt_active),
         .may_start          (may_start),

@@ -1,8 +1,9 @@
 // Transmission selection of one destination: strict priority per context.
 // Each class is express or preemptable, and each context requests the highest
 // class that may start among its own heads while its reader is idle. A change
-// of the preemption state is taken over only between frames. The scheduler
-// also keeps the length of every class head for the guard band and shapers.
+// of the preemption state is taken over only once both contexts have sent
+// every frame they were given. The scheduler also keeps the length of every
+// class head for the guard band and shapers.
 module bf_sched_select
   import bf_pkg::*;
 #(
@@ -15,6 +16,7 @@ module bf_sched_select
     input  logic   [NumClasses-1:0] head_len_valid,
     input  len_t                    head_len           [NumClasses],
     input  logic   [           1:0] reader_idle,
+    input  logic   [           1:0] tx_idle,
     input  logic   [NumClasses-1:0] express_class,
     input  logic                    preempt_active,
     input  logic   [NumClasses-1:0] may_start,
@@ -37,7 +39,9 @@ module bf_sched_select
 
   // Classes of each context, from a copy of the preemption state that is
   // taken over only while both contexts are idle and have not requested in
-  // the two cycles before, so no frame in flight changes its context
+  // the two cycles before, so no frame in flight changes its context. Idle
+  // covers the reader and, through tx_idle, the edit, the transmit FIFO, the
+  // wire and a cut rest at the MAC.
   logic [NumClasses-1:0] tracked;
   logic [NumClasses-1:0] open_classes;
   logic [NumClasses-1:0] candidates;
@@ -50,10 +54,30 @@ module bf_sched_select
   logic takeover;
   logic [NumClasses-1:0] preemptable_next;
   logic [1:0] settle;
+  logic change_seen;
+  logic waiting;
+  logic express_stopped;
   class_t context_pick[2];
 
-  assign takeover = reader_idle == 2'b11 && issued_last == 2'b00 && !issued_before && !deq_valid;
+  assign takeover = reader_idle == 2'b11 && tx_idle == 2'b11 && issued_last == 2'b00 &&
+      !issued_before && !deq_valid;
   assign preemptable_next = (!HOST && preempt_active) ? ~express_class : '0;
+
+  // A change that moves a class stops the preemptable context until the
+  // takeover, and the express context too once the preemptable one is idle,
+  // because steady traffic would otherwise keep the port from ever being
+  // idle. Both stops are registered, so no input reaches the request here.
+  assign change_seen = !takeover && preemptable_next != preemptable_classes;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waiting <= 1'b0;
+      express_stopped <= 1'b0;
+    end else begin
+      waiting <= change_seen;
+      express_stopped <= change_seen && reader_idle[Preemptable] && tx_idle[Preemptable];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -99,7 +123,7 @@ module bf_sched_select
       // guard band test of the cycle after a request has not counted it, so
       // the port makes no request in the cycle after one
       context_ready[k] = (|context_classes[k]) && reader_idle[k] && issued_last == 2'b00 &&
-          settle == '0;
+          settle == '0 && !(k == Preemptable ? waiting : express_stopped);
     end
   end
 

@@ -346,6 +346,11 @@ module tb_sched_port;
   bit issued_before;
   bit active_used;
   logic [NumClasses-1:0] express_used;
+  // A change that moves a class stops the preemptable context, and the
+  // express context from the cycle after the preemptable reader is idle,
+  // until the takeover. The MAC side of both contexts is reported idle here.
+  bit change_waiting;
+  bit express_stopped;
   bit preempt_active;
   logic [NumClasses-1:0] express_class;
   int tolerant_until;
@@ -541,7 +546,8 @@ module tb_sched_port;
     mask[1] = allowed & preemptable;
     for (int k = 0; k < 2; k++) begin
       pick[k]  = highest(mask[k]);
-      ready[k] = (pick[k] >= 0) && reader_idle[k] && issued_last == 2'b00;
+      ready[k] = (pick[k] >= 0) && reader_idle[k] && issued_last == 2'b00 &&
+          !((k == 1) ? change_waiting : express_stopped);
     end
 
     chosen = -1;
@@ -624,6 +630,13 @@ module tb_sched_port;
     // The guard band terms of the next two cycles were formed with the
     // contexts from before a change, so those cycles are only checked to
     // follow the rules
+    begin
+      logic [NumClasses-1:0] preemptable_next;
+      preemptable_next = preempt_active ? ~express_class : '0;
+      change_waiting = !(reader_idle == 2'b11 && issued_last == 2'b00 && !issued_before &&
+                         !egress[0].deq_valid) && preemptable_next != preemptable;
+      express_stopped = change_waiting && reader_idle[1];
+    end
     if (reader_idle == 2'b11 && issued_last == 2'b00 && !issued_before && !egress[0].deq_valid) begin
       if (active_used != preempt_active || (preempt_active && express_used != express_class)) begin
         tolerant_until = cycle + 3;
@@ -872,6 +885,8 @@ module tb_sched_port;
     issued_before = 0;
     active_used = 1;
     express_used = 8'h80;
+    change_waiting = 0;
+    express_stopped = 0;
     tolerant_until = 0;
     picked_class = -1;
     cqf_send = 1;
@@ -945,6 +960,8 @@ module tb_sched_port;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
+    change_waiting = 0;
+    express_stopped = 0;
     tolerant_until = 0;
     picked_class = -1;
     cqf_send = 1;
@@ -1036,6 +1053,8 @@ module tb_sched_port;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
+    change_waiting = 0;
+    express_stopped = 0;
     tolerant_until = 0;
     picked_class = -1;
     cqf_send = 0;
@@ -1138,6 +1157,8 @@ module tb_sched_port;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
+    change_waiting = 0;
+    express_stopped = 0;
     tolerant_until = 0;
     picked_class = -1;
     check_backlog = 1;
@@ -1213,6 +1234,7 @@ module tb_sched_port;
       cfg.port_cfg[p].express_class = '1;
       pstate.state[p] = '0;
       pstate.state[p].tx_active = 1'b1;
+      pstate.state[p].tx_idle = 2'b11;
       list_start[p%2] = '1;
     end
     head_valid = '0;
@@ -1255,6 +1277,8 @@ module tb_sched_port;
     issued_before = 0;
     active_used = 0;
     express_used = '1;
+    change_waiting = 0;
+    express_stopped = 0;
     busy_left = '{0, 0};
     found_left = '{0, 0};
     paced_readers = 0;

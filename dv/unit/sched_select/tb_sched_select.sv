@@ -64,6 +64,10 @@ module tb_sched_select;
 
   logic [NumClasses-1:0] head_valid[NumDest];
   logic [1:0] reader_idle[NumDest];
+  // Transmit side of each port context: frames given to it that have not
+  // yet left the wire. The testbench keeps a count and a random drain time.
+  int in_flight[NumPorts][2];
+  int drain_at[NumPorts][2];
   logic [NumDest-1:0] deq_valid;
   class_t deq_class[NumDest];
   logic [NumDest-1:0] deq_preemptable;
@@ -110,8 +114,11 @@ module tb_sched_select;
 
   // Model of selection state. A port's head may start once its length copy
   // has been held for three cycles, and the preemption state is taken over
-  // only between frames. A takeover that moves a class to the other context
-  // is followed by two cycles without a request.
+  // only while both readers and both transmit sides are idle. A takeover
+  // that moves a class to the other context is followed by two cycles
+  // without a request. While a change that moves a class waits, the
+  // preemptable context makes no request, and the express context none from
+  // the cycle after the preemptable one is idle.
   logic [1:0] issued_last[NumDest];
   int settle[NumDest];
   logic issued_before[NumDest];
@@ -122,6 +129,12 @@ module tb_sched_select;
   int picks[NumDest][2][NumClasses];
   int idle_blocked;
   int settled_takeovers;
+  int waited_cycles;
+  int express_while_waiting;
+  int longest_wait;
+  int wait_start[NumPorts];
+  logic waiting[NumPorts];
+  logic express_stopped[NumPorts];
   int resets;
   // Ports select only from their 65th cycle out of a core reset, because
   // the MAC copy of tx_enable is not known before (Transmit enable)
@@ -169,8 +182,14 @@ module tb_sched_select;
       cfg.port_cfg[p] = '0;
       cfg.port_cfg[p].tx_enable = 1'b1;
       pstate.state[p] = '0;
+      pstate.state[p].tx_idle = 2'b11;
       active_used[p]  = 1'b0;
       express_used[p] = '1;
+      waiting[p] = 1'b0;
+      express_stopped[p] = 1'b0;
+      wait_start[p] = 0;
+      in_flight[p] = '{0, 0};
+      drain_at[p] = '{0, 0};
     end
     for (int d = 0; d < NumDest; d++) begin
       head_valid[d] = '0;
@@ -189,6 +208,9 @@ module tb_sched_select;
     end
     idle_blocked = 0;
     settled_takeovers = 0;
+    waited_cycles = 0;
+    express_while_waiting = 0;
+    longest_wait = 0;
     resets = 0;
     ports_run_from = 0;
     both_ready = 0;
@@ -244,6 +266,9 @@ module tb_sched_select;
           for (int k = 0; k < NumClasses; k++) class_of[p][k] = 3'(k);
           active_used[p]  = 1'b0;
           express_used[p] = '1;
+          waiting[p] = 1'b0;
+          express_stopped[p] = 1'b0;
+          in_flight[p] = '{0, 0};
         end
         repeat (3) @(negedge clk);
         rst = 1'b0;
@@ -319,6 +344,17 @@ module tb_sched_select;
           reader_idle[d][k] = (cycle >= busy_until[d][k]) || ($urandom_range(99) < 3);
         end
       end
+      // A frame handed on leaves the transmit side after a random time, and
+      // the idle bit follows the count
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < 2; k++) begin
+          if (in_flight[p][k] > 0 && cycle >= drain_at[p][k]) begin
+            in_flight[p][k]--;
+            drain_at[p][k] = cycle + $urandom_range(1, 8);
+          end
+          pstate.state[p].tx_idle[k] = in_flight[p][k] == 0;
+        end
+      end
       #1;
 
       // Model selection
@@ -334,18 +370,38 @@ module tb_sched_select;
         mask[0] = head_valid[d] & settled & ~preemptable;
         mask[1] = head_valid[d] & settled & preemptable;
         for (int k = 0; k < 2; k++) begin
+          bit stopped;
+          stopped = 0;
+          if (d < NumPorts) stopped = (k == 1) ? waiting[d] : express_stopped[d];
           pick[k] = highest(mask[k]);
           ready[k] = (pick[k] >= 0) && reader_idle[d][k] && issued_last[d] == 2'b00 &&
-              settle[d] == 0;
+              settle[d] == 0 && !stopped;
           if (pick[k] >= 0 && !reader_idle[d][k]) idle_blocked++;
+        end
+        if (d < NumPorts && waiting[d]) begin
+          waited_cycles++;
+          if (ready[0]) express_while_waiting++;
         end
         if (ready == 2'b11) both_ready++;
         if (deq_valid[d] !== (|ready)) begin
           fail($sformatf(
                "dest %0d cycle %0d: deq_valid %0b, model %0b", d, cycle, deq_valid[d], |ready));
         end
-        if (d < NumPorts && reader_idle[d] == 2'b11 && issued_last[d] == 2'b00 &&
-            !issued_before[d] && !(|ready)) begin
+        if (d < NumPorts) begin
+          logic [NumClasses-1:0] preemptable_next;
+          bit takeover;
+          preemptable_next = pstate.state[d].preempt_active ? ~cfg.port_cfg[d].express_class : '0;
+          takeover = reader_idle[d] == 2'b11 && pstate.state[d].tx_idle == 2'b11 &&
+              issued_last[d] == 2'b00 && !issued_before[d] && !(|ready);
+          if (waiting[d] && takeover && cycle - wait_start[d] > longest_wait) begin
+            longest_wait = cycle - wait_start[d];
+          end
+          if (!waiting[d] && !takeover && preemptable_next != preemptable) wait_start[d] = cycle;
+          waiting[d] = !takeover && preemptable_next != preemptable;
+          express_stopped[d] = waiting[d] && reader_idle[d][1] && pstate.state[d].tx_idle[1];
+        end
+        if (d < NumPorts && reader_idle[d] == 2'b11 && pstate.state[d].tx_idle == 2'b11 &&
+            issued_last[d] == 2'b00 && !issued_before[d] && !(|ready)) begin
           logic [NumClasses-1:0] preemptable_next;
           preemptable_next = pstate.state[d].preempt_active ? ~cfg.port_cfg[d].express_class : '0;
           if (preemptable_next != preemptable) begin
@@ -375,6 +431,11 @@ module tb_sched_select;
           issued_last[d][k] = 1'b1;
           picks[d][k][pick[k]]++;
           busy_until[d][k] = cycle + 2 + $urandom_range(8);
+          if (d < NumPorts) begin
+            // The frame reaches the transmit side while the reader is busy
+            if (in_flight[d][k] == 0) drain_at[d][k] = cycle + $urandom_range(3, 30);
+            in_flight[d][k]++;
+          end
           popped[d] = pick[k];
           tracked[d][0][pick[k]] = 1'b0;
         end
@@ -395,9 +456,14 @@ module tb_sched_select;
     if (both_ready < 100) fail("express and preemptable seldom ready together");
     if (resets != 1) fail("the reset in mid-traffic did not happen");
     if (settled_takeovers < 20) fail("classes seldom moved between contexts");
+    if (express_while_waiting < 20) fail("express context seldom served while a change waited");
+    // A wait lasts as long as the frames already given to the two contexts
+    if (longest_wait > 2000) fail($sformatf("a change waited %0d cycles", longest_wait));
     $display("sched_select: %0d beats, %0d waits for an idle reader, %0d express-first choices",
              beats_checked, idle_blocked, both_ready);
     $display("sched_select: %0d takeovers that moved a class", settled_takeovers);
+    $display("sched_select: %0d cycles of waiting changes, %0d express requests meanwhile, longest wait %0d cycles",
+             waited_cycles, express_while_waiting, longest_wait);
     $display("PASS sched_select");
     $finish;
   end
