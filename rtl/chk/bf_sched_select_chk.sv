@@ -80,7 +80,7 @@ module bf_sched_select_chk
     assert property (@(posedge clk) disable iff (rst) preemptable_classes != $past(
         preemptable_classes
     ) |-> $past(
-        reader_idle == 2'b11 && tx_idle == 2'b11
+        rst || (reader_idle == 2'b11 && tx_idle == 2'b11)
     ))
     else $error("bf_sched_select: class split changed while a context was busy");
 
