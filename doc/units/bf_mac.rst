@@ -421,8 +421,8 @@ preemption is active gets SMD-S with the frame count, which rotates 0 to 3
 over such frames, and it may be cut. Otherwise it goes with the express SFD
 and is never cut. A cut is made before a word, only while preemption is
 active and an express frame is ready or ``hold`` is high, only when the
-fragment already holds at least
-``(1 + add_frag_size) * 64 - 4`` frame bytes (with the ``add_frag_size`` in
+fragment already holds at least ``(1 + add_frag_size) * 64 - 4`` frame
+bytes (with the ``add_frag_size`` in
 force when the frame started), and only when at least 60
 frame bytes are left. The fragment then ends with the mCRC and a terminate
 and no data byte. We keep its CRC register, byte count and capture, and the
@@ -449,7 +449,8 @@ waits between fragments keeps its context busy, and no signal of the
 transmit domain has to cross for it. While the FIFO is inactive the bit is
 set, because nothing in it will reach the wire. Once preemption is inactive
 no fragment is cut, so a preemptable frame on the wire ends whole and a rest
-goes in one continuation.
+goes in one continuation. ``bf_mac_tx_chk`` asserts that no cut is made while
+preemption is inactive.
 
 While the transmit copy of ``tx_enable`` is low, ``bf_mac_tx`` starts no express frame, no preemptable frame and no
 continuation, and with preemption active it treats the low enable as
@@ -863,7 +864,11 @@ Verification
        their start (cut after 64 bytes only when 60 or more are left), 40
        saturated preemptable frames with 60 express frames at random times,
        additional
-       fragment size 1, hold, a respond to a verify from the partner, a lost
+       fragment size 1, hold, preemption disabled under a 1,500-byte
+       preemptable frame with an express frame waiting (the frame ends whole,
+       and ``tx_idle[1]`` stays low until it has) and again under a rest held
+       by hold (the rest goes in one continuation although an express frame
+       waits), a respond to a verify from the partner, a lost
        verify after a transmit reset (case 8), three verifies and failure
        without an answer, and verification disabled. Every fragment size,
        frame count, fragment count, mCRC and FCS and every frame byte are
@@ -872,9 +877,10 @@ Verification
        frame waits between fragments and one inside a fragment drop that
        frame, and the next SMD-S carries frame count 0. The verify status is
        checked after every reported change against the sequence the cases
-       give (1 2, then 0 1 2 after each of three resets, 0 1 3, and 0 when
-       verification is disabled). Receive: 36 preemptable frames in up to
-       five fragments cut at any byte, with express frames between fragments,
+       give (1 2, then 0 1 2 after each of two disables of preemption and
+       three resets, 0 1 3, and 0 when verification is disabled). Receive:
+       36 preemptable frames in up to five fragments cut at any byte, with
+       express frames between fragments,
        and one wrong fragment count, one bad mCRC, one wrong frame count and
        one more wrong fragment count. Then directed cases: a continuation with
        no open frame, two unknown SMDs, an SMD-S while a frame is open, a
