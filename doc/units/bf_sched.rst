@@ -253,7 +253,8 @@ differences along with the queue when a change is shown.
      - one-cycle pulse when a step or set meets a pending change
    * - ``entry_index``
      - out
-     - entry of the last change shown
+     - entry of the last change shown, registered with ``gates`` and
+       ``hold`` so that ``SCHED_GATE_STATUS`` shows all three of one cycle
    * - ``gates``, ``hold``
      - out
      - states and hold in the cycle of ``phc_ns``

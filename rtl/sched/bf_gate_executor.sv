@@ -287,19 +287,19 @@ module bf_gate_executor
     end
   end
 
-  assign entry_index = current_index;
-
   // Output register and history
   always_ff @(posedge clk) begin
     if (rst) begin
       gates <= IDLE_STATES;
       hold <= 1'b0;
+      entry_index <= '0;
       prev_gates <= IDLE_STATES;
       change_tick <= '0;
       entry_tick <= '0;
     end else begin
       gates <= current_states;
-      hold  <= current_hold;
+      hold <= current_hold;
+      entry_index <= current_index;
       if (current_states != gates) begin
         prev_gates  <= gates;
         change_tick <= tick + 1'b1;

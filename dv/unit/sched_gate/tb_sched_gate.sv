@@ -477,6 +477,11 @@ module tb_sched_gate;
         );
         fail("hold");
       end
+      if (entry_index !== IndexW'(m_index)) begin
+        $display("cycle %0d t %0d entry %0d expected %0d, gates %h", cycle, phc_ns, entry_index,
+                 m_index, gates);
+        fail("entry index");
+      end
       if (prev_gates !== m_prev || change_tick !== m_change_tick) fail("gate history");
       if (entry_tick !== m_entry_tick) begin
         $display("cycle %0d t %0d entry tick %0d expected %0d", cycle, phc_ns, entry_tick,
