@@ -7,14 +7,10 @@
 module bf_sched
   import bf_pkg::*;
   import bf_sched_pkg::*;
-// The ATS table that STREAMS sizes is not built yet
-/* verilator lint_off UNUSEDPARAM */
 #(
     parameter int STREAMS = StreamsMax,
     parameter int GCL_ENTRIES = GateListEntries
-)
-/* verilator lint_on UNUSEDPARAM */
-(
+) (
     input  logic                             clk,
     input  logic                             rst,
            bf_beat_if.dst                    beat_in,
