@@ -782,10 +782,17 @@ filter are not policed and not counted.
 Every policing decision uses the local tick, a count of core cycles (3.2 ns)
 that is never stepped or trimmed, except the stream gates, which follow the
 PHC. The arrival time of a frame is the local tick of its receive capture
-(the start character), also for host frames. A frame's length L is its
-length in bytes without FCS. When the length is not known at the header pass
-(a cut-through frame), L is the filter's maximum SDU, and nothing is refunded
-when the frame ends shorter.
+(the start character), also for host frames. For a frame from a port, the
+arrival tick is placed as its receive timestamp is (Timestamps), before the
+lane offset and the latency register are added: it is the tick that the
+capture samples plus ``RX_CAPTURE_DELAY``, rounded down to a whole tick. At
+the reset value of ``RX_CAPTURE_DELAY`` (18 quarter ticks) this is the tick
+of the core cycle in which the capture edge lies, within one cycle. With
+another value d the arrival tick lies floor(d / 4) - 4 ticks after that
+cycle. A host frame takes its tick in the core clock domain, without that
+delay. A frame's length L is its length in bytes without FCS. When the
+length is not known at the header pass (a cut-through frame), L is the
+filter's maximum SDU, and nothing is refunded when the frame ends shorter.
 
 .. list-table::
    :header-rows: 1

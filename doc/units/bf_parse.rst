@@ -129,7 +129,8 @@ The stage is a fixed pipeline. Cycle 0 is the grant.
      - work
    * - 1
      - Beat registered. Capture mapping request on ``tsmap`` (context port,
-       ``cap``). Keys formed, CRC-32 of the MAC keys and the IP key.
+       ``cap``). Arrival tick formed. Keys formed, CRC-32 of the MAC keys
+       and the IP key.
    * - 2
      - Hashes registered. Destination MAC and IP reads of both ways. Stash
        compares. Management read or write of a way or stash entry.
@@ -142,6 +143,19 @@ The stage is a fixed pipeline. Cycle 0 is the grant.
        Precedence: IP, then source MAC, then destination MAC.
    * - 6 to 8
      - Delay. Counter event in cycle 7. ``beat_out`` in cycle 8.
+
+The capture that the MAC hands over is the tick it sampled, a few core
+cycles before the receive edge (bf_time unit document, Capture mapping). In
+cycle 1 we add the receive capture delay (``RX_CAPTURE_DELAY``, which
+``bf_time`` drives on ``tsmap.rx_delay``) to the capture of every port frame,
+in quarter ticks, and the beat carries the sum on as ``frame.cap``. Its tick
+is the arrival tick that the stream gates, the meters, CQF and ATS use, and
+it is the tick part of the position from which the timestamp is mapped. The
+timestamp request still carries the sampled capture, because the mapping adds
+the delay itself. A host frame's capture is the core tick of its first data
+beat and is passed on unchanged. For example, with the reset delay of 18
+quarter ticks, a capture sampled at tick 1,000 with no fraction enters the
+pipeline as tick 1,004 and two quarters.
 
 The MAC ways are read twice per beat, in cycles 2 and 3. Beats are at least
 two cycles apart, so the reads of one beat never meet those of the next. A

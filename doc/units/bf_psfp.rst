@@ -41,6 +41,12 @@ pattern:
    * - 7
      - beat out, meter write, counter events
 
+The capture tick of a frame (``frame.cap.tick``) is its arrival tick. For a
+port frame ``bf_parse`` has already added the receive capture delay (bf_parse
+unit document, Stream identification), so the tick is that of the core cycle
+of the start character. The stream gate views are read and the meter's t is
+taken at that tick without a further correction.
+
 A management beat of ``TBL_FILTER`` uses cycles 0 to 2 and one of
 ``TBL_METER`` uses cycles 1 to 7, so both are answered in cycle 7. A meter
 write takes the local tick of cycle 1 as its last tick. Beats of

@@ -23,16 +23,20 @@ port 3's map set to 0x00000000 every frame gets class 0 at port 3, whatever
 its priority, while the other ports keep the identity map from reset.
 
 CQF steering happens in the same first cycle. For a port with CQF enabled
-whose mapped class is ``a`` or ``b`` of its pair, we compare
-``frame.cap.tick`` with the tick of the last change of gate ``a`` (a signed
-32-bit difference) and pick the current or the previous state of gate
+whose mapped class is ``a`` or ``b`` of its pair, we compare the arrival
+tick ``frame.cap.tick`` with the tick of the last change of gate ``a`` (a
+signed 32-bit difference) and pick the current or the previous state of gate
 ``a``, then write ``b`` when that state was open and ``a`` otherwise. The
 history of gate ``a`` is one register pair per port (state and tick),
 updated from ``gate_states`` below.
 
 The rest of the stage is the ATS eligibility computation of
 ``bf_sched_ats``, with the rules of the Interface document, section Stream
-policing. A frame with ``ats_valid`` whose scheduler is valid gets the
+policing, where the arrival time a is ``frame.cap.tick`` with no fraction.
+The arrival tick of a port frame already includes the receive capture delay,
+which ``bf_parse`` adds (bf_parse unit document, Stream identification), so
+it is the tick of the core cycle of the start character and this stage uses
+it as it comes. A frame with ``ats_valid`` whose scheduler is valid gets the
 eligibility time E rounded up to a whole tick in ``frame.elig``, or is
 discarded (``DROP_ATS``, ``dest`` cleared, ``CNT_ATS_DISCARD`` at the stream
 handle). Every other frame gets the local tick at which it entered the stage,

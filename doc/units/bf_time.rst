@@ -21,7 +21,8 @@ XGMII domains, so the only crossing is that sampler.
      - PHC, look-ahead PHC, tick, Gray tick and ``step``
    * - ``tsmap``
      - ``bf_tsmap_if.server``
-     - receive capture in, PHC time out ``TsMapLatency`` (4) cycles later
+     - receive capture in, PHC time out ``TsMapLatency`` (4) cycles later,
+       and the receive capture delay out
    * - ``txcap``
      - ``bf_txcap_if.dst``
      - transmit captures with port and tag, at most one per cycle
@@ -160,6 +161,12 @@ lies anywhere in the following core cycle. We add the middle of that range
 as the capture delay, 4.5 ticks (18 quarter ticks, ``RX_CAPTURE_DELAY``) for
 receive and 8.5 ticks (34, ``TX_CAPTURE_DELAY``) for transmit. A change in
 the MAC's capture path must change these reset values.
+
+The receive delay also places the arrival tick of a port frame. We drive it
+on ``tsmap.rx_delay``, and ``bf_parse`` adds it to the frame's capture before
+the frame reaches policing (bf_parse unit document, Stream identification).
+The arrival tick is therefore ``P_tick`` below, the tick of the core cycle in
+which the receive edge lies.
 
 For a request in cycle r, with t the tick of cycle r:
 

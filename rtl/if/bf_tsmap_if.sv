@@ -7,7 +7,9 @@ interface bf_tsmap_if;
   cap_t req_cap;
   logic rsp_valid;
   logic [PhcNsW-1:0] rsp_ts;
+  // RX_CAPTURE_DELAY, which also places the arrival tick of port frames
+  logic [7:0] rx_delay;
 
-  modport client(output req_valid, req_port, req_cap, input rsp_valid, rsp_ts);
-  modport server(input req_valid, req_port, req_cap, output rsp_valid, rsp_ts);
+  modport client(output req_valid, req_port, req_cap, input rsp_valid, rsp_ts, rx_delay);
+  modport server(input req_valid, req_port, req_cap, output rsp_valid, rsp_ts, rx_delay);
 endinterface

@@ -168,6 +168,7 @@ module bf_parse
       .tsmap_req_cap  (tsmap.req_cap),
       .tsmap_rsp_valid(tsmap.rsp_valid),
       .tsmap_rsp_ts   (tsmap.rsp_ts),
+      .rx_delay       (tsmap.rx_delay),
       .out_valid      (beat_out.valid),
       .out_beat       (beat_out.beat),
       .cnt_valid      (cnt.valid),

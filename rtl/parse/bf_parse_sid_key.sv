@@ -15,6 +15,7 @@ module bf_parse_sid_key
     input  logic                in_init_drop,
     input  port_cfg_t           port_cfg       [NumPorts],
     input  vid_t                host_pvid,
+    input  logic         [ 7:0] rx_delay,
     output logic                tsmap_req_valid,
     output port_t               tsmap_req_port,
     output cap_t                tsmap_req_cap,
@@ -89,6 +90,20 @@ module bf_parse_sid_key
   assign tsmap_req_port  = s1_hdr.ctx[PortW:1];
   assign tsmap_req_cap   = s1_hdr.cap;
 
+  // Arrival tick. The MAC samples the tick a few cycles before the receive
+  // edge, so we move a port frame's capture by the capture delay, as the
+  // timestamp mapping does. Host frames take their tick in the core domain.
+  cap_t s1_arrival;
+
+  always_comb begin
+    logic [TickW+CapFracW-1:0] position;
+    position   = {s1_hdr.cap.tick, s1_hdr.cap.frac} + (TickW + CapFracW)'(rx_delay);
+    s1_arrival = s1_hdr.cap;
+    if (s1_hdr.ctx != ctx_t'(HostCtx)) begin
+      {s1_arrival.tick, s1_arrival.frac} = position;
+    end
+  end
+
   // Keys and hashes
   logic s1_host;
   port_t s1_port;
@@ -131,6 +146,7 @@ module bf_parse_sid_key
       s1_beat.mgmt = s1_mgmt_beat;
     end else begin
       s1_beat.frame = to_frame(s1_hdr);
+      s1_beat.frame.cap = s1_arrival;
       if (s1_init_drop) begin
         s1_beat.frame.drop = DROP_INIT;
       end

@@ -142,6 +142,7 @@ module bf_time
   assign time_base.tick = tick;
   assign time_base.tick_gray = tick_gray;
   assign time_base.step = step;
+  assign tsmap.rx_delay = rx_delay;
 
   bf_time_log #(
       .SLOTS   (LogSlots),

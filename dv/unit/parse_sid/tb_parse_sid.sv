@@ -257,6 +257,18 @@ module tb_parse_sid;
   assign tsmap.rsp_valid = ts_valid[TsMapLatency-1];
   assign tsmap.rsp_ts = ts_pipe[TsMapLatency-1];
 
+  // Capture delay of 15.25 ticks, so that the quarter carries into the tick
+  localparam logic [7:0] CaptureDelay = 8'd61;
+  assign tsmap.rx_delay = CaptureDelay;
+
+  // Arrival capture of a frame: a port frame's capture moved by the capture
+  // delay in quarter ticks, a host frame's as taken
+  function automatic cap_t arrival_of(cap_t cap, int ctx);
+    cap_t arrival = cap;
+    if (ctx != HostCtx) {arrival.tick, arrival.frac} = {cap.tick, cap.frac} + 34'(CaptureDelay);
+    return arrival;
+  endfunction
+
   // Request time of every frame, to check the stage latency
   int req_cycle_of[int];
 
@@ -322,6 +334,10 @@ module tb_parse_sid;
         if (int'(b.frame.ctx) != e.ctx) fail("frame beat with wrong context");
         if (b.frame.rx_ts != ts_of(e.cap, port_t'(e.ctx / 2)))
           fail($sformatf("head %h: receive time %h", key, b.frame.rx_ts));
+        if (b.frame.cap !== arrival_of(e.cap, e.ctx))
+          fail($sformatf("head %h context %0d: arrival tick %h.%0d, expected %h.%0d", key, e.ctx,
+                         b.frame.cap.tick, b.frame.cap.frac, arrival_of(e.cap, e.ctx).tick,
+                         arrival_of(e.cap, e.ctx).frac));
         if (!req_cycle_of.exists(
                 {e.cap.tick, e.cap.frac}
             ) || cycle - req_cycle_of[{e.cap.tick, e.cap.frac}] != 7)
