@@ -897,6 +897,12 @@ register request in the next cycle.
        list or while a change is pending, and changes with length 0 or 17,
        a cycle time below 160 ns, or while one is pending
      - the error answer, ``SGATE_STATUS`` bit 4 and ``irq``
+   * - status of one cycle
+     - ``SGATE_STATUS`` read every other cycle across the first change of
+       gate 1 and across five changes of gate 2 between closed and open,
+       started on both parities of the change tick
+     - every read shows the pending bit and the state of one cycle, and
+       each poll has reads on both sides of its change
 
 A frame is sent only where the Interface document decides its outcome.
 Random frames are captured at most 150 ticks (three entries of the shortest

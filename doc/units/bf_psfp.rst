@@ -420,6 +420,11 @@ in the cycle after the request like ``PSFP_STATUS``. The entry layouts of
 the filter, meter and stream gate tables are in the Interface document,
 section Table access.
 
+Every bit of ``SGATE_STATUS`` is of one cycle. The engine raises running and
+clears pending one cycle before it shows the states of a change, so the
+register reads the registered copy of running that the views use, and
+keeps pending set until the cycle that shows the new states.
+
 Initialization
 --------------
 

@@ -377,17 +377,21 @@ module bf_psfp_gates
   view_t [GATES-1:0] view_before;
   view_t [GATES-1:0] views1;
   logic [GATES-1:0] running_shown;
+  logic [GATES-1:0] change_taken;
   logic [ViewAddressW:0] written;
   logic [GATES-1:0] view_change;
 
-  // The engine raises running one cycle before it shows the first states
+  // The engine raises running and clears pending one cycle before it shows
+  // the states of a change
   always_ff @(posedge clk) begin
     if (rst) begin
       running_shown <= '0;
+      change_taken  <= '0;
       view_before   <= '0;
       written       <= '0;
     end else begin
       running_shown <= running;
+      change_taken  <= change_take;
       view_before   <= view_now;
       if (written != (ViewAddressW + 1)'(ViewTicks)) begin
         written <= written + 1'b1;
@@ -694,10 +698,10 @@ module bf_psfp_gates
         end
         6'h04: begin
           reg_rdata[0] <= !control[reg_gate].enable ||
-              (running[reg_gate] ? shown[reg_gate].open : control[reg_gate].admin_open);
+              (running_shown[reg_gate] ? shown[reg_gate].open : control[reg_gate].admin_open);
           reg_rdata[1] <= invalid_latch[reg_gate];
           reg_rdata[2] <= octets_latch[reg_gate];
-          reg_rdata[3] <= pending[reg_gate];
+          reg_rdata[3] <= pending[reg_gate] || change_taken[reg_gate];
           reg_rdata[4] <= config_error[reg_gate];
         end
         6'h1C:   reg_rdata <= drops[reg_gate];

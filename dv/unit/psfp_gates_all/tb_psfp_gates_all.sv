@@ -56,6 +56,7 @@ module tb_psfp_gates_all;
   localparam int LoadGateB = 14;
   localparam int LateGate = 13;
   localparam int StepPendingGate = 20;
+  localparam int StatusGate = 2;
 
   `include "bf_unit_tb.svh"
 
@@ -213,6 +214,7 @@ module tb_psfp_gates_all;
   int restart_frames = 0;
   int change_reads = 0;
   int low_wrap_frames = 0;
+  int status_polls = 0;
 
   // Case 1 capture phases, per gate, from the first change of its list
   longint phase_origin[Gates];
@@ -578,6 +580,49 @@ module tb_psfp_gates_all;
     expect_reg(g, RegDrops, model[g].drops, "SGATE_DROPS");
   endtask
 
+  // SGATE_STATUS of a gate read every other cycle around its next change,
+  // the closest the unit allows. Each read must show the state and the
+  // pending bit of one cycle, that is the view before the change with the
+  // change pending or the view after it without. The model runs four cycles
+  // ahead, so we know the change tick before the gate shows it. Parity 0
+  // puts a request in the cycle before that tick and parity 1 in the tick
+  // itself, so two polls of the same kind of change meet every cycle.
+  task automatic poll_status_change(int g, int parity);
+    longint last_change = model[g].change_tick;
+    longint first;
+    logic [31:0] rdata;
+    bit open_before;
+    bit open_after;
+    int reads_before = 0;
+    int reads_after = 0;
+    if (!model[g].pending) fail($sformatf("gate %0d: no change to poll", g));
+    while (model[g].change_tick == last_change) idle();
+    open_before = !model[g].enable || model[g].view_now(model[g].change_tick - 1).open;
+    open_after = !model[g].enable || model[g].view_now(model[g].change_tick).open;
+    first = model[g].change_tick - 3 + parity;
+    if (cycle + 1 > first) fail($sformatf("gate %0d: change too close to poll", g));
+    while (cycle + 1 < first) idle();
+    for (int k = 0; k < 8; k++) begin
+      @(negedge clk);
+      idle_slot();
+      reg_valid = 1'b1;
+      reg_write = 1'b0;
+      reg_addr  = 16'(32'h1000 + 32'h40 * g + RegStatus);
+      @(negedge clk);
+      idle_slot();
+      #0.4;
+      rdata = reg_rdata;
+      if (rdata[3] && rdata[0] == open_before) reads_before++;
+      else if (!rdata[3] && rdata[0] == open_after) reads_after++;
+      else
+        fail($sformatf("gate %0d SGATE_STATUS open %b pending %b across a change from %b to %b",
+                       g, rdata[0], rdata[3], open_before, open_after));
+    end
+    if (reads_before == 0 || reads_after == 0)
+      fail($sformatf("gate %0d: status reads missed the change", g));
+    status_polls++;
+  endtask
+
   function automatic bit any_flag();
     foreach (model[g])
       if (model[g].invalid_latch || model[g].octets_latch || model[g].config_error) return 1'b1;
@@ -721,7 +766,8 @@ module tb_psfp_gates_all;
     check_registers(Gates - 1);
 
     // Frames before the first change see the admin state
-    while (phc_of(cycle + 4) < base_ns) random_frame($urandom_range(0, Gates - 1));
+    while (phc_of(cycle + 4) + 160 < base_ns) random_frame($urandom_range(0, Gates - 1));
+    poll_status_change(1, 0);
     idle(4);
     first_change = model[0].change_tick;
     foreach (model[g]) begin
@@ -1080,6 +1126,17 @@ module tb_psfp_gates_all;
                count);
       traffic(3000);
     end
+
+    // Case 5: status reads across changes from an arbitrary state to closed,
+    // then to open and back twice, at both parities
+    for (int n = 0; n < 5; n++) begin
+      entries = '{make_entry(n % 2 == 1, 0, 0, 1600, 0)};
+      configure(StatusGate, 0, 1600, 0, entries);
+      arm_accepted(StatusGate);
+      poll_status_change(StatusGate, n / 3);
+    end
+    if (status_polls != 6) fail("case 5: status reads not across every change");
+    $display("case 5: SGATE_STATUS read every other cycle across %0d changes", status_polls);
 
     // Every gate's registers and drop count at the end
     clear_latches();
