@@ -246,7 +246,9 @@ its look-ahead copy, the local tick (one per core cycle, never stepped) with
 its Gray code, and a ``step`` pulse after a phase step or set. The MAC samples
 ``tick_gray`` at each start character and adds the lane offset, giving
 ``cap_t`` in quarter ticks of 0.8 ns. ``bf_tsmap_if`` maps a capture to PHC
-time ``TsMapLatency`` cycles later for ``rx_ts``.
+time ``TsMapLatency`` cycles later for ``rx_ts``. It also carries the receive
+capture delay to stream identification, which adds it to the capture of each
+port frame, so that the frame carries its arrival tick from there on.
 
 Registers and counters
 ----------------------

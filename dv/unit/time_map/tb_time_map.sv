@@ -739,6 +739,17 @@ module tb_time_map;
     check_txts_registers("after the busy ports");
     if (txts_drops_beside_take == 0) fail("no result met a full queue in a cycle with a take");
 
+    // The receive capture delay also goes to stream identification, which
+    // places the arrival tick of port frames with it
+    if (tsmap.rx_delay !== 8'(RxDelayQuarters)) fail("receive capture delay out of reset value");
+    begin
+      longint unsigned ack_cycle;
+      reg_write(16'h040, 32'd61, ack_cycle);
+      repeat (2) @(posedge clk);
+      if (tsmap.rx_delay !== 8'd61) fail("receive capture delay out does not follow the register");
+      reg_write(16'h040, 32'(RxDelayQuarters), ack_cycle);
+    end
+
     $display("time_map: %0d receive and %0d transmit captures, %0d two-step records, %0d dropped",
              rx_count, tx_count, txts_count, txts_dropped);
     $display("time_map: %0d drops in a cycle in which the same port's record was taken",
