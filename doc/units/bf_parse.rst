@@ -214,7 +214,9 @@ Verification
        100 IP keys with zlib's CRC-32 and a cuckoo walk (15 land in the
        stashes), writes them through ``mgmt_host``, reads a sample back, and
        sends 1,500 frames on all 17 contexts with per-port enables. It checks
-       handles, precedence, receive time, the eight-cycle latency, the match
+       handles, precedence, receive time, the arrival capture (moved by a
+       capture delay of 61 quarter ticks on port contexts, unchanged on the
+       host context), the eight-cycle latency, the match
        and initialization counters, frames during initialization, beats of
        other tables from ``mgmt_fdb`` (passed through unchanged) and the
        registers. 24 rounds race a handle rewrite against lookups of the same
