@@ -41,6 +41,12 @@ pattern:
    * - 7
      - beat out, meter write, counter events
 
+The capture tick of a frame (``frame.cap.tick``) is its arrival tick. For a
+port frame ``bf_parse`` has already added the receive capture delay (bf_parse
+unit document, Stream identification), so the tick is that of the core cycle
+of the start character. The stream gate views are read and the meter's t is
+taken at that tick without a further correction.
+
 A management beat of ``TBL_FILTER`` uses cycles 0 to 2 and one of
 ``TBL_METER`` uses cycles 1 to 7, so both are answered in cycle 7. A meter
 write takes the local tick of cycle 1 as its last tick. Beats of
@@ -413,6 +419,11 @@ access to offsets from 0x1000 up goes to ``bf_psfp_gates`` and is answered
 in the cycle after the request like ``PSFP_STATUS``. The entry layouts of
 the filter, meter and stream gate tables are in the Interface document,
 section Table access.
+
+Every bit of ``SGATE_STATUS`` is of one cycle. The engine raises running and
+clears pending one cycle before it shows the states of a change, so the
+register reads the registered copy of running that the views use, and
+keeps pending set until the cycle that shows the new states.
 
 Initialization
 --------------
