@@ -709,7 +709,7 @@ header.
 
 Source learning puts (FID, source MAC) with port p into the MAC table once the
 frame has ended good, for VLANs with learning enabled. Dynamic entries age out
-after one to two aging periods without traffic. Static entries are written by
+one to two aging passes after their last frame. Static entries are written by
 the host and never age or move.
 
 Learn requests wait for a free management beat, which the pipeline gives at
@@ -722,6 +722,19 @@ holds four other entries. For example, a sustained stream of minimum frames
 from new source addresses on every port at line rate keeps headers waiting,
 so its requests pile up faster than one in sixteen beats drains them, and
 requests are dropped once the queue of 16 is full.
+
+Aging visits the buckets of the MAC table in order, one per management beat,
+and a pass visits all 2,048 buckets. A visit is due ``FDB_AGE_INTERVAL``
+ticks after the one before it was due, or as soon as that one has left, if
+it waited longer for its beat. Aging visits and learn requests take turns
+when both wait, so neither stops the other. A pass therefore lasts
+``FDB_AGE_INTERVAL`` x 2,048 ticks while every visit gets its beat within the
+interval, and longer while visits wait. The pipeline takes a management beat
+every second cycle at most, so at intervals 1 and 2 a visit takes at least two
+ticks and a pass at least 4,096 ticks, more with learn requests, host table
+commands or timer scan beats between the visits. For example, at interval 2
+an address that sends a frame every 2,048 cycles is never aged out, and one
+that stops sending is removed one to two passes later.
 
 Cut-through applies to a frame received on an express context of a port with
 cut-through enabled, when the frame carries no R-TAG, for each egress port

@@ -12,9 +12,7 @@
      - RW
      - 0
      - Local ticks (core cycles) between the aging visits of two buckets.
-       0 stops aging. A full pass takes this value times the number of
-       buckets, and a dynamic entry is removed one to two passes after it
-       was last learnt.
+       0 stops aging. How long a pass takes is given in Forwarding.
    * - 0x0004
      - ``FDB_LEARNED``
      - RO

@@ -88,7 +88,10 @@ shared queue is full, or when both slots of its context are taken, waiting
 or ready but not yet sent.
 
 Requests leave one at a time on ``mgmt_req`` as ``TBL_LEARN`` beats, round
-robin over the slots and the shared queue, after any pending aging visit.
+robin over the slots and the shared queue. A pending aging visit and a
+waiting request take turns, because at a short interval a visit is pending
+again in the cycle after the last one left, and a fixed priority for aging
+would keep every request out.
 When a learn beat comes back through the pipeline, cycle 3 looks for (FID,
 MAC) in its bucket:
 
@@ -101,12 +104,16 @@ MAC) in its bucket:
 Aging
 -----
 
-With ``FDB_AGE_INTERVAL`` at N, a ``TBL_AGE`` beat for the next bucket leaves
-every N local ticks, buckets in order. The beat sets the age flag of every
-dynamic entry in its bucket and removes those that had it already. An entry
-that is learnt again in between loses its flag, so an address without
-traffic is removed one to two passes after its last frame. Static entries
-never age.
+With ``FDB_AGE_INTERVAL`` at N, a ``TBL_AGE`` beat for the next bucket is due
+every N local ticks, buckets in order. The pacer restarts its count when a
+visit becomes pending, and the next visit cannot become pending before the
+last one has left, so a late visit delays the rest of the pass and visits
+never bunch up. A visit becomes pending in the cycle after the last one left
+at the earliest, so at N of 1 or 2 visits are two cycles apart at best. The
+beat sets the age flag of every dynamic entry in its bucket and removes those
+that had it already. An entry that is learnt again in between loses its
+flag, so an address without traffic is removed one to two passes after its
+last frame. Static entries never age.
 
 Initialization
 --------------
@@ -146,6 +153,13 @@ request is loaded into the output register. The last run checked 8,316
 frames, with 645 addresses learnt, 1,788 moves, 590 removed by aging, 2,296
 lookups right behind a learn and 360 requests waiting behind another of
 their context.
+
+``make unit-fdb_age_interval`` runs the pacer and the request port alone. It
+counts aging visits in windows of 2,000 cycles for intervals from 1 to
+2\ :sup:`32` - 1, and sends twelve learn requests at intervals 1 to 4 while
+the port takes a beat every cycle, every second cycle or every sixteenth
+cycle, and at interval 20 with a beat every 32 cycles. Every request must
+leave in order, and aging must go on between them.
 
 Limitations
 -----------

@@ -44,6 +44,25 @@ module bf_parse_arb_chk
   assert property (@(posedge clk) disable iff (rst)
       accept && (rec_valid & NumCtx'(17'h05555)) != '0 |-> (grant[NumCtx-1:0] & NumCtx'(17'h05555)) != '0);
 
+  // Management sources are served round robin, so a waiting source sees at
+  // most one grant to each of the others before its own
+  logic [NumMgmtSrc-1:0][3:0] passed_over;
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < NumMgmtSrc; m++) begin
+      if (rst || mgmt_ready[m] || !mgmt_valid[m] || (m == 0 && init_hold)) begin
+        passed_over[m] <= '0;
+      end else if (mgmt_ready != '0 && passed_over[m] != '1) begin
+        passed_over[m] <= passed_over[m] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NumMgmtSrc; m++) begin : g_mgmt_fair
+    a_mgmt_fair :
+    assert property (@(posedge clk) disable iff (rst) 32'(passed_over[m]) < NumMgmtSrc);
+  end
+
   logic unused_cooldown;
   assign unused_cooldown = cooldown;
 

@@ -3,7 +3,8 @@
 // context's two slots until the writer's release or the buffer stage's end
 // notice shows the frame good. Requests of complete good frames, released
 // slots and aging visits leave one at a time as management beats, which the
-// pipeline performs in order with lookups.
+// pipeline performs in order with lookups. Visits and requests alternate
+// when both wait.
 module bf_fdb_learn
   import bf_pkg::*;
   import bf_fdb_pkg::*;
@@ -135,10 +136,24 @@ module bf_fdb_learn
     end
   end
 
+  // Aging visits and learn requests take turns while both wait. A visit can
+  // be due every cycle, so a fixed priority for either would starve the other.
+  logic age_first;
+
   assign load = !req_valid || req_ready;
-  assign take_age = load && age_pending;
-  assign take_source = load && !age_pending && grant_valid;
+  assign take_age = load && age_pending && (age_first || !grant_valid);
+  assign take_source = load && grant_valid && !take_age;
   assign fifo_pop = take_source && grant[FifoSource];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      age_first <= 1'b1;
+    end else if (take_age) begin
+      age_first <= 1'b0;
+    end else if (take_source) begin
+      age_first <= 1'b1;
+    end
+  end
 
   always_comb begin
     chosen = fifo_request;
