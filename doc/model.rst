@@ -104,7 +104,9 @@ first.
    becomes the head of its next frame.
 2. A cell is written once the frame continues past it or ends, so the writer knows the last
    cell. A context without a pre-allocated cell ends its frame at the current cell
-   (truncated and bad if more bytes follow).
+   (truncated and bad if more bytes follow). A bad frame that ends in its first cell may
+   instead end without any write. Its status still gives one cell, so the splice frees its
+   head, and no reader can have started it, because progress never shows a written cell.
 3. The header record enters the pipeline at the start of the frame and reaches admission in
    any later cycle. Store-and-forward is the case in which admission finds the frame ended.
 4. An end in the same cycle as admission is taken first, so admission sets the count without
@@ -161,17 +163,18 @@ What the models leave out
 Results
 -------
 
-The last ``make model`` ran on the three-stage count pipeline with rumur
-v2025.02.02 on a shared eight-thread machine (load average about 19). No
-model reported an error, and every planted bug was caught. The three-frame
-run now comes within 77 s of its 300 s limit, so under a heavier load it can
-fail on time.
+The last ``make model`` ran with the end without a write (decision 2) and
+rumur v2025.02.02 on a shared eight-thread machine (load average about 20).
+No model reported an error, and every planted bug was caught. The
+three-frame run leaves that end out, because with it the run had explored
+19 million states after 210 s and was stopped short of its result. The
+two-frame run covers it.
 
 =====================  ===========  ============  ========
 run                    states       rules fired   time
 =====================  ===========  ============  ========
-cell_ownership         3,859,699    5,736,154     48 s
-cell_three_frames      13,222,379   20,806,576    223 s
+cell_ownership         5,232,363    7,722,046     54 s
+cell_three_frames      13,222,379   20,806,576    164 s
 merge_sublayer         224,188      659,577       1 s
 =====================  ===========  ============  ========
 
@@ -192,6 +195,8 @@ no_write_stage_forwarding     stage 2 never takes the count from stage 3        
                                                                                 set (6 cycles)
 no_writer_reference           count set to the copies alone although the        reference count below zero (6 cycles)
                               frame has not ended
+drop_keeps_cell               a frame ended without a write gives no cell in    free list holds exactly the free cells
+                              its status, so its head is never freed            (4 cycles)
 read_ahead_of_progress        reader may read one cell beyond progress          reader reads a cell that was not written
                                                                                 (6 cycles)
 frag_count_stuck              fragment count not incremented                    receive error on a clean link (16 steps)

@@ -34,7 +34,7 @@ type
   reader_action_t : enum { READER_IDLE, READER_START, READER_DISCARD, READER_READ,
                            READER_END, READER_ABORT };
   writer_action_t : enum { WRITER_IDLE, WRITER_START, WRITER_MORE, WRITER_LAST_GOOD,
-                           WRITER_LAST_BAD };
+                           WRITER_LAST_BAD, WRITER_DROP };
 
   -- frame and index are the payload, so a read can be checked against the write
   word_t : record
@@ -388,6 +388,8 @@ begin
     return w[i].busy & w[i].written + 1 < FRAME_CELLS & !isundefined(w[i].spare);
   case WRITER_LAST_GOOD, WRITER_LAST_BAD:
     return w[i].busy;
+  case WRITER_DROP:
+    return w[i].busy & w[i].written = 0;
   end;
 end;
 
@@ -434,6 +436,18 @@ begin
     status[h].length := w[i].written;
     status[h].tail := w[i].cur;
     status[h].good := (a = WRITER_LAST_GOOD);
+    if w[i].owed then
+      w[i].release := true;
+      w[i].release_head := h;
+    end;
+    writer_clear(i);
+
+  -- a bad frame that ended in its first cell retires without a write
+  case WRITER_DROP:
+    h := w[i].head;
+    status[h].length := 1;
+    status[h].tail := w[i].cur;
+    status[h].good := false;
     if w[i].owed then
       w[i].release := true;
       w[i].release_head := h;

@@ -75,9 +75,11 @@ small=('s/^  TX_RESET     : true;/  TX_RESET     : false;/'
 
 # product models
 run cell_ownership cell_ownership.m off pass
-# Context 1 starts only a first frame, and context 0 writes the others
+# Context 1 starts only a first frame, and context 0 writes the others. A bad
+# frame never ends without a write here, which the two-frame run covers.
 run cell_three_frames cell_ownership.m off pass "${small[@]}" 's/^  FRAMES       : 2;/  FRAMES       : 3;/' \
-  's/      w\[i\].desc_count < DESC_DEPTH \& frames_left > 0;/      w[i].desc_count < DESC_DEPTH \& frames_left > 0 \& (i = 0 | frames_left = FRAMES);/'
+  's/      w\[i\].desc_count < DESC_DEPTH \& frames_left > 0;/      w[i].desc_count < DESC_DEPTH \& frames_left > 0 \& (i = 0 | frames_left = FRAMES);/' \
+  's/    return w\[i\].busy \& w\[i\].written = 0;/    return false;/'
 run merge_sublayer merge_sublayer.m stuck pass
 
 # deliberate test bugs, each on a copy, each must be caught
@@ -89,6 +91,8 @@ run bug_no_write_stage_forwarding cell_ownership.m off 'no frame is left when tr
   's/if s3_valid & s3_head = s2.head then/if false then/'
 run bug_no_writer_reference cell_ownership.m off 'frame freed while still referenced|reference count below zero' "${small[@]}" \
   's/admit_update.value := copies + 1;/admit_update.value := copies;/'
+run bug_drop_keeps_cell cell_ownership.m off 'free list holds exactly the free cells|each frame cell belongs to a live frame|no frame is left when traffic has stopped' "${small[@]}" \
+  's/    status\[h\].length := 1;/    status[h].length := 0;/'
 run bug_read_ahead_of_progress cell_ownership.m off 'reader reads' "${small[@]}" \
   's/r\[i\].index < cells_ready(r\[i\].head, r\[i\].source) &/r[i].index <= cells_ready(r[i].head, r[i].source) \& r[i].index < FRAME_CELLS \&/'
 run bug_frag_count_stuck merge_sublayer.m stuck 'receive error on a clean link' \

@@ -109,7 +109,8 @@ copies to the host).
      - ``CNT_DROP_BAD_FRAME``
      - frames that had ended bad when their lookup reached the buffer stage
        and were not dropped before it. Every bad store-and-forward frame
-       counts here as well as in codes 2 to 6.
+       counts here as well as in codes 2 to 6, unless it was dropped whole at
+       its start (``CNT_DROP_NO_CELL``).
    * - 16
      - ``CNT_LEARN_DROP``
      - learn requests dropped (VLAN and MAC tables)
@@ -118,9 +119,11 @@ copies to the host).
      - frames dropped during the initialization sweep
    * - 18
      - ``CNT_DROP_NO_CELL``
-     - frames dropped whole because no buffer cell was free at their start,
-       or because the record queue of their receive context was full (a
-       flood of runts)
+     - frames dropped whole at their start, because no buffer cell was free,
+       or because their receive context still held as many earlier frames as
+       it can, in its record queue or waiting to be written to the buffer.
+       The latter takes a flood of frames shorter than 64 bytes (runts), on
+       several ports or the host at once.
    * - 22
      - ``CNT_HOST_DROP``
      - reserved, reads 0

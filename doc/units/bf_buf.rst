@@ -120,9 +120,29 @@ one write slot every 10 cycles. The tight case is a frame of 65 bytes without FC
 its second cell holds one word and is ready two cycles after the first, and
 the next frame may start about six cycles later. Three staging cells cover a
 full cell waiting for its slot, a short last cell and the first cell of the
-next frame. The checker asserts that a frame is never dropped or cut for lack
-of staging room, and the ``buf_path`` test runs all eight ports and the host at
-line rate with 65 to 69 byte frames against it.
+next frame. The ``buf_path`` test runs all eight ports and the host at line
+rate with 65 to 69 byte frames.
+
+Runts break that bound. A runt of 19 bytes with a gap of 5 bytes starts
+every nine cycles, and the host can send a one-word frame every four
+cycles, both faster than the wheel writes one cell per context. A bad frame
+that ended in its first cell is never read, because its copies are
+discarded, so we do not write it at all. When its only staging cell is the
+oldest of the context, it retires without a write (``drop_ready``), with its
+status written and ``done_*`` set as for any other frame. It retires in its
+slot, where it does not keep the other context of the port from writing, or
+earlier, in any cycle in which no slot write retires a frame. For that a
+round-robin pick among the contexts with such a frame is registered and held
+until taken. It stays off the cell write port and the link RAM, and it is
+the only other user of the status write port. A single port flooding runts
+therefore has its runts retired a cycle or two after their end, and the
+frames behind them find their staging cells free.
+
+A start is still refused when runts on many contexts at once outrun the free
+status write cycles, and such a frame is counted in ``CNT_DROP_NO_CELL`` like
+any frame without a head cell. The checker states exactly this: a frame is
+dropped or cut for lack of staging room only while the context has held a
+bad one-cell frame since its staging cells last ran empty.
 
 Frame records and progress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -139,9 +159,10 @@ last cell retires the record. In that same clock edge the frame status is
 written to both status RAMs at the head's address, and ``done_head``,
 ``done_len`` and ``done_good`` take the frame's result. They keep it until the
 context retires its next frame, which is at least one wheel revolution later.
-Only the context that holds the write slot can retire, so at most one record
-retires per cycle and the status write takes its head and status by an AND-OR
-of the contexts, without a priority select.
+At most one record retires per cycle: the context that writes a last cell
+in the write slot, or else one bad one-cell frame retired without a write
+(Staging depth). The status write takes its head and status by an AND-OR of
+the contexts, without a priority select.
 
 A frame is therefore in one of three states for anyone outside the writer:
 
@@ -432,17 +453,22 @@ The assertions are bound from ``rtl/chk/bf_buf_binds.sv``.
    * - ``bf_buf_cells_chk``
      - One allocation per cycle. No cell allocated twice without a free
        between. No write of an unallocated cell. No read of a cell that was
-       not written. Every free names the head of a written frame. A splice
-       frees exactly the frame's cells. The shadow of every cell is built only
-       for ``CELLS`` up to 4,096.
+       not written. A frame retired without a write holds its head cell
+       alone. Every free names the head of a retired frame. A splice frees
+       exactly the frame's cells. The shadow of every cell is built only for
+       ``CELLS`` up to 4,096.
    * - ``bf_buf_alloc_chk``
      - Grants go to requesters, one at a time. The splice queue never
        overflows. List counts stay within the cells handed out. No read and
        write of one link in a cycle. A list is not popped twice in a row.
    * - ``bf_buf_writer_chk``
-     - No ``sop`` inside a frame, and none in the cycle after a ``sop``. No
-       frame dropped or cut for lack of staging room. No SDU event lost. Claims hit a live record and never the one
-       retiring. Cells are written only when ready.
+     - No ``sop`` inside a frame, and none in the cycle after a ``sop``. A
+       frame is dropped or cut for lack of staging room only while the
+       context has held a bad one-cell frame since its staging last ran
+       empty. Only such a frame retires without a write, and never in a
+       cycle with a write of its context. No SDU event lost. Claims hit a
+       live record and never the one retiring. Cells are written only when
+       ready.
    * - ``bf_buf_reader_chk``
      - Copies only go to idle readers. Exactly one decrement per copy, before
        the reader goes idle. Words hold still under backpressure. No read
@@ -502,6 +528,13 @@ with ``PASS buf_path`` and covers:
        after it.
    * - all ports
      - Eight ports and the host at line rate with 65 to 69 byte frames.
+   * - runt flood
+     - Sixty runts of 19 bytes every nine cycles on the express contexts of
+       ports 0 and 1, sixty host frames of 1 to 7 bytes every four cycles,
+       and 200-byte frames on the preemptable context of port 1 meanwhile.
+       Each run ends with a good 60-byte frame right behind its last runt.
+       Every frame must get its head cell, all 180 runts must retire without
+       a write, and the counters must match the model.
    * - refused runt
      - ``rec_room`` of the host context is held low for a one-word frame of
        6 bytes. The frame gets no head cell and is counted in

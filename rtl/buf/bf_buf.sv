@@ -52,6 +52,9 @@ module bf_buf
   logic [NumCtx-1:0] cut_short;
   logic [NumCtx-1:0] write_ready;
   logic [NumCtx-1:0] write_first;
+  logic [NumCtx-1:0] write_last;
+  logic [NumCtx-1:0] drop_ready;
+  logic [NumCtx-1:0] drop_take;
   cell_t write_addr[NumCtx];
   cell_t write_prev[NumCtx];
   logic [CellWordW-1:0] write_word[NumCtx];
@@ -195,10 +198,13 @@ module bf_buf
         .cell_taken(cell_taken[ctx]),
         .write_ready(write_ready[ctx]),
         .write_first(write_first[ctx]),
+        .write_last(write_last[ctx]),
         .write_addr(write_addr[ctx]),
         .write_prev(write_prev[ctx]),
         .write_word(write_word[ctx]),
         .write_take(write_take[ctx]),
+        .drop_ready(drop_ready[ctx]),
+        .drop_take(drop_take[ctx]),
         .frame_valid(frame_valid[ctx]),
         .frame_head(frame_head[ctx]),
         .progress_valid(progress_valid[ctx]),
@@ -231,12 +237,19 @@ module bf_buf
     end
   end
 
-  // Write slot, express context first
+  // Write slot, express context first. A bad one-cell frame at the front of
+  // a context retires in its slot without a write, unless the slot retires a
+  // frame of the other context. It never keeps the other context from its
+  // write, so the preemptable context loses no slot to express runts.
+  logic [NumCtx-1:0] slot_drop;
+
   always_comb begin
     write_take = '0;
+    slot_drop  = '0;
     write_ctx  = '0;
     if (host_slot) begin
       write_take[HostCtx] = write_ready[HostCtx];
+      slot_drop[HostCtx]  = drop_ready[HostCtx];
       write_ctx = ctx_t'(HostCtx);
     end else if (!spare_slot) begin
       if (write_ready[2*slot]) begin
@@ -245,11 +258,56 @@ module bf_buf
       end else begin
         write_take[2*slot+1] = write_ready[2*slot+1];
         write_ctx = ctx_t'({slot[PortW-1:0], 1'b1});
+        if (!(write_ready[2*slot+1] && write_last[2*slot+1])) begin
+          slot_drop[2*slot] = drop_ready[2*slot];
+        end
+        if (!drop_ready[2*slot]) begin
+          slot_drop[2*slot+1] = drop_ready[2*slot+1];
+        end
       end
     end
   end
 
   assign cell_we = write_take != '0;
+
+  // Between its slots, a bad one-cell frame can also retire in any cycle in
+  // which the slot retires nothing. The pick among contexts is registered and
+  // held until taken, so only the slot's own decision lies in front of the
+  // status write.
+  logic slot_retire;
+  logic [NumCtx-1:0] drop_grant;
+  // The one-hot grant is registered whole, so the index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CtxIndexW-1:0] drop_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic drop_grant_valid;
+  logic [NumCtx-1:0] drop_pick;
+  logic drop_load;
+
+  assign slot_retire = (write_take & write_last) != '0 || slot_drop != '0;
+  assign drop_take = slot_drop != '0 ? slot_drop : slot_retire ? '0 : drop_pick & drop_ready;
+  assign drop_load = (drop_pick & drop_ready) == '0 || drop_take != '0;
+
+  bf_rr_arb #(
+      .N(NumCtx)
+  ) u_drop_arb (
+      .clk(clk),
+      .rst(rst),
+      .req(drop_ready & ~drop_take),
+      .accept(drop_load),
+      .grant(drop_grant),
+      .grant_index(drop_grant_index),
+      .grant_valid(drop_grant_valid)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_pick <= '0;
+    end else if (drop_load) begin
+      drop_pick <= drop_grant_valid ? drop_grant : '0;
+    end
+  end
+
   assign cell_waddr = write_addr[write_ctx];
   assign cell_wdata = write_word[write_ctx];
   assign chain_we = cell_we && !write_first[write_ctx];
@@ -343,8 +401,8 @@ module bf_buf
   );
 
   // Frame status, one copy for the stage and the frees, one for the readers
-  // Only the context in the write slot can retire, so retire_valid is one-hot
-  // or zero and an AND-OR replaces the priority chain and the indexed mux,
+  // At most one context retires per cycle, so retire_valid is one-hot or
+  // zero and an AND-OR replaces the priority chain and the indexed mux,
   // which were too deep for the core clock in front of the RAM write port.
   always_comb begin
     retire_ctx   = '0;

@@ -3,7 +3,10 @@
 // to the next cell is known (at the first word of that next cell) or it is the
 // last cell of its frame. Each frame keeps a record from sop until its last
 // cell is written, which is what the buffer stage and the egress readers ask
-// about, and the retirement of that record publishes the frame status.
+// about, and the retirement of that record publishes the frame status. A bad
+// frame that fits in one cell is never written. It retires in its slot, or
+// earlier in a cycle in which the status RAM is free, so that a flood of
+// runts does not fill the staging cells.
 module bf_buf_writer
   import bf_pkg::*;
   import bf_buf_pkg::*;
@@ -38,10 +41,15 @@ module bf_buf_writer
     // Cell write in the wheel slot
     output logic write_ready,
     output logic write_first,
+    output logic write_last,
     output cell_t write_addr,
     output cell_t write_prev,
     output logic [CellWordW-1:0] write_word,
     input logic write_take,
+
+    // Retirement of a bad one-cell frame without a cell write
+    output logic drop_ready,
+    input  logic drop_take,
 
     // Frame records and progress
     output logic [FrameSlots-1:0] frame_valid,
@@ -197,14 +205,18 @@ module bf_buf_writer
   assign end_good = rx_valid && !rx_sop && rx_eop && rx_good(rx_status);
   assign cut_short = end_good && (starve_now || (discarding && starved));
 
-  // Write side
-  assign write_ready = entry[entry_read].valid &&
+  // Write side. The oldest staging cell is the only cell of the oldest
+  // record when it is both first and last.
+  assign drop_ready = entry[entry_read].valid && entry[entry_read].first &&
+      entry[entry_read].last && !record[record_read].open && !record[record_read].good;
+  assign write_ready = entry[entry_read].valid && !drop_ready &&
       (entry[entry_read].last || entry[entry_read].next_known);
   assign write_first = entry[entry_read].first;
+  assign write_last = entry[entry_read].last;
   assign write_addr = entry[entry_read].addr;
   assign write_prev = last_written;
   assign write_word = {entry[entry_read].next, entry_data[entry_read]};
-  assign retiring = write_take && entry[entry_read].last;
+  assign retiring = (write_take && entry[entry_read].last) || drop_take;
 
   assign retire_valid = retiring;
   assign retire_head = record[record_read].head;
@@ -376,8 +388,6 @@ module bf_buf_writer
 
       // Cell write
       if (write_take) begin
-        entry[entry_read].valid <= 1'b0;
-        entry_read <= stage_inc(entry_read);
         last_written <= entry[entry_read].addr;
         if (entry[entry_read].first) begin
           progress_valid <= 1'b1;
@@ -386,18 +396,22 @@ module bf_buf_writer
         end else begin
           progress_cells <= progress_cells + 1'b1;
         end
-        if (entry[entry_read].last) begin
-          progress_valid <= 1'b0;
-          done_valid <= 1'b1;
-          done_head <= record[record_read].head;
-          done_len <= record[record_read].len;
-          done_good <= retire_status.good;
-          record[record_read].valid <= 1'b0;
-          record_read <= slot_inc(record_read);
-        end
+      end
+      if (write_take || drop_take) begin
+        entry[entry_read].valid <= 1'b0;
+        entry_read <= stage_inc(entry_read);
+      end
+      if (retiring) begin
+        progress_valid <= 1'b0;
+        done_valid <= 1'b1;
+        done_head <= record[record_read].head;
+        done_len <= record[record_read].len;
+        done_good <= retire_status.good;
+        record[record_read].valid <= 1'b0;
+        record_read <= slot_inc(record_read);
       end
 
-      entry_count  <= entry_count + entries_added - (StageW + 1)'(write_take);
+      entry_count  <= entry_count + entries_added - (StageW + 1)'(write_take || drop_take);
       record_count <= record_count + records_added - (FrameSlotW + 1)'(retiring);
     end
   end

@@ -19,7 +19,9 @@ bind bf_buf bf_buf_cells_chk #(
     .splice_push(u_alloc.read_in_flight),
     .splice_head(u_alloc.read_head),
     .splice_cells(u_alloc.freed_cells),
-    .retire_valid(retire_valid)
+    .retire_valid(retire_valid),
+    .drop_valid(drop_take != '0),
+    .drop_cell(status_waddr)
 );
 
 bind bf_buf_alloc bf_buf_alloc_chk #(
@@ -68,7 +70,9 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .claim_slot(claim_slot),
     .frame_valid(frame_valid),
     .write_take(write_take),
-    .write_ready(write_ready)
+    .write_ready(write_ready),
+    .drop_ready(drop_ready),
+    .drop_take(drop_take)
 );
 
 bind bf_buf_reader bf_buf_reader_chk #(

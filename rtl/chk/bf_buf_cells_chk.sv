@@ -20,7 +20,9 @@ module bf_buf_cells_chk
     input logic splice_push,
     input cell_t splice_head,
     input logic [CellCountW-1:0] splice_cells,
-    input logic [NumCtx-1:0] retire_valid
+    input logic [NumCtx-1:0] retire_valid,
+    input logic drop_valid,
+    input cell_t drop_cell
 );
 
   // The status write selects the retiring context by AND-OR
@@ -28,13 +30,14 @@ module bf_buf_cells_chk
   assert property (@(posedge clk) disable iff (rst) $onehot0(retire_valid))
   else $error("bf_buf: %0d contexts retire in one cycle", $countones(retire_valid));
 
-  // The shadow costs three bits and a pointer per cell, so it is kept only in
+  // The shadow costs four bits and a pointer per cell, so it is kept only in
   // the reduced builds that simulation and the proofs use.
   localparam int ShadowLimit = 4096;
 
   if (CELLS <= ShadowLimit) begin : g_shadow
     logic allocated[CELLS];
     logic written[CELLS];
+    logic member[CELLS];
     cell_t owner[CELLS];
     int splice_members;
     logic grant_any;
@@ -44,7 +47,7 @@ module bf_buf_cells_chk
     always_comb begin
       splice_members = 0;
       for (int index = 0; index < CELLS; index++) begin
-        if (allocated[index] && written[index] && owner[index] == splice_head) begin
+        if (allocated[index] && member[index] && owner[index] == splice_head) begin
           splice_members++;
         end
       end
@@ -55,6 +58,7 @@ module bf_buf_cells_chk
         for (int index = 0; index < CELLS; index++) begin
           allocated[index] <= index < 2 * NumCtx;
           written[index]   <= 1'b0;
+          member[index]    <= 1'b0;
         end
       end else begin
         if (grant_any) begin
@@ -62,13 +66,20 @@ module bf_buf_cells_chk
         end
         if (cell_we) begin
           written[int'(cell_waddr)] <= 1'b1;
+          member[int'(cell_waddr)]  <= 1'b1;
           owner[int'(cell_waddr)]   <= write_first ? cell_waddr : owner[int'(write_prev)];
+        end
+        // A frame retired without a cell write owns its head all the same
+        if (drop_valid) begin
+          member[int'(drop_cell)] <= 1'b1;
+          owner[int'(drop_cell)]  <= drop_cell;
         end
         if (splice_push) begin
           for (int index = 0; index < CELLS; index++) begin
-            if (allocated[index] && written[index] && owner[index] == splice_head) begin
+            if (allocated[index] && member[index] && owner[index] == splice_head) begin
               allocated[index] <= 1'b0;
               written[index]   <= 1'b0;
+              member[index]    <= 1'b0;
             end
           end
         end
@@ -87,15 +98,20 @@ module bf_buf_cells_chk
     assert property (@(posedge clk) disable iff (rst) cell_we |-> allocated[int'(cell_waddr)])
     else $error("bf_buf: write of unallocated cell %0d", cell_waddr);
 
+    a_drop_unwritten :
+    assert property (@(posedge clk) disable iff (rst)
+        drop_valid |-> allocated[int'(drop_cell)] && !member[int'(drop_cell)])
+    else $error("bf_buf: frame retired without a write holds cell %0d twice", drop_cell);
+
     a_read_written :
     assert property (@(posedge clk) disable iff (rst) cell_re |-> written[int'(cell_raddr)])
     else $error("bf_buf: read of unwritten cell %0d", cell_raddr);
 
     a_free_of_head :
     assert property (@(posedge clk) disable iff (rst)
-        free_valid && free_ready |-> written[int'(free_head)] &&
+        free_valid && free_ready |-> member[int'(free_head)] &&
         owner[int'(free_head)] == free_head)
-    else $error("bf_buf: free of %0d, which is not the head of a written frame", free_head);
+    else $error("bf_buf: free of %0d, which is not the head of a retired frame", free_head);
 
     a_splice_whole_frame :
     assert property (@(posedge clk) disable iff (rst)

@@ -27,7 +27,9 @@ module bf_buf_writer_chk
     input logic [FrameSlotW-1:0] claim_slot,
     input logic [FrameSlots-1:0] frame_valid,
     input logic write_take,
-    input logic write_ready
+    input logic write_ready,
+    input logic drop_ready,
+    input logic drop_take
 );
 
   a_sop_in_frame :
@@ -40,17 +42,43 @@ module bf_buf_writer_chk
   assert property (@(posedge clk) disable iff (rst) rx_valid && rx_sop |=> !(rx_valid && rx_sop))
   else $error("bf_buf_writer: sop in the cycle after a sop");
 
+  // Frames of 64 bytes and more bring cells no faster than the wheel takes
+  // them. Only a bad one-cell frame (a runt) that waits at the front for the
+  // status write can hold the staging cells up, and its effect lasts until
+  // the staging has run empty once.
+  logic runt_since_empty;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      runt_since_empty <= 1'b0;
+    end else if (drop_ready) begin
+      runt_since_empty <= 1'b1;
+    end else if (entry_count == '0) begin
+      runt_since_empty <= 1'b0;
+    end
+  end
+
   a_staging_at_sop :
   assert property (@(posedge clk) disable iff (rst)
       rx_valid && rx_sop && !in_frame && !discarding && pre_count != '0 && record_room |->
-      start_ok)
-  else $error("bf_buf_writer: frame dropped for lack of staging room");
+      start_ok || runt_since_empty)
+  else $error("bf_buf_writer: frame dropped for lack of staging room without a runt before it");
 
   a_staging_in_frame :
   assert property (@(posedge clk) disable iff (rst)
       word && !open_violation && need_cell && pre_count != '0 &&
-      grown_len <= (LenW + 1)'(MaxFrameLenLimit) |-> entry_count != (StageW + 1)'(StageCells))
-  else $error("bf_buf_writer: frame truncated for lack of staging room");
+      grown_len <= (LenW + 1)'(MaxFrameLenLimit) |->
+      entry_count != (StageW + 1)'(StageCells) || runt_since_empty)
+  else $error("bf_buf_writer: frame truncated for lack of staging room without a runt before it");
+
+  // A frame retires without a write only as a whole bad frame of one cell
+  a_drop_ready :
+  assert property (@(posedge clk) disable iff (rst) drop_take |-> drop_ready)
+  else $error("bf_buf_writer: retirement without a write of a frame that needs one");
+
+  a_drop_not_written :
+  assert property (@(posedge clk) disable iff (rst) !(drop_take && write_take))
+  else $error("bf_buf_writer: frame written and retired without a write in one cycle");
 
   a_counts :
   assert property (@(posedge clk) disable iff (rst)

@@ -1065,6 +1065,61 @@ module tb_buf_path;
                    ));
   endtask
 
+  // Runts of 19 bytes every 9 cycles on the express contexts of ports 0 and
+  // 1, host frames of 1 to 7 bytes every 4 cycles, and good frames on the
+  // preemptable context of port 1 meanwhile. The runts come faster than the
+  // wheel writes one cell per context, so they must retire without a write
+  // and leave the staging cells free. Each run ends with a good frame right
+  // behind the last runt, which must be kept.
+  int unwritten_retires = 0;
+
+  always @(posedge clk) begin
+    if (!rst && dut.drop_take != '0) unwritten_retires++;
+  end
+
+  task automatic runt_run(int port, bit express, int count, int min_len, int max_len, int gap);
+    frame_c f;
+    for (int n = 0; n < count; n++) begin
+      f = make_frame(port, express, $urandom_range(min_len, max_len));
+      f.fcs_bad = 1'b1;
+      send_frame(f);
+      repeat (gap) @(posedge clk);
+    end
+    f = make_frame(port, express, 60);
+    f.dest = 9'b000000100;
+    send_frame(f);
+  endtask
+
+  task automatic case_runt_flood();
+    int retires_before;
+    int first;
+    retires_before = unwritten_retires;
+    first = frames.size();
+    fork
+      runt_run(0, 1'b1, 60, 19, 19, 3);
+      runt_run(1, 1'b1, 60, 19, 19, 3);
+      runt_run(8, 1'b1, 60, 1, 7, 2);
+      for (int n = 0; n < 8; n++) begin
+        frame_c f;
+        f = make_frame(1, 1'b0, 200);
+        f.dest = 9'b000000100;
+        send_frame(f);
+        idle_wait(6);
+      end
+    join
+    drain();
+    for (int i = first; i < frames.size(); i++) begin
+      if (!frames[i].head_valid)
+        report_error($sformatf("frame %0d of %0d bytes refused in the runt flood", frames[i].id,
+                               frames[i].len));
+    end
+    $display("runt flood: %0d frames, %0d retired without a write", frames.size() - first,
+             unwritten_retires - retires_before);
+    if (unwritten_retires - retires_before != 180)
+      report_error($sformatf("%0d runts retired without a write, expected 180",
+                             unwritten_retires - retires_before));
+  endtask
+
   // Maximum SDU on a frame that has ended and on one that has not
   task automatic case_sdu();
     frame_c f;
@@ -1256,6 +1311,9 @@ module tb_buf_path;
     join
     wait fork;
     drain();
+
+    case_runt_flood();
+    check_counters();
 
     // Record room taken away from the host context for one frame
     case_refused_runt();
