@@ -9,6 +9,7 @@ package bf_ref_pkg;
   localparam int NumDest = 9;
   localparam int NumClasses = 8;
   localparam int MinFrameLen = 64;
+  localparam int HostMaxFrameLen = 2000;
 
   typedef enum {
     DROP_NONE,
@@ -431,6 +432,11 @@ package bf_ref_pkg;
         if (length < 5 || !frame.fcs_good()) return DROP_FCS;
         if (length < MinFrameLen) return DROP_RUNT;
         if (length > ports[ingress].max_frame_len) return DROP_OVERSIZE;
+      end else begin
+        // Host frames come without FCS, so the limits are 60 and 1,996
+        // frame bytes
+        if (length < MinFrameLen) return DROP_RUNT;
+        if (length > HostMaxFrameLen) return DROP_OVERSIZE;
       end
       return DROP_NONE;
     endfunction
@@ -721,9 +727,14 @@ package bf_ref_pkg;
     endfunction
 
     // Host frame with the direct bit
-    function automatic void forward_direct(bf_frame frame, bit [7:0] port_set, int traffic_class,
-                                           ref bf_ref_copy copies[$]);
+    function automatic drop_e forward_direct(bf_frame frame, bit [7:0] port_set, int traffic_class,
+                                             ref bf_ref_copy copies[$]);
+      drop_e reason = check_received(frame, HostPort);
       rx_frames[HostPort]++;
+      if (reason != DROP_NONE) begin
+        drops[HostPort][reason]++;
+        return reason;
+      end
       for (int egress = 0; egress < HostPort; egress++) begin
         bf_ref_copy copy;
         if (!port_set[egress]) continue;
@@ -744,6 +755,7 @@ package bf_ref_pkg;
         copies.push_back(copy);
         forwarded_copies[egress]++;
       end
+      return DROP_NONE;
     endfunction
   endclass
 

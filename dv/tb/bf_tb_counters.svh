@@ -274,17 +274,23 @@ function automatic counter_range_t expected_tx_counter(int code, int port);
   return range;
 endfunction
 
-// Host index: every host frame is received good, bytes without FCS
+// Host index: frames received without FCS, runts under 60 frame bytes and
+// oversize ones over 1,996
 function automatic counter_range_t expected_host_counter(int code);
   counter_range_t range = '{0, 0};
   foreach (host_log[i]) begin
     bf_frame frame = host_log[i];
+    bit runt = host_reason[i] == DROP_RUNT;
+    bit oversize = host_reason[i] == DROP_OVERSIZE;
     bit certain;
     if (before_core_reset(frame.end_ps)) continue;
     certain = !near_core_reset(frame.start_ps, frame.end_ps);
     case (code)
-      0: add_count(range, 1, certain);
-      1: add_count(range, frame.data.size() - 4, certain);
+      0: add_count(range, !runt && !oversize, certain);
+      1: add_count(range, runt || oversize ? 0 : frame.data.size() - 4, certain);
+      4: add_count(range, oversize, certain);
+      5: add_count(range, runt, certain);
+      15: add_count(range, runt || oversize, certain);
       11: add_count(range, host_reason[i] == DROP_VLAN, certain);
       12: add_count(range, host_reason[i] == DROP_NO_DEST, certain);
       17: add_count(range, !certain, 0);

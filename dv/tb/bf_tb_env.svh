@@ -311,8 +311,7 @@ function automatic void host_frame_sent(axis_packet_t packet);
   if (!model_enable) return;
   host_log.push_back(job.frame);
   if (job.direct) begin
-    model.forward_direct(job.frame, job.ports, int'(job.traffic_class), copies);
-    host_reason.push_back(DROP_NONE);
+    host_reason.push_back(model.forward_direct(job.frame, job.ports, int'(job.traffic_class), copies));
   end else begin
     host_reason.push_back(model.forward(job.frame, HostPort, copies));
   end

@@ -59,6 +59,8 @@ package bf_tb_pkg;
     real release_ps = 0.0;
     int idle_before = 0;
     int error_at = -1;
+    // Shortest gap behind the frame, 0 for the deficit idle count
+    int gap_after = 0;
     // Merge sublayer: sent as a preemptable frame, cut after these byte
     // counts when given, and the fragments it arrived in
     bit preemptable = 0;
@@ -80,6 +82,7 @@ package bf_tb_pkg;
       other.release_ps = release_ps;
       other.idle_before = idle_before;
       other.error_at = error_at;
+      other.gap_after = gap_after;
       other.preemptable = preemptable;
       other.cut_after = cut_after;
       other.fragments = fragments;

@@ -64,7 +64,8 @@ module bf_xgmii_tx_bfm (
     mark.position = lanes_pushed;
     mark.is_start = 0;
     marks.push_back(mark);
-    push_end(frame.data.size());
+    if (frame.gap_after > 0) push_short_end(frame.data.size(), frame.gap_after);
+    else push_end(frame.data.size());
   endfunction
 
   // Terminate and gap behind a packet of data_bytes after its 8-byte
@@ -81,6 +82,14 @@ module bf_xgmii_tx_bfm (
         deficit -= 4 - remainder;
       end
     end
+    push_lane(1, XgmiiTerminate);
+    repeat (gap - 1) push_lane(1, XgmiiIdle);
+  endfunction
+
+  // Terminate and the shortest gap of at least gap bytes that puts the next
+  // start on lane 0 or lane 4. The deficit count is left alone.
+  function automatic void push_short_end(int data_bytes, int gap);
+    while ((data_bytes + gap) % 4 != 0) gap++;
     push_lane(1, XgmiiTerminate);
     repeat (gap - 1) push_lane(1, XgmiiIdle);
   endfunction

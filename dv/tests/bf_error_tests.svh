@@ -452,6 +452,120 @@ task automatic test_err_tx_reset_selected();
   check_end_counters();
 endtask
 
+localparam int CounterDropBadFrame = 15;
+
+// Runt floods. Port 0 receives 30 runts of 19 frame bytes with a good FCS,
+// each 5 bytes behind the one before, so their starts alternate between
+// lanes 0 and 4 and come faster than the buffer wheel writes one cell of the
+// context. The host sends 21 direct frames of 1 to 7 frame bytes back to
+// back. Every runt must be counted in CNT_RX_RUNT, and each is dropped either
+// at the buffer stage (CNT_DROP_BAD_FRAME) or at its start for want of
+// record room (CNT_DROP_NO_CELL), never both. Good frames follow each flood.
+localparam int RuntPort = 0;
+localparam int RuntCount = 30;
+localparam int RuntLength = 23;
+localparam int RuntGap = 5;
+localparam int RuntGoodFrames = 8;
+localparam int HostRuntCount = 21;
+localparam int HostRuntLongest = 7;
+localparam int HostRuntEgress = 3;
+localparam real RuntPausePs = 2_000_000.0;
+
+task automatic runt_counts(string what, int index, int runts);
+  longint unsigned counted;
+  longint unsigned bad;
+  longint unsigned refused;
+  read_counter(CounterRxRunt, index, counted);
+  read_counter(CounterDropBadFrame, index, bad);
+  read_counter(CounterDropNoCell, index, refused);
+  tb_note($sformatf("%s: CNT_RX_RUNT %0d, CNT_DROP_BAD_FRAME %0d, CNT_DROP_NO_CELL %0d of index %0d",
+                    what, counted, bad, refused, index));
+  if (counted != longint'(runts)) begin
+    tb_error($sformatf("%s: CNT_RX_RUNT of index %0d is %0d, %0d runts were sent", what, index, counted, runts));
+  end
+  if (bad + refused != longint'(runts)) begin
+    tb_error($sformatf("%s: CNT_DROP_BAD_FRAME %0d and CNT_DROP_NO_CELL %0d of index %0d, %0d runts were sent",
+                       what, bad, refused, index, runts));
+  end
+  counter_not_predicted(CounterDropBadFrame, index, "the test compares it, with CNT_DROP_NO_CELL, with the runts sent");
+  counter_not_predicted(CounterDropNoCell, index, "the test compares it, with CNT_DROP_BAD_FRAME, with the runts sent");
+endtask
+
+task automatic test_err_runt_flood_port();
+  real previous_ps = -1.0;
+  int marker = 1;
+  int lanes[2] = '{0, 0};
+  int first_result;
+  watchdog_cycles = 600_000;
+  setup_basic();
+  learn_stations();
+
+  for (int i = 0; i < RuntCount; i++) begin
+    bf_frame frame = build_frame(48'hFFFF_FFFF_FFFF, station(RuntPort, 1), RuntLength, -1, 0, 16'h8100, marker++);
+    frame.gap_after = RuntGap;
+    send(RuntPort, frame);
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+  foreach (sent_log[RuntPort][i]) begin
+    bf_frame frame = sent_log[RuntPort][i];
+    if (frame.data.size() != RuntLength) continue;
+    lanes[frame.start_lane / 4]++;
+    if (previous_ps >= 0.0 && frame.start_ps - previous_ps > (RuntLength + 8 + RuntGap) * ByteTimePs * 1.001) begin
+      tb_error($sformatf("stimulus: runt %0d started %.1f ns after the one before", i,
+                         (frame.start_ps - previous_ps) / 1000.0));
+    end
+    previous_ps = frame.start_ps;
+  end
+  tb_note($sformatf("err_runt_flood_port: runt starts on lane 0 %0d, on lane 4 %0d", lanes[0], lanes[1]));
+  if (lanes[0] + lanes[1] != RuntCount || lanes[1] == 0) tb_error("stimulus: the runts did not alternate lanes");
+
+  // Later good frames
+  wait_until_ps($realtime + RuntPausePs);
+  first_result = scoreboard.results.size();
+  for (int i = 0; i < RuntGoodFrames; i++) begin
+    send(RuntPort, build_frame(station(1 + i % 7), station(RuntPort), 64 + 100 * i, -1, 0, 16'h8100, marker++));
+  end
+  wait_sent_and_received();
+  check_count("good frames after the runts", scoreboard.results.size() - first_result, RuntGoodFrames);
+  expect_cells_back("err_runt_flood_port");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runt_counts("err_runt_flood_port", RuntPort, RuntCount);
+  check_end_counters();
+endtask
+
+task automatic test_err_runt_flood_host();
+  int first_result;
+  int marker = 1;
+  watchdog_cycles = 600_000;
+  axis_source_gap_percent = 0;
+  setup_basic();
+  learn_stations();
+
+  for (int i = 0; i < HostRuntCount; i++) begin
+    bf_frame frame = new;
+    for (int k = 0; k < 1 + i % HostRuntLongest; k++) frame.data.push_back(8'(16 * i + k));
+    frame.append_fcs();
+    host_send_modeled(frame, 1, 8'(1 << HostRuntEgress));
+  end
+  while (!send_queues_empty()) @(posedge clk_core);
+
+  // Later good frames
+  wait_until_ps($realtime + RuntPausePs);
+  first_result = scoreboard.results.size();
+  for (int i = 0; i < RuntGoodFrames; i++) begin
+    host_send_modeled(build_frame(station(HostRuntEgress), station(9, i), 64 + 100 * i, -1, 0, 16'h8100, marker++),
+                      1, 8'(1 << HostRuntEgress));
+  end
+  wait_sent_and_received();
+  check_count("good host frames after the runts", scoreboard.results.size() - first_result, RuntGoodFrames);
+  expect_cells_back("err_runt_flood_host");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runt_counts("err_runt_flood_host", HostPort, HostRuntCount);
+  check_end_counters();
+endtask
+
 `BF_TEST(err_rx_pause)
 `BF_TEST(err_tx_reset_backlog)
 `BF_TEST(err_tx_reset_selected)
+`BF_TEST(err_runt_flood_port)
+`BF_TEST(err_runt_flood_host)
