@@ -233,6 +233,18 @@ package bf_ref_pkg;
     int learn_moves = 0;
     int learn_drops[NumDest];
     int mac_buckets = 2048;
+
+    // Aging: every write of FDB_AGE_INTERVAL with its time. A dynamic entry
+    // is in the table for one pass after its last frame and gone two passes
+    // after it, and either in between. Visits may come at half the written
+    // rate, because management beats are at least two cycles apart and
+    // share the pipeline with learning.
+    int age_intervals[$];
+    real age_written_ps[$];
+    real age_present_margin_ps = 1_000_000.0;
+    real age_absent_margin_ps = 5_000_000.0;
+    int aged_removed = 0;
+    int aging_ambiguous = 0;
     int drops[NumDest][drop_e];
     int forwarded_copies[NumDest];
 
@@ -400,11 +412,67 @@ package bf_ref_pkg;
       return count;
     endfunction
 
+    function automatic void set_age_interval(int interval, real now_ps);
+      age_intervals.push_back(interval);
+      age_written_ps.push_back(now_ps);
+    endfunction
+
+    // 0 in the table, 1 removed by aging, 2 either
+    function automatic int age_state(bf_ref_mac_entry entry, real now_ps);
+      real aging_ps = 0.0;
+      real shortest_ps = 0.0;
+      real longest_ps = 0.0;
+      if (entry.is_static) return 0;
+      foreach (age_intervals[i]) begin
+        real from_ps = age_written_ps[i] > entry.learned_ps ? age_written_ps[i] : entry.learned_ps;
+        real to_ps = i + 1 < age_intervals.size() ? age_written_ps[i+1] : now_ps;
+        real pass_ps = real'(age_intervals[i]) * real'(mac_buckets) * CorePeriodPs;
+        if (age_intervals[i] == 0 || to_ps <= from_ps) continue;
+        aging_ps += to_ps - from_ps;
+        if (shortest_ps == 0.0 || pass_ps < shortest_ps) shortest_ps = pass_ps;
+        if (pass_ps > longest_ps) longest_ps = pass_ps;
+      end
+      if (aging_ps == 0.0 || aging_ps < shortest_ps - age_present_margin_ps) return 0;
+      if (aging_ps > 4.0 * longest_ps + age_absent_margin_ps) return 1;
+      return 2;
+    endfunction
+
+    // Entries that aging has removed for certain leave the model's table
+    function automatic void prune_aged(real now_ps);
+      bit [59:0] gone[$];
+      if (age_intervals.size() == 0) return;
+      foreach (mac_table[key]) if (age_state(mac_table[key], now_ps) == 1) gone.push_back(key);
+      foreach (gone[i]) mac_table.delete(gone[i]);
+      aged_removed += gone.size();
+    endfunction
+
+    // A lookup or learn of an entry that aging may or may not have removed
+    // cannot be predicted, and the test must avoid it
+    function automatic bit mac_known(bit [59:0] key, real now_ps);
+      prune_aged(now_ps);
+      if (!mac_table.exists(key)) return 0;
+      if (age_state(mac_table[key], now_ps) == 2) aging_ambiguous++;
+      return 1;
+    endfunction
+
+    // FDB_AGED at a read: removals so far and the entries that are gone or
+    // may be gone now
+    function automatic void aged_range(real now_ps, output int low, output int high);
+      low = aged_removed;
+      high = aged_removed;
+      foreach (mac_table[key]) begin
+        int state = age_state(mac_table[key], now_ps);
+        if (state == 1) low++;
+        if (state != 0) high++;
+      end
+    endfunction
+
     // A new address whose bucket holds four other entries is not learnt,
     // and the request counts as a learn drop of its port
     function automatic void learn(int fid, bit [47:0] mac, int port, real now_ps);
       bit [59:0] key = {12'(fid), mac};
       if (mac[40]) return;
+      void'(mac_known(key, now_ps));
       if (mac_table.exists(key) && mac_table[key].is_static) return;
       if (!mac_table.exists(key) && bucket_fill(key) >= 4) begin
         learn_drops[port]++;
@@ -638,7 +706,7 @@ package bf_ref_pkg;
       if (entry != null) begin
         key = {entry.fid, frame.dmac()};
         if (handle >= 0 && static_ports.exists(handle)) destinations = static_ports[handle];
-        else if (mac_table.exists(key)) destinations = mac_table[key].ports;
+        else if (mac_known(key, frame.end_ps)) destinations = mac_table[key].ports;
         else destinations = entry.members;
         destinations &= entry.members;
         destinations[ingress] = 0;

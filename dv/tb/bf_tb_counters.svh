@@ -576,13 +576,17 @@ task automatic check_end_counters();
   if (counter_waiver(CodeLearnCounters, 0) == "") begin
     counter_range_t learned = '{model.learn_inserts, model.learn_inserts};
     counter_range_t moved = '{model.learn_moves, model.learn_moves};
-    counter_range_t zero = '{0, 0};
+    counter_range_t aged;
+    int aged_low;
+    int aged_high;
     reg_read(RegFdbLearned, word);
     compare_counter("FDB_LEARNED", word, learned, compared);
     reg_read(RegFdbMoved, word);
     compare_counter("FDB_MOVED", word, moved, compared);
+    model.aged_range($realtime, aged_low, aged_high);
+    aged = '{aged_low, aged_high};
     reg_read(RegFdbAged, word);
-    compare_counter("FDB_AGED", word, zero, compared);
+    compare_counter("FDB_AGED", word, aged, compared);
   end else begin
     waived += 3;
   end

@@ -1558,6 +1558,101 @@ endtask
 
 // One initial block per test, so that each test body becomes its own
 // coroutine and the generated C++ stays small enough to compile quickly
+
+// Aging next to learning at short intervals. At FDB_AGE_INTERVAL 2 (a pass
+// of 4,096 cycles) station S2 on port 2 and its peer on port 5 send to each
+// other every half pass, so neither may age out. Then a new source address
+// on port 3 is learnt at intervals 4, 3, 2 and 1, and a frame from the peer
+// must find it. Learning must land within AgeLearnCycles of a frame's end:
+// a request waits behind at most the 16 of its queue, each of which gets a
+// management beat at least once in 16 beats of two cycles, and aging may
+// take every other one (16 x 32 x 2 = 1,024 cycles).
+localparam bit [19:0] RegFdbAgeInterval = 20'h4_0000;
+localparam int AgeStation = 2;
+localparam int AgePeer = 5;
+localparam int AgeNewPort = 3;
+localparam int AgeRefreshInterval = 2;
+localparam int AgeHalfPasses = 12;
+localparam int AgeLearnCycles = 1_100;
+localparam int AgeDeliveryCycles = 350;
+localparam int AgeFrameLength = 64;
+
+task automatic age_interval_write(int interval);
+  reg_write(RegFdbAgeInterval, 32'(interval));
+  model.set_age_interval(interval, $realtime);
+endtask
+
+task automatic wait_until_ps(real at_ps);
+  while ($realtime < at_ps) @(posedge clk_core);
+endtask
+
+// Sends one frame and checks after a while that it left on one port only
+task automatic age_unicast(string what, int ingress, bit [47:0] destination, bit [47:0] source,
+                           int egress, ref int marker);
+  int counts_before[NumPorts];
+  foreach (counts_before[p]) counts_before[p] = xgmii_received_count[p];
+  send(ingress, build_frame(destination, source, AgeFrameLength, -1, 0, 16'h8100, marker++));
+  while (!send_queues_empty()) @(posedge clk_core);
+  repeat (AgeDeliveryCycles) @(posedge clk_core);
+  for (int p = 0; p < NumPorts; p++) begin
+    int copies = xgmii_received_count[p] - counts_before[p];
+    if (copies != (p == egress)) begin
+      tb_error($sformatf("%s at %.1f ns: %0d copies on port %0d, a known unicast leaves port %0d alone",
+                         what, $realtime / 1000.0, copies, p, egress));
+    end
+  end
+endtask
+
+task automatic test_pipe_age_learn();
+  int intervals[4] = '{4, 3, 2, 1};
+  int marker = 1;
+  int aged_low;
+  int aged_high;
+  real half_pass_ps = real'(AgeRefreshInterval) * real'(MacBucketCount) * CorePeriodPs / 2.0;
+  real start_ps;
+  watchdog_cycles = 600_000;
+  setup_basic();
+  learn_stations();
+
+  // Refresh every half pass
+  age_interval_write(AgeRefreshInterval);
+  start_ps = $realtime;
+  for (int k = 0; k < AgeHalfPasses; k++) begin
+    wait_until_ps(start_ps + k * half_pass_ps);
+    age_unicast($sformatf("half pass %0d: frame from S2 to its peer", k), AgeStation, station(AgePeer),
+                station(AgeStation), AgePeer, marker);
+    wait_until_ps(start_ps + k * half_pass_ps + AgeLearnCycles * CorePeriodPs);
+    age_unicast($sformatf("half pass %0d: frame to S2", k), AgePeer, station(AgeStation),
+                station(AgePeer), AgeStation, marker);
+  end
+
+  // A new address at each interval
+  foreach (intervals[i]) begin
+    bit [47:0] address = station(AgeNewPort, 100 + intervals[i]);
+    real learnt_ps;
+    age_interval_write(intervals[i]);
+    send(AgeNewPort, build_frame(48'hFFFF_FFFF_FFFF, address, AgeFrameLength, -1, 0, 16'h8100, marker++));
+    while (!send_queues_empty()) @(posedge clk_core);
+    learnt_ps = sent_log[AgeNewPort][$].end_ps;
+    wait_until_ps(learnt_ps + AgeLearnCycles * CorePeriodPs);
+    age_unicast($sformatf("FDB_AGE_INTERVAL %0d: frame to the new address", intervals[i]), AgePeer,
+                address, station(AgePeer), AgeNewPort, marker);
+  end
+  wait_sent_and_received();
+
+  // Every dynamic entry ages out once traffic stops
+  for (int waited = 0; waited < 100; waited++) begin
+    model.aged_range($realtime, aged_low, aged_high);
+    if (aged_low == aged_high && aged_low == model.learn_inserts) break;
+    repeat (1000) @(posedge clk_core);
+  end
+  tb_note($sformatf("pipe_age_learn: %0d addresses learnt, %0d aged out for certain, %0d at most",
+                    model.learn_inserts, aged_low, aged_high));
+  check_count("stimulus: lookups and learns next to an undecided aging visit", model.aging_ambiguous, 0);
+  if (aged_low != model.learn_inserts) tb_error("stimulus: not every learnt address has aged out for certain");
+  check_end_counters();
+endtask
+
 `BF_TEST(pipe_vlan)
 `BF_TEST(pipe_stream_id)
 `BF_TEST(pipe_stream_1024)
@@ -1569,3 +1664,4 @@ endtask
 `BF_TEST(err_max_frame_crossing)
 `BF_TEST(err_counter_burst)
 `BF_TEST(err_tx_underrun)
+`BF_TEST(pipe_age_learn)
