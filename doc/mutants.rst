@@ -113,6 +113,9 @@ alone (``dv/mutants/run.sh --record m53 m54 m55 m56 m57 m58``).
 Rows m04, m07, m17, m20 and m38 were planted again on lines of the present
 design and killed in a run of those five rows alone
 (``dv/mutants/run.sh --record``); the full table runs in every ``.ci/run``.
+Rows m19 to m22 point at the lines where their text now stands in
+``bf_buf_writer`` and were killed again in a run of those four rows alone
+(``dv/mutants/run.sh m19 m20 m21 m22``).
 
 ===  ======  =======  ==========  ==================  ==========  ===========================
 id   unit    kind     operator    test                result      caught by
@@ -137,7 +140,7 @@ m17  frer    data     plus_minus  unit-frer_recovery  killed      FAIL line
 m18  sched   data     drop_not    unit-sched_select   killed      FAIL line
 m19  buf     control  const_flip  unit-buf_path       killed      ``a_read_written``
 m20  buf     control  drop_not    unit-buf_path       killed      ``a_read_written``
-m21  buf     data     and_or      unit-buf_path       killed      FAIL line
+m21  buf     data     and_or      unit-buf_path       killed      ``a_read_written``
 m22  buf     data     const_flip  unit-buf_path       killed      FAIL line
 m23  qm      control  plus_minus  unit-qm_refcount    killed      ``a_count_not_negative``
 m24  qm      control  const_flip  unit-qm_queues      killed      FAIL line

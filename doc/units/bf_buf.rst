@@ -129,14 +129,15 @@ cycles, both faster than the wheel writes one cell per context. A bad frame
 that ended in its first cell is never read, because its copies are
 discarded, so we do not write it at all. When its only staging cell is the
 oldest of the context, it retires without a write (``drop_ready``), with its
-status written and ``done_*`` set as for any other frame. It retires in its
-slot, where it does not keep the other context of the port from writing, or
-earlier, in any cycle in which no slot write retires a frame. For that a
-round-robin pick among the contexts with such a frame is registered and held
-until taken. It stays off the cell write port and the link RAM, and it is
-the only other user of the status write port. A single port flooding runts
-therefore has its runts retired a cycle or two after their end, and the
-frames behind them find their staging cells free.
+status written and ``done_*`` set as for any other frame. It retires in the
+slot of its port unless the other context writes the last cell of a frame
+there, and it never takes that slot from the other context's write. It can
+also retire earlier, in any cycle in which no slot write retires a frame,
+through a round-robin pick among the contexts that hold such a frame, which
+is registered and held until taken. It stays off the cell write port and
+the link RAM, and the status write port is the only one it shares. Runts
+therefore no longer wait for the wheel, and in the ``buf_path`` runt flood
+two ports and the host send runts at once without a refused start.
 
 A start is still refused when runts on many contexts at once outrun the free
 status write cycles, and such a frame is counted in ``CNT_DROP_NO_CELL`` like
