@@ -322,8 +322,14 @@ removed. A frame is dropped and counted when its FCS is wrong, it contains an
 error character, it is shorter than 64 bytes (runt) or it is longer than the
 port's maximum frame length (oversize). Lengths here include the FCS. The
 maximum frame length is a per-port register from 64 to 2,000 bytes, reset
-1,522. A frame cut through before its end was known to be bad leaves the
-egress ports with a stomped FCS (the correct CRC inverted).
+1,522. A frame longer than its maximum frame length ``M`` is judged on its
+first ``8 x floor(M / 8) + 8`` bytes, and the rest up to the terminate is
+dropped unchecked. An error character among those bytes makes it count as an
+XGMII error (Counters), and one after them is not seen. For example, with
+``M`` at 1,522, a frame of 1,600 bytes whose byte 100 is an error character
+counts in ``CNT_RX_XGMII_ERROR``, and one whose byte 1,580 is counts in
+``CNT_RX_OVERSIZE``. A frame cut through before its end was known to be bad
+leaves the egress ports with a stomped FCS (the correct CRC inverted).
 
 Transmit. A frame starts on lane 0 or lane 4 with the start character, six
 preamble bytes and the SFD, and ends with the FCS and a terminate character.

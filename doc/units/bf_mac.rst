@@ -112,10 +112,13 @@ The status goes with the eop word:
 An oversize frame is ended at the first full word that takes its count past
 the limit. The word before it is written as the eop, so the frame delivered
 is at most ``max_frame_len`` bytes long, and the rest up to the terminate is
-dropped. A frame with no payload byte left after the FCS is not delivered and
-is counted as a runt. ``max_frame_len`` reaches the receive domain as a
-whole word (see Configuration crossing), and the receive MAC takes it at the
-start of each frame, so a write while the frame arrives does not affect it.
+dropped. The eop carries ``oversize``, and ``xgmii_error`` as well when an
+error character came in the frame up to and including the word that ended
+it, so the frame counts as an XGMII error. A frame with no payload byte left
+after the FCS is not delivered and is counted as a runt. ``max_frame_len``
+reaches the receive domain as a whole word (see Configuration crossing), and
+the receive MAC takes it at the start of each frame, so a write while the
+frame arrives does not affect it.
 ``rx_enable`` is a single bit and crosses through ``bf_sync``. A port with
 ``rx_enable`` low takes no new frame, and a frame in progress when it falls
 is ended as truncated.
@@ -786,11 +789,13 @@ Verification
    * - target
      - covers
    * - ``make unit-mac_rx``
-     - one port at -100 ppm: 82 frames from 24 to 1,700 bytes on lanes 0 and 4
+     - one port at -100 ppm: 89 frames from 24 to 2,000 bytes on lanes 0 and 4
        with gaps of 5 to 16 bytes, FCS errors, error characters, runts,
-       oversize, a bad preamble, a receive reset in mid-frame and a frame in
-       the first cycle after it, every word, status, capture and counter
-       against a testbench model with a bit-serial CRC
+       oversize, oversize with an error character ahead of the cut (counted
+       as an XGMII error) and behind it (oversize), a bad preamble, a receive
+       reset in mid-frame and a frame in the first cycle after it, every
+       word, status, capture and counter against a testbench model with a
+       bit-serial CRC
    * - ``make unit-mac_tx``
      - one port at -100 ppm: line rate and gaps, stomped frames, cut-through
        frames above and below the threshold, an underrun, a transmit reset in
@@ -876,7 +881,10 @@ Verification
        express frame and as a preemptable frame whole and in two to four
        fragments, fragment ends from ``C - 5`` to ``C + 11``, long frames
        in up to seven fragments, runts of 0 to 63 frame bytes in one to
-       three fragments (empty fragments included) and 150 random frames.
+       three fragments (empty fragments included), 150 random frames, and
+       oversize frames with an error character ahead of the word that ends
+       them (an XGMII error on the express context, an assembly error on the
+       preemptable one) or behind it (oversize on both).
        Every frame passed to ``rx[0]`` and ``rx[1]`` (bytes and status) and
        every receive counter are checked against a model of the length
        rules. Before the fix it fails on the first oversize preemptable

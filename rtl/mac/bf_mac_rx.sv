@@ -242,7 +242,7 @@ module bf_mac_rx
                 sop: !sop_done,
                 eop: 1'b1,
                 nbytes: 4'd8,
-                status: '{oversize: 1'b1, default: 1'b0},
+                status: '{xgmii_error: frame_error || error_in, oversize: 1'b1, default: 1'b0},
                 cap: frame_cap,
                 data: pending_valid ? pending : al_data
             };

@@ -118,6 +118,7 @@ module tb_mac_reassembly_limits;
   typedef struct {
     bytes_t bytes;
     bit delivered;
+    bit any_bytes;
     rx_status_t status;
   } outcome_t;
 
@@ -129,6 +130,7 @@ module tb_mac_reassembly_limits;
     cut = 8 * (limit / 8);
     result.status = '0;
     result.delivered = 1;
+    result.any_bytes = 0;
     result.bytes = frame;
     if (wire_bytes > limit) begin
       result.status.oversize = 1'b1;
@@ -156,7 +158,8 @@ module tb_mac_reassembly_limits;
     end
   end
 
-  function automatic void queue_raw(input byte unsigned header[$], input byte unsigned body[$]);
+  function automatic void queue_raw(input byte unsigned header[$], input byte unsigned body[$],
+                                    input int error_at = -1);
     for (int i = 0; i < 12; i++) begin
       lane_ctrl.push_back(1'b1);
       lane_byte.push_back(8'h07);
@@ -172,8 +175,8 @@ module tb_mac_reassembly_limits;
       lane_byte.push_back(header[i]);
     end
     foreach (body[i]) begin
-      lane_ctrl.push_back(1'b0);
-      lane_byte.push_back(body[i]);
+      lane_ctrl.push_back(i == error_at);
+      lane_byte.push_back((i == error_at) ? 8'hFE : body[i]);
     end
     lane_ctrl.push_back(1'b1);
     lane_byte.push_back(8'hFD);
@@ -270,6 +273,56 @@ module tb_mac_reassembly_limits;
     if (sizes.size() > 1 && !result.status.oversize) model_count[int'(CNT_RX_ASSEMBLY_OK)]++;
   endfunction
 
+  // An oversize frame with an error character at frame byte error_at. The
+  // port judges it on the bytes up to the word that ends it, which holds
+  // bytes cut to cut + 7. An error there counts first, as an XGMII error on
+  // the express context and as an assembly error on the preemptable one,
+  // where a discarded frame is closed with a truncated eop. An error behind
+  // that word is not seen.
+  function automatic void send_express_error(input int length, input int error_at);
+    bytes_t   frame;
+    bytes_t   body;
+    outcome_t result;
+    int       cut;
+    frame = make_frame(0, serial++, length);
+    body  = frame;
+    append_crc(body, frame, 0);
+    queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, SmdE}, body, error_at);
+    cut = 8 * (current_limit / 8);
+    result = model(frame, current_limit);
+    if (error_at < cut) result.bytes[error_at] = 8'hFE;
+    if (error_at < cut + 8) begin
+      result.status.xgmii_error = 1'b1;
+      model_count[int'(CNT_RX_XGMII_ERROR)]++;
+    end else begin
+      model_count[int'(CNT_RX_OVERSIZE)]++;
+    end
+    expected[0].push_back(result);
+  endfunction
+
+  function automatic void send_preemptable_error(input int length, input int error_at);
+    bytes_t   frame;
+    bytes_t   body;
+    outcome_t result;
+    int       cut;
+    frame = make_frame(1, serial++, length);
+    body  = frame;
+    append_crc(body, frame, 0);
+    queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, smd_s[frame_number%4]}, body, error_at);
+    frame_number++;
+    cut = 8 * (current_limit / 8);
+    result = model(frame, current_limit);
+    if (error_at < cut + 8) begin
+      result.status = '0;
+      result.status.truncated = 1'b1;
+      result.any_bytes = 1;
+      model_count[int'(CNT_RX_ASSEMBLY_ERR)]++;
+    end else begin
+      model_count[int'(CNT_RX_OVERSIZE)]++;
+    end
+    expected[1].push_back(result);
+  endfunction
+
   // Random fragment sizes of at least one byte, the last one holding the rest
   function automatic void random_sizes(input int length, input int pieces, output int sizes[$]);
     int left;
@@ -309,7 +362,7 @@ module tb_mac_reassembly_limits;
                  rx_now[c].size()
                  ));
           end
-          if (rx_now[c] != want.bytes) begin
+          if (!want.any_bytes && rx_now[c] != want.bytes) begin
             fail($sformatf(
                  "context %0d frame %0d: %0d bytes passed on, expected %0d",
                  c,
@@ -456,6 +509,27 @@ module tb_mac_reassembly_limits;
     end
     $display("%0d express and %0d preemptable frames, %0d oversize, %0d runts", rx_frames[0],
              rx_frames[1], dut_count[int'(CNT_RX_OVERSIZE)], dut_count[int'(CNT_RX_RUNT)]);
+
+    // Error characters in oversize frames, ahead of the word that ends them
+    // and behind it, and a frame of 1,600 bytes with byte 100 an error
+    set_limit(1522);
+    for (int i = 0; i < 24; i++) begin
+      int length;
+      int cut;
+      int error_at;
+      length = 1600 + $urandom_range(0, 400);
+      cut = 8 * (current_limit / 8);
+      case (i % 3)
+        0: error_at = $urandom_range(24, cut - 1);
+        1: error_at = $urandom_range(cut, cut + 7);
+        default: error_at = $urandom_range(cut + 8, length - 1);
+      endcase
+      send_express_error(length, error_at);
+      send_preemptable_error(length, error_at);
+      send_preemptable(200, {100, 100}, 0);
+    end
+    send_express_error(1596, 100);
+    drain("error characters");
     pass();
   end
 

@@ -32,6 +32,8 @@ module tb_mac_rx;
     KindErrorChar,
     KindRunt,
     KindOversize,
+    KindOversizeError,
+    KindOversizeLate,
     KindPreamble,
     KindReset,
     KindMaybe
@@ -92,7 +94,14 @@ module tb_mac_rx;
     fcs = crc32(frame);
     for (int i = 0; i < 4; i++) frame.push_back(fcs[8*i+:8]);
     if (kind == KindFcs) frame[wire_len-2] ^= 8'h5A;
-    error_at = (kind == KindErrorChar) ? 14 + int'($urandom_range(0, wire_len - 20)) : -1;
+    // Oversize frames with an error character ahead of the cut, which ends
+    // the frame after 8 * floor(MaxLen / 8) + 8 bytes, or behind it
+    case (kind)
+      KindErrorChar: error_at = 14 + int'($urandom_range(0, wire_len - 20));
+      KindOversizeError: error_at = int'($urandom_range(14, 8 * (MaxLen / 8) + 7));
+      KindOversizeLate: error_at = int'($urandom_range(8 * (MaxLen / 8) + 8, wire_len - 5));
+      default: error_at = -1;
+    endcase
     for (int i = 0; i < gap; i++) push_lane(1'b1, 8'h07);
     while ((lanes.size() % 8) != lane) push_lane(1'b1, 8'h07);
     push_lane(1'b1, 8'hFB);
@@ -177,9 +186,14 @@ module tb_mac_rx;
         want.fcs_bad = 1;
       end
       KindRunt: want.runt = 1;
-      KindOversize: begin
+      KindOversize, KindOversizeLate: begin
         want.oversize = 1;
         prefix_only   = 1;
+      end
+      KindOversizeError: begin
+        want.xgmii_error = 1;
+        want.oversize = 1;
+        prefix_only = 1;
       end
       KindReset: begin
         want.truncated = 1;
@@ -190,7 +204,9 @@ module tb_mac_rx;
     if (g.status !== want) fail($sformatf("frame %0d status %b, expected %b", n, g.status, want));
     if (prefix_only) begin
       if (g.payload.size() > e.payload.size() + 1) fail($sformatf("frame %0d cut frame too long", n));
-      if (e.kind == KindOversize && g.payload.size() > MaxLen) fail($sformatf("frame %0d oversize frame longer than the limit", n));
+      if (e.kind inside {KindOversize, KindOversizeError, KindOversizeLate} &&
+          g.payload.size() > MaxLen)
+        fail($sformatf("frame %0d oversize frame longer than the limit", n));
       // The closing word of a truncated frame carries one filler byte
       for (int i = 0; i < g.payload.size() - ((e.kind == KindReset) ? 1 : 0); i++) begin
         if (g.payload[i] != e.payload[i]) fail($sformatf("frame %0d byte %0d differs", n, i));
@@ -396,6 +412,14 @@ module tb_mac_rx;
     lengths.push_back(MaxLen + 1);
     kinds.push_back(KindOversize);
     lengths.push_back(1700);
+    for (int i = 0; i < 3; i++) begin
+      kinds.push_back(KindOversizeError);
+      lengths.push_back($urandom_range(MaxLen + 8, 2000));
+      kinds.push_back(KindOversizeLate);
+      lengths.push_back($urandom_range(MaxLen + 16, 2000));
+    end
+    kinds.push_back(KindOversizeError);
+    lengths.push_back(1600);
     kinds.push_back(KindPreamble);
     lengths.push_back(100);
     // Shuffle all but the first five
@@ -424,9 +448,9 @@ module tb_mac_rx;
           count(CNT_RX_BYTES, longint'(lengths[i]));
         end
         KindFcs: count(CNT_RX_FCS_ERROR, 1);
-        KindErrorChar, KindPreamble: count(CNT_RX_XGMII_ERROR, 1);
+        KindErrorChar, KindPreamble, KindOversizeError: count(CNT_RX_XGMII_ERROR, 1);
         KindRunt: count(CNT_RX_RUNT, 1);
-        KindOversize: count(CNT_RX_OVERSIZE, 1);
+        KindOversize, KindOversizeLate: count(CNT_RX_OVERSIZE, 1);
         default: ;
       endcase
       sent_frames++;
