@@ -83,10 +83,11 @@ copies to the host).
    * - 7
      - ``CNT_TX_FRAMES``
      - frames whose terminate character reached XGMII, stomped ones included
-       (for the host, frame records sent)
+       (for the host, frame records whose last beat was taken, but no
+       timestamp records)
    * - 8
      - ``CNT_TX_BYTES``
-     - bytes of those frames, with FCS
+     - bytes of those frames, with FCS (frame records have none)
    * - 9
      - ``CNT_TX_UNDERRUN``
      - cut-through copies ended by an underrun, not in ``CNT_TX_FRAMES``

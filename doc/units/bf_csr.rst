@@ -185,7 +185,8 @@ core cycle.
      - the MAC's registers, scanned every 234 cycles
    * - transmit of one port: frames, bytes, stomps, underruns, continuation
        mPackets, ``hold``
-     - 4 per 21 cycles, plus ``hold``
+     - 4 per 21 cycles, plus ``hold`` (host index 2 per 10, frame records of
+       a header, a timestamp and eight data beats)
      - the same
    * - ingress drops of one port (VLAN, no destination, learn, init, no
        cell, truncated, bad frame)

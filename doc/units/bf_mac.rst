@@ -699,6 +699,11 @@ puts a skid buffer (``bf_skid``) in front of the frame input of
 spare register is empty. An empty skid buffer passes the word straight
 through, so frame records gain no cycle.
 
+The adapter counts a frame record in ``CNT_TX_FRAMES`` of index 8 and its
+frame bytes in ``CNT_TX_BYTES``, from a register set in the cycle in which the
+record's last beat is taken, so ``m_axis_tready`` reaches no counter adder.
+Timestamp records count nothing.
+
 ``txts.ready`` stays a combinational function of ``m_axis_tready``. The
 Interface document has a timestamp record leave its two-step queue in the
 cycle in which its first beat is taken, and the queue's level and drops
@@ -905,10 +910,16 @@ Verification
        it fails at the first receive reset.
    * - ``make unit-mac_host``
      - host frames with ``tvalid`` gaps (runt and oversize included), frame
-       and timestamp records with ``m_axis_tready`` stalls
+       and timestamp records with ``m_axis_tready`` stalls, and the counter
+       increments of both directions against the frames and records sent.
+       A frame record must count in the cycle after its last beat is taken.
    * - ``make unit-mac_top``
      - the ``bf_mac`` top with eight ports on their own clocks: one frame
-       each way per port, the transmit captures through the merge, the
+       each way per port, a second frame on port 5 of 1,600 bytes with an
+       error character as byte 100 (``CNT_RX_XGMII_ERROR``, not
+       ``CNT_RX_OVERSIZE``), six frame records and three timestamp records
+       to the host with ``m_axis_tready`` stalls (host ``CNT_TX_FRAMES`` and
+       ``CNT_TX_BYTES``), the transmit captures through the merge, the
        counter events, ``pstate`` and the register window, then verification
        on port 3 against a silent partner with ``VERIFY_TIME`` 1: ``irq`` and
        ``PREEMPT_EVENT`` at the start and at the failure after three
@@ -928,8 +939,7 @@ Not built yet
 
 * A start character in the same XGMII word as the previous frame's terminate
   (a gap below the five bytes that a receiver must accept) is not handled.
-* The unit tests do not cover ``rx_enable`` going low, a full receive FIFO,
-  or host-side counters.
+* The unit tests do not cover ``rx_enable`` going low or a full receive FIFO.
 * The unit tests do not cover a core reset while a preemptable frame waits
   between fragments (the frame is then lost), an underrun of a preemptable
   frame, or ``preempt_enable`` falling while a frame is on the wire.

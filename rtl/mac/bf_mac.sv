@@ -171,6 +171,8 @@ module bf_mac
   // Host stream, receive
   logic host_rx_busy;
   logic host_tx_busy;
+  logic [MacCntCodes-1:0][CntAddW-1:0] host_rx_add;
+  logic [MacCntCodes-1:0][CntAddW-1:0] host_tx_add;
 
   bf_mac_host_rx u_host_rx (
       .clk          (clk),
@@ -191,7 +193,7 @@ module bf_mac
       .host         (rx[HostCtx].host),
       .active       (rx[HostCtx].active),
       .busy         (host_rx_busy),
-      .cnt_add      (cnt_add[NumPorts])
+      .cnt_add      (host_rx_add)
   );
 
   // Host stream, transmit
@@ -263,8 +265,14 @@ module bf_mac
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
-      .busy         (host_tx_busy)
+      .busy         (host_tx_busy),
+      .cnt_add      (host_tx_add)
   );
+
+  // Host counters, receive and transmit codes
+  for (genvar k = 0; k < MacCntCodes; k++) begin : g_host_cnt
+    assign cnt_add[NumPorts][k] = host_rx_add[k] + host_tx_add[k];
+  end
 
   // Transmit capture merge
   logic [NumPorts-1:0] cap_grant;

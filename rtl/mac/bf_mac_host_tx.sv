@@ -3,25 +3,27 @@
 // by the other kind, and the two kinds take turns when both wait.
 module bf_mac_host_tx
   import bf_pkg::*;
+  import bf_mac_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst,
-    input  logic             frame_valid,
-    output logic             frame_ready,
-    input  logic             frame_sop,
-    input  logic             frame_eop,
-    input  logic      [63:0] frame_data,
-    input  logic      [ 3:0] frame_nbytes,
-    input  host_rec_t        frame_rec,
-    input  logic             ts_valid,
-    output logic             ts_ready,
-    input  txts_t            ts,
-    output logic      [63:0] m_axis_tdata,
-    output logic      [ 7:0] m_axis_tkeep,
-    output logic             m_axis_tlast,
-    output logic             m_axis_tvalid,
-    input  logic             m_axis_tready,
-    output logic             busy
+    input  logic                                     clk,
+    input  logic                                     rst,
+    input  logic                                     frame_valid,
+    output logic                                     frame_ready,
+    input  logic                                     frame_sop,
+    input  logic                                     frame_eop,
+    input  logic      [           63:0]              frame_data,
+    input  logic      [            3:0]              frame_nbytes,
+    input  host_rec_t                                frame_rec,
+    input  logic                                     ts_valid,
+    output logic                                     ts_ready,
+    input  txts_t                                    ts,
+    output logic      [           63:0]              m_axis_tdata,
+    output logic      [            7:0]              m_axis_tkeep,
+    output logic                                     m_axis_tlast,
+    output logic                                     m_axis_tvalid,
+    input  logic                                     m_axis_tready,
+    output logic                                     busy,
+    output logic      [MacCntCodes-1:0][CntAddW-1:0] cnt_add
 );
 
   localparam logic [3:0] RecordFrame = 4'd1;
@@ -42,6 +44,11 @@ module bf_mac_host_tx
   logic [63:0] frame_head;
   logic [63:0] ts_head;
   logic [7:0] frame_keep;
+  logic out_frame;
+  logic record_sent;
+  logic [CntAddW-1:0] record_bytes;
+  logic sent_frame;
+  logic [CntAddW-1:0] sent_bytes;
 
   assign out_free = !m_axis_tvalid || m_axis_tready;
   assign busy = state != OutIdle;
@@ -149,6 +156,36 @@ module bf_mac_host_tx
         default: state <= OutIdle;
       endcase
     end
+  end
+
+  // Counters, host index. A frame record counts once its last beat is taken.
+  assign record_sent = m_axis_tvalid && m_axis_tready && m_axis_tlast && out_frame;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_frame    <= 1'b0;
+      record_bytes <= '0;
+      sent_frame   <= 1'b0;
+      sent_bytes   <= '0;
+    end else begin
+      if (take_frame) begin
+        out_frame    <= 1'b1;
+        record_bytes <= '0;
+      end else if (take_ts) begin
+        out_frame <= 1'b0;
+      end
+      if (state == OutFrameData && frame_ready && frame_valid) begin
+        record_bytes <= record_bytes + CntAddW'(frame_eop ? frame_nbytes : 4'd8);
+      end
+      sent_frame <= record_sent;
+      sent_bytes <= record_sent ? record_bytes : '0;
+    end
+  end
+
+  always_comb begin
+    cnt_add = '0;
+    cnt_add[CNT_TX_FRAMES] = CntAddW'(sent_frame);
+    cnt_add[CNT_TX_BYTES] = sent_bytes;
   end
 
 endmodule

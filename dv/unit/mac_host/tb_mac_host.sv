@@ -72,6 +72,7 @@ module tb_mac_host;
   logic m_tvalid;
   logic m_tready = 1'b0;
   logic tx_busy;
+  logic [MacCntCodes-1:0][CntAddW-1:0] tx_add;
 
   bf_mac_host_tx u_tx (
       .clk          (clk),
@@ -91,7 +92,8 @@ module tb_mac_host;
       .m_axis_tlast (m_tlast),
       .m_axis_tvalid(m_tvalid),
       .m_axis_tready(m_tready),
-      .busy         (tx_busy)
+      .busy         (tx_busy),
+      .cnt_add      (tx_add)
   );
 
   initial begin
@@ -117,6 +119,19 @@ module tb_mac_host;
   rx_frame_t now_rx;
   bit in_rx = 0;
   bit took_last = 0;
+
+  // Counter increments of both directions
+  longint rx_counts[MacCntCodes];
+  longint tx_counts[MacCntCodes];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int k = 0; k < MacCntCodes; k++) begin
+        rx_counts[k] += longint'(rx_add[k]);
+        tx_counts[k] += longint'(tx_add[k]);
+      end
+    end
+  end
 
   // Receive monitor
   always @(posedge clk) begin
@@ -205,6 +220,28 @@ module tb_mac_host;
     end
   end
 
+  // A frame record counts in the cycle after its last beat is taken, and
+  // not before
+  bit at_record_head = 1;
+  bit frame_record = 0;
+  longint records_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst && m_tvalid && m_tready) begin
+      if (at_record_head) frame_record = m_tdata[3:0] == 4'd1;
+      at_record_head = m_tlast;
+      if (m_tlast && frame_record) records_done++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst && (tx_counts[CNT_TX_FRAMES] > records_done ||
+                 tx_counts[CNT_TX_FRAMES] < records_done - 1)) begin
+      fail($sformatf("%0d frame records counted after %0d sent", tx_counts[CNT_TX_FRAMES],
+                     records_done));
+    end
+  end
+
   task automatic send_tx(input tx_frame_t f);
     int words;
     words = (f.bytes.size() + 7) / 8;
@@ -246,6 +283,10 @@ module tb_mac_host;
   initial begin
     int lengths[$];
     void'($urandom(32'd5));
+    foreach (rx_counts[k]) begin
+      rx_counts[k] = 0;
+      tx_counts[k] = 0;
+    end
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
@@ -305,6 +346,40 @@ module tb_mac_host;
       if (want.oversize && (keep > 2003 || keep < 1996)) fail("cut length of an oversize frame");
       for (int k = 0; k < keep; k++) begin
         if (got[i].bytes[k] != sent[i].bytes[k]) fail($sformatf("frame %0d byte %0d", i, k));
+      end
+    end
+
+    // Receive counters: host frames carry no FCS, so the byte count is
+    // the frame bytes alone
+    begin
+      longint want[MacCntCodes];
+      foreach (want[k]) want[k] = 0;
+      foreach (sent[i]) begin
+        if (sent[i].bytes.size() < 60) want[CNT_RX_RUNT]++;
+        else if (sent[i].bytes.size() > 1996) want[CNT_RX_OVERSIZE]++;
+        else begin
+          want[CNT_RX_FRAMES]++;
+          want[CNT_RX_BYTES] += longint'(sent[i].bytes.size());
+        end
+      end
+      foreach (want[k]) begin
+        if (rx_counts[k] != want[k])
+          fail($sformatf("receive counter %0d is %0d, expected %0d", k, rx_counts[k], want[k]));
+      end
+    end
+
+    // Transmit counters: one frame and its bytes per frame record, without
+    // FCS, and nothing for a timestamp record
+    begin
+      longint want[MacCntCodes];
+      foreach (want[k]) want[k] = 0;
+      foreach (tx_sent[i]) begin
+        want[CNT_TX_FRAMES]++;
+        want[CNT_TX_BYTES] += longint'(tx_sent[i].bytes.size());
+      end
+      foreach (want[k]) begin
+        if (tx_counts[k] != want[k])
+          fail($sformatf("transmit counter %0d is %0d, expected %0d", k, tx_counts[k], want[k]));
       end
     end
 

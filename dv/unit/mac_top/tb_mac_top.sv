@@ -8,6 +8,10 @@ module tb_mac_top;
   localparam reg_window_e RegWindow = WIN_MAC;
   localparam int WatchdogCycles = 100000;
   localparam int FrameLen = 100;
+  // Port whose second frame is oversize with an error character at byte 100
+  localparam int BadPort = 5;
+  localparam int BadLen = 1600;
+  localparam int HostRecords = 6;
 
   `include "bf_unit_tb.svh"
 
@@ -55,12 +59,12 @@ module tb_mac_top;
   logic irq;
   logic s_tready;
   logic m_tvalid;
-  // Host records are covered by the mac_host test
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic m_tready = 1'b0;
   logic [63:0] m_tdata;
   logic [7:0] m_tkeep;
   logic m_tlast;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic ts_valid = 1'b0;
+  txts_t ts_value = '0;
 
   bf_mac dut (
       .clk          (clk),
@@ -82,7 +86,7 @@ module tb_mac_top;
       .m_axis_tkeep (m_tkeep),
       .m_axis_tlast (m_tlast),
       .m_axis_tvalid(m_tvalid),
-      .m_axis_tready(1'b1),
+      .m_axis_tready(m_tready),
       .hold         ('0),
       .rx           (rx),
       .tx           (tx),
@@ -102,8 +106,8 @@ module tb_mac_top;
   assign time_base.phc_frac = '0;
   assign time_base.phc_ahead_ns = '0;
   assign time_base.step = 1'b0;
-  assign txts.valid = 1'b0;
-  assign txts.txts = '0;
+  assign txts.valid = ts_valid;
+  assign txts.txts = ts_value;
 
   // Frame bytes of port p, without FCS
   function automatic byte unsigned frame_byte(input int p, input int i);
@@ -128,6 +132,16 @@ module tb_mac_top;
       lanes.push_back(9'h0D5);
       foreach (bytes[i]) lanes.push_back({1'b0, bytes[i]});
       lanes.push_back(9'h1FD);
+      if (p == BadPort) begin
+        for (int i = 0; i < 12 || lanes.size() % 8 != 0; i++) lanes.push_back(9'h107);
+        lanes.push_back(9'h1FB);
+        for (int i = 0; i < 6; i++) lanes.push_back(9'h055);
+        lanes.push_back(9'h0D5);
+        for (int i = 0; i < BadLen; i++) begin
+          lanes.push_back((i == 100) ? 9'h1FE : {1'b0, frame_byte(p, i)});
+        end
+        lanes.push_back(9'h1FD);
+      end
       while (lanes.size() > 0) begin
         for (int k = 0; k < 8; k++) begin
           logic [8:0] v;
@@ -154,12 +168,21 @@ module tb_mac_top;
         if (rx[2*p+1].valid) fail("preemptable receive context active");
         if (rx[2*p].valid) begin
           for (int k = 0; k < int'(rx[2*p].nbytes); k++) begin
-            if (rx[2*p].data[8*k+:8] != frame_byte(p, count)) fail("receive byte");
+            if (rx[2*p].data[8*k+:8] != ((rx_done[p] == 1 && count == 100) ? 8'hFE :
+                                         frame_byte(p, count)))
+              fail("receive byte");
             count++;
           end
-          if (rx[2*p].eop) begin
+          if (rx[2*p].eop && rx_done[p] == 0) begin
             if (count != FrameLen - 4 || rx[2*p].status != '0) fail("receive frame");
             rx_done[p] = 1;
+            count = 0;
+          end else if (rx[2*p].eop) begin
+            // The oversize frame is cut, and the error character is seen
+            if (p != BadPort || !rx[2*p].status.xgmii_error || !rx[2*p].status.oversize) begin
+              fail($sformatf("second frame of port %0d, status %b", p, rx[2*p].status));
+            end
+            rx_done[p] = 2;
           end
         end
       end
@@ -174,6 +197,7 @@ module tb_mac_top;
   logic [3:0] src_nbytes[NumEgCtx];
   logic tx_ready[NumEgCtx];
   logic tx_active[NumEgCtx];
+  host_rec_t src_rec;
 
   for (genvar c = 0; c < NumEgCtx; c++) begin : g_tx_bind
     assign tx[c].valid = src_valid[c];
@@ -183,9 +207,9 @@ module tb_mac_top;
     assign tx[c].nbytes = src_nbytes[c];
     assign tx[c].stomp = 1'b0;
     assign tx[c].ct = 1'b0;
-    assign tx[c].ts_request = 1'b1;
+    assign tx[c].ts_request = c != HostCtx;
     assign tx[c].ts_tag = 16'(c);
-    assign tx[c].host_rec = '0;
+    assign tx[c].host_rec = (c == HostCtx) ? src_rec : '0;
     assign tx_ready[c] = tx[c].ready;
     assign tx_active[c] = tx[c].active;
     initial begin
@@ -217,6 +241,87 @@ module tb_mac_top;
       end
       @(negedge clk);
       src_valid[2*p] = 1'b0;
+    end
+  end
+
+  // Host frame records with timestamp records between them, and a host
+  // sink that stalls
+  int host_lengths[HostRecords] = '{60, 61, 64, 100, 333, 1514};
+  longint host_bytes_sent = 0;
+  int host_records_sent = 0;
+  int ts_records_sent = 0;
+
+  always @(negedge clk) m_tready = ($urandom_range(0, 3) != 0);
+
+  initial begin
+    src_rec = '0;
+    wait (tx_active[HostCtx] === 1'b1);
+    repeat (20) @(posedge clk);
+    foreach (host_lengths[i]) begin
+      int words;
+      bit taken;
+      words = (host_lengths[i] + 7) / 8;
+      for (int w = 0; w < words; w++) begin
+        do begin
+          @(negedge clk);
+          src_valid[HostCtx] = 1'b1;
+          src_sop[HostCtx] = (w == 0);
+          src_eop[HostCtx] = (w == words - 1);
+          src_nbytes[HostCtx] = 4'((w == words - 1) ? host_lengths[i] - 8 * w : 8);
+          for (int k = 0; k < 8; k++) src_data[HostCtx][8*k+:8] = 8'(i * 3 + 8 * w + k);
+          src_rec = '0;
+          src_rec.ctx = ctx_t'(2 * i);
+          src_rec.len = len_t'(host_lengths[i]);
+          taken = tx_ready[HostCtx];
+          @(posedge clk);
+        end while (!taken);
+      end
+      @(negedge clk);
+      src_valid[HostCtx] = 1'b0;
+      host_records_sent++;
+      host_bytes_sent += longint'(host_lengths[i]);
+    end
+  end
+
+  initial begin
+    wait (tx_active[HostCtx] === 1'b1);
+    repeat (24) @(posedge clk);
+    for (int i = 0; i < 3; i++) begin
+      bit taken;
+      do begin
+        @(negedge clk);
+        ts_valid = 1'b1;
+        ts_value = '{port: port_t'(i), tag: 16'(100 + i), ts: 64'(1000 * i)};
+        #0.1;
+        taken = txts.ready;
+        @(posedge clk);
+      end while (!taken);
+      @(negedge clk);
+      ts_valid = 1'b0;
+      ts_records_sent++;
+      repeat (30) @(posedge clk);
+    end
+  end
+
+  int host_records_seen = 0;
+  int ts_records_seen = 0;
+  longint host_bytes_seen = 0;
+  bit head = 1;
+  bit is_frame = 0;
+  int beat = 0;
+  always @(posedge clk) begin
+    if (!rst && m_tvalid && m_tready) begin
+      if (head) begin
+        is_frame = m_tdata[3:0] == 4'd1;
+        beat = 0;
+      end
+      if (is_frame && beat >= 2) begin
+        for (int k = 0; k < 8; k++) host_bytes_seen += longint'(m_tkeep[k]);
+      end
+      beat++;
+      head = m_tlast;
+      if (m_tlast && is_frame) host_records_seen++;
+      if (m_tlast && !is_frame) ts_records_seen++;
     end
   end
 
@@ -275,7 +380,7 @@ module tb_mac_top;
         counts[cnt.counter][4'(cnt.index)] += longint'(cnt.amount);
       end
       if (irq && !irq_allowed) fail("interrupt");
-      if (m_tvalid || !s_tready) fail("host stream not idle");
+      if (!s_tready) fail("host stream input not ready");
     end
   end
 
@@ -304,9 +409,35 @@ module tb_mac_top;
     tx_rst <= '0;
 
     for (int p = 0; p < NumPorts; p++) begin
-      while (rx_done[p] == 0 || tx_done[p] == 0) @(posedge clk);
+      while (rx_done[p] != ((p == BadPort) ? 2 : 1) || tx_done[p] == 0) @(posedge clk);
     end
+    while (host_records_sent < HostRecords || ts_records_sent < 3) @(posedge clk);
     repeat (400) @(posedge clk);
+
+    // Host records: each frame record counts once with its frame bytes and
+    // no FCS, a timestamp record counts nothing
+    if (host_records_seen != HostRecords || ts_records_seen != 3 ||
+        host_bytes_seen != host_bytes_sent) begin
+      fail($sformatf("%0d frame records of %0d bytes and %0d timestamp records seen",
+                     host_records_seen, host_bytes_seen, ts_records_seen));
+    end
+    if (counts[CNT_TX_FRAMES][NumPorts] != longint'(HostRecords) ||
+        counts[CNT_TX_BYTES][NumPorts] != host_bytes_sent) begin
+      fail($sformatf("host transmit counters %0d frames, %0d bytes, expected %0d and %0d",
+                     counts[CNT_TX_FRAMES][NumPorts], counts[CNT_TX_BYTES][NumPorts],
+                     HostRecords, host_bytes_sent));
+    end
+    for (int k = 0; k < 64; k++) begin
+      if (k != int'(CNT_TX_FRAMES) && k != int'(CNT_TX_BYTES) && counts[k][NumPorts] != 0) begin
+        fail($sformatf("host counter %0d is %0d", k, counts[k][NumPorts]));
+      end
+    end
+
+    // The oversize frame with an error character counts as an XGMII error
+    if (counts[CNT_RX_XGMII_ERROR][BadPort] != 1 || counts[CNT_RX_OVERSIZE][BadPort] != 0) begin
+      fail($sformatf("port %0d counts %0d XGMII errors and %0d oversize frames", BadPort,
+                     counts[CNT_RX_XGMII_ERROR][BadPort], counts[CNT_RX_OVERSIZE][BadPort]));
+    end
 
     for (int p = 0; p < NumPorts; p++) begin
       if (!cap_seen[p]) fail($sformatf("no capture from port %0d", p));
