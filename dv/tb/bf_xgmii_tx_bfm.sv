@@ -211,7 +211,8 @@ module bf_xgmii_tx_bfm (
       in_fragment = 0;
       return;
     end
-    push_lane(0, preempt.data[preempt_sent]);
+    if (preempt_sent == preempt.error_at) push_lane(1, XgmiiError);
+    else push_lane(0, preempt.data[preempt_sent]);
     preempt_sent++;
     fragment_bytes++;
   endfunction

@@ -452,6 +452,86 @@ task automatic test_err_tx_reset_selected();
   check_end_counters();
 endtask
 
+
+// Oversize frames with an error character. Port 0 receives express frames
+// and port 1 preemptable ones from a merge sublayer partner, both
+// store-and-forward with PORT_MAX_FRAME at its reset value of 1,522. Each bad
+// frame is 1,600 bytes long with an error character at byte 100, or at byte
+// 1,521 in the word that takes it past the limit, and a good frame follows
+// it. An express frame counts under its XGMII error. A preemptable frame is
+// cut after 64 frame bytes, so the error and the oversize point both fall
+// in its continuation, and it counts as an assembly error (Frame
+// preemption, Receive), not as oversize.
+localparam int CounterDropBadFrame = 15;
+localparam int OversizeExpressPort = 0;
+localparam int OversizePreemptPort = 1;
+localparam int OversizeEgress = 2;
+localparam int OversizeErrorLength = 1600;
+localparam int OversizeFirstFragment = 64;
+localparam int OversizeGoodLength = 200;
+
+task automatic test_err_oversize_xgmii();
+  int positions[2] = '{100, 1521};
+  int first_result;
+  int marker = 1;
+  watchdog_cycles = 1_000_000;
+  foreach (mm_enable[l]) mm_clear(l);
+  mm_enable[OversizePreemptPort] = 1;
+  setup_basic();
+  learn_stations();
+  mm_verify_time_ps[OversizePreemptPort] = 5_000_000.0;
+  mm_verify_request[OversizePreemptPort] = 1;
+  for (int i = 0; i < 400 && mm_verify_status[OversizePreemptPort] != 2; i++) repeat (64) @(posedge clk_core);
+  check_count("partner's verification of port 1 (2 is succeeded)", mm_verify_status[OversizePreemptPort], 2);
+  first_result = scoreboard.results.size();
+
+  foreach (positions[k]) begin
+    bf_frame frame = build_frame(station(OversizeEgress), station(OversizeExpressPort), OversizeErrorLength, -1, 0,
+                                 16'h8100, marker++);
+    frame.error_at = positions[k];
+    send(OversizeExpressPort, frame);
+    send(OversizeExpressPort, build_frame(station(OversizeEgress), station(OversizeExpressPort),
+                                          OversizeGoodLength, -1, 0, 16'h8100, marker++));
+  end
+  foreach (positions[k]) begin
+    bf_frame frame = build_frame(station(OversizeEgress), station(OversizePreemptPort), OversizeErrorLength, -1, 0,
+                                 16'h8100, marker++);
+    frame.preemptable = 1;
+    frame.cut_after.push_back(OversizeFirstFragment);
+    frame.error_at = positions[k];
+    send(OversizePreemptPort, frame);
+    frame = build_frame(station(OversizeEgress), station(OversizePreemptPort), OversizeGoodLength, -1, 0,
+                        16'h8100, marker++);
+    frame.preemptable = 1;
+    send(OversizePreemptPort, frame);
+  end
+  wait_sent_and_received();
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+
+  foreach (sent_log[OversizePreemptPort][i]) begin
+    bf_frame frame = sent_log[OversizePreemptPort][i];
+    if (frame.data.size() == OversizeErrorLength && (frame.fragments != 2 || frame.sfd == Sfd)) begin
+      tb_error($sformatf("stimulus: preemptable frame %0d sent in %0d mPackets with SFD %02h", frame_marker(frame),
+                         frame.fragments, frame.sfd));
+    end
+  end
+  check_count("good frames delivered to port 2 from port 0", delivered_from(OversizeExpressPort, OversizeEgress, first_result),
+              $size(positions));
+  check_count("good frames delivered to port 2 from port 1", delivered_from(OversizePreemptPort, OversizeEgress, first_result),
+              $size(positions));
+  expect_counter("express: CNT_RX_XGMII_ERROR", CounterRxXgmiiError, OversizeExpressPort, $size(positions));
+  expect_counter("express: CNT_RX_OVERSIZE", CounterRxOversize, OversizeExpressPort, 0);
+  expect_counter("preemptable: CNT_RX_ASSEMBLY_ERR", CounterRxAssemblyErrors, OversizePreemptPort,
+                 $size(positions));
+  expect_counter("preemptable: CNT_RX_OVERSIZE", CounterRxOversize, OversizePreemptPort, 0);
+  expect_counter("preemptable: CNT_RX_XGMII_ERROR", CounterRxXgmiiError, OversizePreemptPort, 0);
+  expect_counter("preemptable: CNT_RX_FRAGMENTS", CounterRxFragments, OversizePreemptPort, $size(positions));
+  finish_partners(8'h02);
+  check_end_counters();
+endtask
+
+
 `BF_TEST(err_rx_pause)
 `BF_TEST(err_tx_reset_backlog)
 `BF_TEST(err_tx_reset_selected)
+`BF_TEST(err_oversize_xgmii)

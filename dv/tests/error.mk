@@ -1,2 +1,2 @@
 # Error path tests of bf_bridge, included by dv/top.mk
-ERROR_TESTS := err_rx_pause err_tx_reset_backlog err_tx_reset_selected
+ERROR_TESTS := err_rx_pause err_tx_reset_backlog err_tx_reset_selected err_oversize_xgmii
