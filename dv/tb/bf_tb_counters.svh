@@ -274,9 +274,11 @@ function automatic counter_range_t expected_tx_counter(int code, int port);
   return range;
 endfunction
 
-// Host index: every host frame is received good, bytes without FCS
+// Host index: every host frame is received good, bytes without FCS, and
+// the frame records sent
 function automatic counter_range_t expected_host_counter(int code);
   counter_range_t range = '{0, 0};
+  if (code inside {7, 8}) return expected_host_records(code);
   foreach (host_log[i]) begin
     bf_frame frame = host_log[i];
     bit certain;
@@ -290,6 +292,24 @@ function automatic counter_range_t expected_host_counter(int code);
       17: add_count(range, !certain, 0);
       default: ;
     endcase
+  end
+  return range;
+endfunction
+
+// Frame records carry no FCS. Whether CNT_TX_BYTES of the host adds four
+// bytes for it is not settled by the Counters table, and we take the
+// record's frame bytes alone, as for CNT_RX_BYTES of host frames.
+localparam int HostTxFcsBytes = 0;
+
+function automatic counter_range_t expected_host_records(int code);
+  counter_range_t range = '{0, 0};
+  foreach (scoreboard.results[i]) begin
+    bf_match found = scoreboard.results[i];
+    bit certain;
+    if (found.seen.port != HostPort || before_core_reset(found.seen.end_ps)) continue;
+    certain = !near_core_reset(found.seen.start_ps, found.seen.end_ps);
+    if (code == 7) add_count(range, 1, certain);
+    else add_count(range, found.seen.data.size() + HostTxFcsBytes, certain);
   end
   return range;
 endfunction

@@ -400,3 +400,60 @@ task automatic test_cnt_worst_rate();
 endtask
 
 `BF_TEST(cnt_worst_rate)
+
+
+// Host transmit counters. Every port floods broadcasts into VLAN 1, of
+// which the host is a member, and CNT_TX_FRAMES and CNT_TX_BYTES of index 8
+// must count the frame records, read once after one frame from each port
+// and once after the rest.
+localparam int HostTxRounds = 10;
+localparam int HostTxReadCycles = 600;
+
+function automatic int host_tx_length(int round, int port);
+  int lengths[8] = '{64, 65, 128, 300, 577, 1000, 1514, 1518};
+  return lengths[(round + port) % 8];
+endfunction
+
+task automatic host_tx_compare(string part, ref int compared);
+  longint unsigned value;
+  while ($realtime < last_record_end_ps + HostTxReadCycles * CorePeriodPs) @(posedge clk_core);
+  check_count($sformatf("%s: frame records received", part), scoreboard.matched[HostPort],
+              model.forwarded_copies[HostPort]);
+  read_counter(CounterTxFramesCode, HostPort, value);
+  compare_counter($sformatf("%s: CNT_TX_FRAMES of index 8", part), value,
+                  expected_host_records(CounterTxFramesCode), compared);
+  read_counter(CounterTxBytesCode, HostPort, value);
+  compare_counter($sformatf("%s: CNT_TX_BYTES of index 8", part), value,
+                  expected_host_records(CounterTxBytesCode), compared);
+endtask
+
+task automatic test_cnt_host_tx();
+  counter_range_t bytes;
+  int marker = 1;
+  int compared = 0;
+  watchdog_cycles = 1_000_000;
+  setup_basic();
+  model.set_vlan(1, 9'h1FF, 8'hFF, 1);
+  program_bridge();
+
+  for (int p = 0; p < NumPorts; p++) begin
+    send(p, build_frame(WorstBroadcast, station(p), host_tx_length(0, p), -1, 0, 16'h8100, marker++));
+  end
+  wait_sent_and_received();
+  host_tx_compare("one frame from each port", compared);
+
+  for (int round = 1; round < HostTxRounds; round++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      send(p, build_frame(WorstBroadcast, station(p, round), host_tx_length(round, p), -1, 0, 16'h8100,
+                          marker++));
+    end
+  end
+  wait_sent_and_received();
+  host_tx_compare("all frames", compared);
+  bytes = expected_host_records(CounterTxBytesCode);
+  tb_note($sformatf("cnt_host_tx: %0d frame records of %0d bytes without FCS", scoreboard.matched[HostPort],
+                    bytes.low));
+  check_end_counters();
+endtask
+
+`BF_TEST(cnt_host_tx)

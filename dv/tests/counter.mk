@@ -1,2 +1,2 @@
 # Counter bank tests of bf_bridge, included by dv/top.mk
-COUNTER_TESTS := cnt_worst_rate
+COUNTER_TESTS := cnt_worst_rate cnt_host_tx
