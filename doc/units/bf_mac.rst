@@ -929,8 +929,9 @@ Every test but the top test uses the port or host modules directly. The top
 test is built without the two merge sublayer checkers, because Verilator
 5.052 generates C++ that does not compile for them in the eight-port
 ``bf_mac``. The top test
-sends only one frame each way per port, so the capture merge and the counter
-merge see no heavy contention there. The receive test waits for
+sends only one frame each way per port (two into port 5) and six frame
+records to the host, so the capture merge and the counter merge see no heavy
+contention there. The receive test waits for
 ``rx[2p].active`` before its first frame and before the frames that follow
 the reset.
 

@@ -237,8 +237,8 @@ module tb_mac_host;
   always @(negedge clk) begin
     if (!rst && (tx_counts[CNT_TX_FRAMES] > records_done ||
                  tx_counts[CNT_TX_FRAMES] < records_done - 1)) begin
-      fail($sformatf("%0d frame records counted after %0d sent", tx_counts[CNT_TX_FRAMES],
-                     records_done));
+      fail($sformatf(
+           "%0d frame records counted after %0d sent", tx_counts[CNT_TX_FRAMES], records_done));
     end
   end
 

@@ -168,9 +168,9 @@ module tb_mac_top;
         if (rx[2*p+1].valid) fail("preemptable receive context active");
         if (rx[2*p].valid) begin
           for (int k = 0; k < int'(rx[2*p].nbytes); k++) begin
-            if (rx[2*p].data[8*k+:8] != ((rx_done[p] == 1 && count == 100) ? 8'hFE :
-                                         frame_byte(p, count)))
-              fail("receive byte");
+            byte unsigned want;
+            want = (rx_done[p] == 1 && count == 100) ? 8'hFE : frame_byte(p, count);
+            if (rx[2*p].data[8*k+:8] != want) fail("receive byte");
             count++;
           end
           if (rx[2*p].eop && rx_done[p] == 0) begin
@@ -418,14 +418,22 @@ module tb_mac_top;
     // no FCS, a timestamp record counts nothing
     if (host_records_seen != HostRecords || ts_records_seen != 3 ||
         host_bytes_seen != host_bytes_sent) begin
-      fail($sformatf("%0d frame records of %0d bytes and %0d timestamp records seen",
-                     host_records_seen, host_bytes_seen, ts_records_seen));
+      fail($sformatf(
+           "%0d frame records of %0d bytes and %0d timestamp records seen",
+           host_records_seen,
+           host_bytes_seen,
+           ts_records_seen
+           ));
     end
     if (counts[CNT_TX_FRAMES][NumPorts] != longint'(HostRecords) ||
         counts[CNT_TX_BYTES][NumPorts] != host_bytes_sent) begin
-      fail($sformatf("host transmit counters %0d frames, %0d bytes, expected %0d and %0d",
-                     counts[CNT_TX_FRAMES][NumPorts], counts[CNT_TX_BYTES][NumPorts],
-                     HostRecords, host_bytes_sent));
+      fail($sformatf(
+           "host transmit counters %0d frames, %0d bytes, expected %0d and %0d",
+           counts[CNT_TX_FRAMES][NumPorts],
+           counts[CNT_TX_BYTES][NumPorts],
+           HostRecords,
+           host_bytes_sent
+           ));
     end
     for (int k = 0; k < 64; k++) begin
       if (k != int'(CNT_TX_FRAMES) && k != int'(CNT_TX_BYTES) && counts[k][NumPorts] != 0) begin
@@ -435,8 +443,12 @@ module tb_mac_top;
 
     // The oversize frame with an error character counts as an XGMII error
     if (counts[CNT_RX_XGMII_ERROR][BadPort] != 1 || counts[CNT_RX_OVERSIZE][BadPort] != 0) begin
-      fail($sformatf("port %0d counts %0d XGMII errors and %0d oversize frames", BadPort,
-                     counts[CNT_RX_XGMII_ERROR][BadPort], counts[CNT_RX_OVERSIZE][BadPort]));
+      fail($sformatf(
+           "port %0d counts %0d XGMII errors and %0d oversize frames",
+           BadPort,
+           counts[CNT_RX_XGMII_ERROR][BadPort],
+           counts[CNT_RX_OVERSIZE][BadPort]
+           ));
     end
 
     for (int p = 0; p < NumPorts; p++) begin
