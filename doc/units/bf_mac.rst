@@ -112,10 +112,13 @@ The status goes with the eop word:
 An oversize frame is ended at the first full word that takes its count past
 the limit. The word before it is written as the eop, so the frame delivered
 is at most ``max_frame_len`` bytes long, and the rest up to the terminate is
-dropped. A frame with no payload byte left after the FCS is not delivered and
-is counted as a runt. ``max_frame_len`` reaches the receive domain as a
-whole word (see Configuration crossing), and the receive MAC takes it at the
-start of each frame, so a write while the frame arrives does not affect it.
+dropped. The eop carries ``oversize``, and ``xgmii_error`` as well when an
+error character came in the frame up to and including the word that ended
+it, so the frame counts as an XGMII error. A frame with no payload byte left
+after the FCS is not delivered and is counted as a runt. ``max_frame_len``
+reaches the receive domain as a whole word (see Configuration crossing), and
+the receive MAC takes it at the start of each frame, so a write while the
+frame arrives does not affect it.
 ``rx_enable`` is a single bit and crosses through ``bf_sync``. A port with
 ``rx_enable`` low takes no new frame, and a frame in progress when it falls
 is ended as truncated.
@@ -711,6 +714,11 @@ puts a skid buffer (``bf_skid``) in front of the frame input of
 spare register is empty. An empty skid buffer passes the word straight
 through, so frame records gain no cycle.
 
+The adapter counts a frame record in ``CNT_TX_FRAMES`` of index 8 and its
+frame bytes in ``CNT_TX_BYTES``, from a register set in the cycle in which the
+record's last beat is taken, so ``m_axis_tready`` reaches no counter adder.
+Timestamp records count nothing.
+
 ``txts.ready`` stays a combinational function of ``m_axis_tready``. The
 Interface document has a timestamp record leave its two-step queue in the
 cycle in which its first beat is taken, and the queue's level and drops
@@ -801,11 +809,13 @@ Verification
    * - target
      - covers
    * - ``make unit-mac_rx``
-     - one port at -100 ppm: 82 frames from 24 to 1,700 bytes on lanes 0 and 4
+     - one port at -100 ppm: 89 frames from 24 to 2,000 bytes on lanes 0 and 4
        with gaps of 5 to 16 bytes, FCS errors, error characters, runts,
-       oversize, a bad preamble, a receive reset in mid-frame and a frame in
-       the first cycle after it, every word, status, capture and counter
-       against a testbench model with a bit-serial CRC
+       oversize, oversize with an error character ahead of the cut (counted
+       as an XGMII error) and behind it (oversize), a bad preamble, a receive
+       reset in mid-frame and a frame in the first cycle after it, every
+       word, status, capture and counter against a testbench model with a
+       bit-serial CRC
    * - ``make unit-mac_tx``
      - one port at -100 ppm: line rate and gaps, stomped frames, cut-through
        frames above and below the threshold, an underrun, a transmit reset in
@@ -896,7 +906,10 @@ Verification
        express frame and as a preemptable frame whole and in two to four
        fragments, fragment ends from ``C - 5`` to ``C + 11``, long frames
        in up to seven fragments, runts of 0 to 63 frame bytes in one to
-       three fragments (empty fragments included) and 150 random frames.
+       three fragments (empty fragments included), 150 random frames, and
+       oversize frames with an error character ahead of the word that ends
+       them (an XGMII error on the express context, an assembly error on the
+       preemptable one) or behind it (oversize on both).
        Every frame passed to ``rx[0]`` and ``rx[1]`` (bytes and status) and
        every receive counter are checked against a model of the length
        rules. Before the fix it fails on the first oversize preemptable
@@ -917,10 +930,16 @@ Verification
        it fails at the first receive reset.
    * - ``make unit-mac_host``
      - host frames with ``tvalid`` gaps (runt and oversize included), frame
-       and timestamp records with ``m_axis_tready`` stalls
+       and timestamp records with ``m_axis_tready`` stalls, and the counter
+       increments of both directions against the frames and records sent.
+       A frame record must count in the cycle after its last beat is taken.
    * - ``make unit-mac_top``
      - the ``bf_mac`` top with eight ports on their own clocks: one frame
-       each way per port, the transmit captures through the merge, the
+       each way per port, a second frame on port 5 of 1,600 bytes with an
+       error character as byte 100 (``CNT_RX_XGMII_ERROR``, not
+       ``CNT_RX_OVERSIZE``), six frame records and three timestamp records
+       to the host with ``m_axis_tready`` stalls (host ``CNT_TX_FRAMES`` and
+       ``CNT_TX_BYTES``), the transmit captures through the merge, the
        counter events, ``pstate`` and the register window, then verification
        on port 3 against a silent partner with ``VERIFY_TIME`` 1: ``irq`` and
        ``PREEMPT_EVENT`` at the start and at the failure after three
@@ -930,8 +949,9 @@ Every test but the top test uses the port or host modules directly. The top
 test is built without the two merge sublayer checkers, because Verilator
 5.052 generates C++ that does not compile for them in the eight-port
 ``bf_mac``. The top test
-sends only one frame each way per port, so the capture merge and the counter
-merge see no heavy contention there. The receive test waits for
+sends only one frame each way per port (two into port 5) and six frame
+records to the host, so the capture merge and the counter merge see no heavy
+contention there. The receive test waits for
 ``rx[2p].active`` before its first frame and before the frames that follow
 the reset.
 
@@ -940,8 +960,7 @@ Not built yet
 
 * A start character in the same XGMII word as the previous frame's terminate
   (a gap below the five bytes that a receiver must accept) is not handled.
-* The unit tests do not cover ``rx_enable`` going low, a full receive FIFO,
-  or host-side counters.
+* The unit tests do not cover ``rx_enable`` going low or a full receive FIFO.
 * The unit tests do not cover a core reset while a preemptable frame waits
   between fragments (the frame is then lost), an underrun of a preemptable
   frame, or ``preempt_enable`` falling while a frame is on the wire.
