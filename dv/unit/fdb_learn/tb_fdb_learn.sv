@@ -418,9 +418,15 @@ module tb_fdb_learn;
   int frames_checked = 0;
   localparam int FullQueueFrames = 20;
   int learn_beats = 0;
+  int learn_beats_fast = 0;
+  int learned_before_fast = 0;
+  bit fast_aging = 0;
   int race_lookups = 0;
 
-  // Arbiter stand-in: learn and aging requests first, one beat in two cycles
+  // Arbiter stand-in: one beat in two cycles, management and frame beats in
+  // turn while both wait
+  bit mgmt_turn = 1;
+
   always @(posedge clk) begin
     if (rst) begin
       beat_in.valid  <= 1'b0;
@@ -442,6 +448,7 @@ module tb_fdb_learn;
             fail($sformatf("unexpected learn request %h fid %0d port %0d", r.mac, r.fid, r.port));
           learn_expected.delete(idx);
           learn_beats++;
+          if (fast_aging) learn_beats_fast++;
         end else if (b.mgmt.table_id != TBL_AGE) begin
           fail("unexpected management request");
         end
@@ -450,9 +457,10 @@ module tb_fdb_learn;
       mgmt_req.ready <= !hold_req && $urandom_range(0, 3) != 0;
       send = 0;
       if (cycle - last_inject >= 2 + ($urandom_range(0, 3) == 0)) begin
-        if (learn_queue.size() > 0) begin
+        if (learn_queue.size() > 0 && (mgmt_turn || inject_queue.size() == 0)) begin
           b = learn_queue.pop_front();
           send = 1;
+          mgmt_turn = 0;
           // A lookup of the address being learnt, right behind the learn
           if (b.mgmt.table_id == TBL_LEARN && $urandom_range(0, 1) == 1) begin
             beat_t f;
@@ -468,6 +476,7 @@ module tb_fdb_learn;
         end else if (inject_queue.size() > 0) begin
           b = inject_queue.pop_front();
           send = 1;
+          mgmt_turn = 1;
         end
       end
       if (send) begin
@@ -784,9 +793,20 @@ module tb_fdb_learn;
         reg_access(1, 16'h0000, 32'd40, value, error);
         if (error) fail("aging interval write refused");
       end
+      if (n == 3 * Frames / 4) begin
+        // A visit due at every beat, which learning must still get through
+        learned_before_fast = learned;
+        fast_aging = 1;
+        reg_access(1, 16'h0000, 32'd2, value, error);
+        if (error) fail("aging interval write refused");
+      end
     end
     reg_access(1, 16'h0000, 32'd0, value, error);
+    fast_aging = 0;
     drain();
+    if (learned - learned_before_fast < 20 || learn_beats_fast < 100)
+      fail($sformatf("aging at interval 2: only %0d addresses learnt, %0d learn beats",
+                     learned - learned_before_fast, learn_beats_fast));
 
     // A full queue of learn requests drops the rest
     hold_req = 1;
