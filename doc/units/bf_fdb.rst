@@ -137,22 +137,23 @@ Verification
 ``make unit-fdb_learn`` runs ``dv/unit/fdb_learn`` with 16 buckets, so
 buckets fill often. The testbench stands in for the arbiter and the buffer
 stage: it takes ``mgmt_req`` beats with random gaps, injects them into
-``beat_in`` ahead of frames, and sends releases (good, bad or none) for
+``beat_in`` in turn with frames, and sends releases (good, bad or none) for
 frames without ``at_eof``. Its model keeps the VLAN, MAC, static and
 multicast tables with its own table-driven CRC-32, updates them in pipeline
 order and compares every output beat whole. It covers 6,000 random frames
 over all contexts (tags, priority tags, unknown VLANs, broadcast, multicast,
 static MAC and stream entries, direct host frames, frames dropped upstream),
 VLAN filtering and flooding, learning, moves and full buckets, aging from
-the middle of the run, a frame looking up an address right behind its learn
+the middle of the run and at interval 2 in its last quarter (at least 20
+new addresses learnt there), a frame looking up an address right behind its learn
 (the read-modify-write bypass), end notices 20 to 80 cycles after the
 record so that the next record of the context comes first, and the full
 shared learn queue. The learn requests, the counters and the statistics
 registers are checked against the model, which frees a slot when its
-request is loaded into the output register. The last run checked 8,316
-frames, with 645 addresses learnt, 1,788 moves, 590 removed by aging, 2,296
-lookups right behind a learn and 360 requests waiting behind another of
-their context.
+request is loaded into the output register. The last run checked 8,251
+frames, with 1,359 addresses learnt, 1,451 moves, 1,297 removed by aging,
+2,231 lookups right behind a learn and 309 requests waiting behind another
+of their context.
 
 ``make unit-fdb_age_interval`` runs the pacer and the request port alone. It
 counts aging visits in windows of 2,000 cycles for intervals from 1 to
