@@ -79,7 +79,9 @@ copies to the host).
    * - 6
      - ``CNT_RX_TRUNCATED``
      - frames cut short by a receive reset, and frames received good but
-       truncated for want of a buffer cell (Forwarding)
+       truncated for want of a buffer cell (Forwarding) or, in a flood of
+       runts on several ports or the host at once, for want of room in
+       their receive context
    * - 7
      - ``CNT_TX_FRAMES``
      - frames whose terminate character reached XGMII, stomped ones included
