@@ -27,6 +27,8 @@ package bf_scoreboard_pkg;
     int missing_allowed[NumDest];
     int missing_by_class[NumDest][NumClasses];
     int extra[NumDest];
+    // Frames that matched no copy, for tests that list what a port sent
+    bf_frame unmatched[$];
     int lost[NumDest];
     int out_of_order[NumDest];
     int priority_errors[NumDest];
@@ -119,6 +121,7 @@ package bf_scoreboard_pkg;
 
       if (found_depth < 0) begin
         extra[egress]++;
+        unmatched.push_back(seen);
         tb_error($sformatf(
                  "port %0d sent a frame the model does not expect: %s%s",
                  egress,

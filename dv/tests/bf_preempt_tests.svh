@@ -1962,6 +1962,196 @@ task automatic test_pre_hold_rest();
   check_end_counters();
 endtask
 
+// Preemption made inactive while a preemptable frame is on the wire. Port
+// 1 runs preemption without verification and gets long class 0 frames
+// from port 0 back to back, with no express frame and no gate list, so
+// nothing may cut a frame except the stop of the third case.
+localparam int InactivePort = 1;
+localparam int InactiveFrameBytes = 1500;
+localparam int InactiveWriteFrom = 100;
+localparam int InactiveWriteTo = 300;
+localparam int InactiveStopFrom = 150;
+localparam int InactiveStopTo = 350;
+localparam int InactiveSettleCycles = 320;
+localparam int InactiveOrderFrames = 10;
+localparam int InactiveStopFrames = 12;
+
+function automatic bit [31:0] inactive_ctrl(bit preempt, bit verify, bit tx_enable);
+  return {27'd0, verify, preempt, 1'b0, tx_enable, 1'b1};
+endfunction
+
+// Writes PORT_CTRL of the port while the given preemptable frame (counted
+// from 1) is on its wire, once the frame has been out for about the given
+// number of core cycles
+task automatic inactive_write_during(int frame_number, int delay_cycles, bit [31:0] value,
+                                     output real placed_ps);
+  for (int waited = 0; waited < 400_000; waited++) begin
+    if (count_mpackets(InactivePort, MP_START) == frame_number - 1 && mm_rx_in_fragment[InactivePort]) break;
+    @(posedge clk_core);
+  end
+  if (!mm_rx_in_fragment[InactivePort]) tb_error($sformatf("preemptable frame %0d never reached the wire", frame_number));
+  repeat (delay_cycles) @(posedge clk_core);
+  reg_write(RegPortCtrl + 20'(PortStride * InactivePort), value);
+  placed_ps = bvalid_first_ps;
+endtask
+
+task automatic inactive_write(bit [31:0] value, output real placed_ps);
+  reg_write(RegPortCtrl + 20'(PortStride * InactivePort), value);
+  placed_ps = bvalid_first_ps;
+endtask
+
+// Frame bytes of a wire frame out at a time, for the stimulus window
+task automatic inactive_window(string name, bf_wire_frame frame, real at_ps, int low, int high);
+  int sent;
+  if (frame == null) begin
+    tb_error($sformatf("%s: the frame written under is not on the wire", name));
+    return;
+  end
+  sent = bytes_out(at_ps, frame.start_ps[0], 0);
+  tb_note($sformatf("%s: write placed at %.1f ns with %0d frame bytes of the frame out", name, at_ps / 1000.0,
+                    sent));
+  if (sent < low || sent > high) begin
+    tb_error($sformatf("%s: stimulus missed its window, the write was placed with %0d frame bytes out, not %0d to %0d",
+                       name, sent, low, high));
+  end
+endtask
+
+// Frame ends on the port must come in the order the frames were sent.
+// Returns the order as text, p for a frame reassembled from SMD-S
+// mPackets and e for an express frame. Frames that matched no copy are
+// listed too.
+function automatic string inactive_end_order(string name, int frames);
+  bf_frame ended[$];
+  string order = "";
+  int next = 0;
+  foreach (scoreboard.results[i]) begin
+    if (scoreboard.results[i].copy.egress == InactivePort) ended.push_back(scoreboard.results[i].seen);
+  end
+  foreach (scoreboard.unmatched[i]) if (scoreboard.unmatched[i].port == InactivePort) ended.push_back(scoreboard.unmatched[i]);
+  for (int i = 1; i < ended.size(); i++) begin
+    for (int j = i; j > 0 && ended[j].end_ps < ended[j-1].end_ps; j--) begin
+      bf_frame swap = ended[j];
+      ended[j] = ended[j-1];
+      ended[j-1] = swap;
+    end
+  end
+  foreach (ended[i]) begin
+    int marker = frame_marker(ended[i]);
+    order = {order, $sformatf(" %0d%s", marker + 1, ended[i].preemptable ? "p" : "e")};
+    if (marker != next) begin
+      tb_error($sformatf("%s: frame %0d ended on port %0d where frame %0d was due", name, marker + 1,
+                         InactivePort, next + 1));
+    end
+    next = marker + 1;
+  end
+  check_count($sformatf("%s: frames that ended on port %0d", name, InactivePort), ended.size(), frames);
+  return order;
+endfunction
+
+task automatic inactive_setup(int frames);
+  setup_partners(8'(1) << InactivePort);
+  mm_expect_verified[InactivePort] = 0;
+  preempt_port(model, InactivePort, 0);
+  program_bridge_with(model);
+  foreach (model.ports[p]) if (p < HostPort) add_static_mac(0, station(p), p);
+  record_free_cells();
+  wait_verify_status(0, InactivePort, 0, "port 1 with preemption and no verification", 1);
+  for (int i = 0; i < frames; i++) begin
+    send(0, build_frame(station(InactivePort), station(0, i), InactiveFrameBytes, 100, 3'd0, 16'h8100, i));
+  end
+endtask
+
+// Case A: PORT_CTRL written to disable preemption, or to enable
+// verification with the partner answering, while frame 2 is on the wire
+task automatic inactive_order_run(string name, bit verify);
+  bf_wire_frame frames[$];
+  bit [31:0] value = inactive_ctrl(verify, verify, 1);
+  real placed_ps;
+  string order;
+  watchdog_cycles = 600_000;
+  inactive_setup(InactiveOrderFrames);
+
+  inactive_write_during(2, 40, value, placed_ps);
+  model.ports[InactivePort].preempt_enable = value[3];
+  model.ports[InactivePort].verify_enable = value[4];
+  if (verify) wait_verify_status(0, InactivePort, 2, $sformatf("%s: port 1 verified", name));
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  wire_frames(InactivePort, frames);
+  inactive_window(name, frames.size() > 1 ? frames[1] : null, placed_ps, InactiveWriteFrom, InactiveWriteTo);
+  order = inactive_end_order(name, InactiveOrderFrames);
+  tb_note($sformatf("%s: PORT_CTRL %03h written, frame ends on port 1:%s; %0d frames cut, %0d continuations",
+                    name, value, order, frames_cut(InactivePort), count_mpackets(InactivePort, MP_CONTINUE)));
+  check_count($sformatf("%s: frames cut on port 1, where no express frame, hold or stop asks for a cut", name),
+              frames_cut(InactivePort), 0);
+  if (verify) begin
+    check_count($sformatf("%s: verifies sent on port 1 after verification was enabled", name),
+                count_mpackets(InactivePort, MP_VERIFY), 1);
+  end
+  finish_partners(8'(1) << InactivePort);
+  check_end_counters();
+endtask
+
+task automatic test_pre_inactive_order();
+  inactive_order_run("pre_inactive_order", 0);
+endtask
+
+task automatic test_pre_inactive_verify();
+  inactive_order_run("pre_inactive_verify", 1);
+endtask
+
+// Case B: transmission stopped while frame 3 is on the wire, which cuts it,
+// then preemption disabled, then transmission enabled again. The rest of
+// frame 3 must go first and no later frame may be cut.
+task automatic test_pre_inactive_stop();
+  bf_wire_frame frames[$];
+  bf_wire_frame stopped;
+  real stop_ps;
+  real disable_ps;
+  real run_ps;
+  string order;
+  watchdog_cycles = 600_000;
+  inactive_setup(InactiveStopFrames);
+
+  inactive_write_during(3, 50, inactive_ctrl(1, 0, 0), stop_ps);
+  repeat (InactiveSettleCycles) @(posedge clk_core);
+  inactive_write(inactive_ctrl(0, 0, 0), disable_ps);
+  repeat (InactiveSettleCycles) @(posedge clk_core);
+  inactive_write(inactive_ctrl(0, 0, 1), run_ps);
+  model.ports[InactivePort].preempt_enable = 0;
+  wait_sent_and_received();
+  wait_egress_quiet(2_000_000.0);
+
+  wire_frames(InactivePort, frames);
+  stopped = frames.size() > 2 ? frames[2] : null;
+  inactive_window("pre_inactive_stop", stopped, stop_ps, InactiveStopFrom, InactiveStopTo);
+  order = inactive_end_order("pre_inactive_stop", InactiveStopFrames);
+  tb_note($sformatf("pre_inactive_stop: stopped at %.1f ns, preemption disabled at %.1f ns, running again at %.1f ns; frame ends on port 1:%s; %0d frames cut, %0d continuations",
+                    stop_ps / 1000.0, disable_ps / 1000.0, run_ps / 1000.0, order, frames_cut(InactivePort),
+                    count_mpackets(InactivePort, MP_CONTINUE)));
+
+  // Frame 3 is cut once by the stop, and its rest goes in one piece after it
+  if (stopped != null) begin
+    if (stopped.start_ps.size() != 2 || !stopped.complete) begin
+      tb_error($sformatf("pre_inactive_stop: frame 3 went in %0d mPackets (complete %0b), the stop cuts it once and its rest is not cut again",
+                         stopped.start_ps.size(), stopped.complete));
+    end else begin
+      if (stopped.end_ps[0] < stop_ps || stopped.end_ps[0] > run_ps) begin
+        tb_error($sformatf("pre_inactive_stop: first fragment of frame 3 ended at %.1f ns, outside the stop from %.1f to %.1f ns",
+                           stopped.end_ps[0] / 1000.0, stop_ps / 1000.0, run_ps / 1000.0));
+      end
+      if (stopped.start_ps[1] < run_ps) begin
+        tb_error($sformatf("pre_inactive_stop: rest of frame 3 started at %.1f ns, before transmission was enabled at %.1f ns",
+                           stopped.start_ps[1] / 1000.0, run_ps / 1000.0));
+      end
+    end
+  end
+  check_count("pre_inactive_stop: frames cut on port 1, only frame 3 by the stop", frames_cut(InactivePort), 1);
+  finish_partners(8'(1) << InactivePort);
+  check_end_counters();
+endtask
+
 `BF_TEST(uc2_preempt)
 `BF_TEST(pre_verify)
 `BF_TEST(pre_fragments)
@@ -1976,3 +2166,6 @@ endtask
 `BF_TEST(pre_express_guard3)
 `BF_TEST(pre_guard_hold_wire)
 `BF_TEST(pre_hold_rest)
+`BF_TEST(pre_inactive_order)
+`BF_TEST(pre_inactive_verify)
+`BF_TEST(pre_inactive_stop)
