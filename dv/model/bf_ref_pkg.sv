@@ -32,6 +32,15 @@ package bf_ref_pkg;
     EXPECT_ANY
   } expect_e;
 
+  // Stream gate check of a frame placed at a gate change
+  typedef struct {
+    bf_frame frame;
+    int handle;
+    int gate;
+    bit decided;
+    bit pass;
+  } gate_decision_t;
+
   class bf_ref_port;
     bit rx_enable = 1;
     bit tx_enable = 1;
@@ -266,6 +275,17 @@ package bf_ref_pkg;
     // PHC time at a simulation time, from a snapshot
     real phc_origin_ps = 0.0;
     longint phc_origin_ns = 0;
+    // Stream gate states that a frame may be judged by, for tests that place
+    // frames at a gate change: any state from gate_before_ps before the edge
+    // of its start character to gate_after_ps after the character, both
+    // moved by arrival_shift_ps. Where these differ the frame may go either
+    // way, its copies are optional and the test settles its counts with
+    // resolve_gate once it has seen the outcome.
+    real gate_before_ps = 0.0;
+    real gate_after_ps = 0.0;
+    real arrival_shift_ps = 0.0;
+    gate_decision_t gate_decisions[$];
+    bit gate_undecided = 0;
 
     // Sequence recovery instances by handle and their global registers
     bf_ref_recovery recovery[int];
@@ -510,8 +530,22 @@ package bf_ref_pkg;
       if (filter.gate_enable && gates.exists(filter.gate_id) && gates[filter.gate_id].enable) begin
         bf_ref_stream_gate gate = gates[filter.gate_id];
         longint phc = phc_at(frame.start_ps);
-        if (gate.edge_distance(phc) < gate_margin_ns) policing_ambiguous++;
-        if (!gate.check(length, phc, ipv_valid, gate_ipv)) begin
+        if (gate_before_ps > 0.0 || gate_after_ps > 0.0) begin
+          real edge_ps = frame.start_ps - real'(frame.start_lane) * ByteTimePs + arrival_shift_ps;
+          gate_decision_t decision;
+          decision.frame = frame;
+          decision.handle = handle;
+          decision.gate = filter.gate_id;
+          decision.pass = gate.open_at(phc_at(edge_ps - gate_before_ps));
+          decision.decided = decision.pass ==
+              gate.open_at(phc_at(frame.start_ps + arrival_shift_ps + gate_after_ps));
+          gate_decisions.push_back(decision);
+          gate_undecided = !decision.decided;
+          phc = phc_at(frame.start_ps + arrival_shift_ps);
+        end else if (gate.edge_distance(phc) < gate_margin_ns) begin
+          policing_ambiguous++;
+        end
+        if (!gate_undecided && !gate.check(length, phc, ipv_valid, gate_ipv)) begin
           count(stream_gate, handle);
           return 1;
         end
@@ -540,7 +574,7 @@ package bf_ref_pkg;
         end
       end
 
-      count(stream_pass, handle);
+      if (!gate_undecided) count(stream_pass, handle);
       // An IPV selects the class only, the PCP keeps the other priority
       if (filter.priority_override) priority_code = filter.priority_code;
       if (ipv_valid) ipv = int'(gate_ipv);
@@ -582,6 +616,7 @@ package bf_ref_pkg;
       bit arrived_tagged;
 
       entry = null;
+      gate_undecided = 0;
       rx_frames[ingress]++;
       reason = check_received(frame, ingress);
 
@@ -713,11 +748,22 @@ package bf_ref_pkg;
         copy.rtag_inserted = egress < HostPort && sequence_number >= 0;
         copy.rtag_stripped = egress < HostPort && strip_rtag;
         if (bad || late_sdu) copy.expect_kind = EXPECT_STOMP_OR_NONE;
-        else if (optional_egress[egress]) copy.expect_kind = EXPECT_MAYBE;
+        else if (optional_egress[egress] || gate_undecided) copy.expect_kind = EXPECT_MAYBE;
         else forwarded_copies[egress]++;
         copies.push_back(copy);
       end
       return reason;
+    endfunction
+
+    // Counts of a frame whose gate check could go either way, from what
+    // the bridge did with it
+    function automatic void resolve_gate(gate_decision_t decision, bit passed);
+      if (passed) begin
+        count(stream_pass, decision.handle);
+      end else begin
+        count(stream_gate, decision.handle);
+        gates[decision.gate].drops++;
+      end
     endfunction
 
     // Host frame with the direct bit

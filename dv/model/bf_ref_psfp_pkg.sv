@@ -187,6 +187,12 @@ package bf_ref_psfp_pkg;
       return best;
     endfunction
 
+    // Gate state in force at a PHC time, without the latches and budgets
+    function automatic bit open_at(longint phc_ns);
+      longint pass;
+      return entries[phc_ns < hold_until_ns ? hold_entry : entry_at(phc_ns, pass)].open;
+    endfunction
+
     // Gate check of one frame: 1 passes, 0 drops. The IPV of the entry is
     // returned for a frame that passes.
     function automatic bit check(int length, longint phc_ns, output bit ipv_valid,

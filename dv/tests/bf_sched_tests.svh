@@ -1329,3 +1329,114 @@ endtask
 `BF_TEST(sched_overrun_trim)
 `BF_TEST(sched_guard_ct)
 `BF_TEST(sched_list_staging)
+
+// CQF edges. Classes 6 (a) and 7 (b) of port 4 open in alternate windows
+// of 2 us, and a 100-byte frame of priority 6 from port 0 starts near every
+// opening and every closing of gate a, from 40 ns before to 40 ns after it.
+// A frame may be steered by the state of gate a in the cycle before or
+// after the one of its start character, so a frame with a change of gate
+// a in that span may take either class. Each must leave in the window of
+// its class that follows its arrival.
+localparam longint CqfEdgeWindowNs = 2000;
+localparam int CqfEdgePort = 4;
+localparam int CqfEdgeA = 6;
+localparam int CqfEdgeB = 7;
+localparam real CqfEdgeSweepPs = 40_000.0;
+localparam real CqfEdgeStepPs = 2_000.0;
+localparam real CqfEdgeReleaseLeadPs = 1.5 * XgmiiPeriodPs;
+localparam real CqfEdgeBeforePs = 2 * CorePeriodPs + 1_000.0;
+localparam real CqfEdgeAfterPs = CorePeriodPs + 1_000.0;
+
+// Window of the class that a frame is steered to when gate a is judged at
+// the given time: the next window of that class after it
+function automatic void cqf_edge_window(bf_gate_record gates, real judged_ps, output int steered,
+                                        output real from_ps, output real to_ps);
+  steered = gates.open_at(CqfEdgeA, judged_ps) ? CqfEdgeB : CqfEdgeA;
+  from_ps = gates.next_after(judged_ps);
+  for (int guard = 0; guard < 8 && !gates.open_at(steered, from_ps); guard++) from_ps = gates.next_after(from_ps);
+  gates.window_at(steered, from_ps, from_ps, to_ps);
+endfunction
+
+task automatic test_sched_cqf_edge();
+  bf_gate_list list = new;
+  longint change_at;
+  longint first_ns;
+  int steps = int'(2.0 * CqfEdgeSweepPs / CqfEdgeStepPs) + 1;
+  int marker = 0;
+  int wrong = 0;
+  int undecided = 0;
+  int decided_to[2];
+  int checked = 0;
+  watchdog_cycles = 1_000_000;
+  sched_setup();
+  sched_ports_used = 8'(1) << CqfEdgePort;
+  reg_write(sched_reg(CqfEdgePort, SchedCqf), {21'd0, 3'(CqfEdgeB), 1'b0, 3'(CqfEdgeA), 4'h1});
+  list.add(8'(1) << CqfEdgeA, CqfEdgeWindowNs);
+  list.add(8'(1) << CqfEdgeB, CqfEdgeWindowNs);
+  list.cycle_time = 2 * CqfEdgeWindowNs;
+  list.base_time = u_gate_monitor.phc_now + 10000;
+  sched_change(CqfEdgePort, list, change_at);
+  sched_wait_change(CqfEdgePort, change_at);
+
+  // Gate a opens at the cycle start and closes after one window
+  first_ns = change_at + (((u_gate_monitor.phc_now - change_at) / list.cycle_time) + 2) * list.cycle_time;
+  for (int k = 0; k < steps; k++) begin
+    real offset_ps = -CqfEdgeSweepPs + real'(k) * CqfEdgeStepPs;
+    for (int half = 0; half < 2; half++) begin
+      longint edge_ns = first_ns + longint'(2 * k + half) * CqfEdgeWindowNs;
+      send_at(0, build_frame(station(CqfEdgePort), station(0), 100, 100, 3'(CqfEdgeA), 16'h8100, marker),
+              phc_to_ps(edge_ns, 3.2) + offset_ps - CqfEdgeReleaseLeadPs);
+      marker++;
+    end
+  end
+  sched_drain();
+  sched_check_monitor("cqf_edge");
+  sched_collect(CqfEdgePort);
+
+  foreach (sched_ports[CqfEdgePort].items[i]) begin
+    bf_sched_item item = sched_ports[CqfEdgePort].items[i];
+    bf_gate_record gates = sched_ports[CqfEdgePort].gates;
+    real start_ps = item.copy.ingress_start_ps;
+    real edge_ps = start_ps - real'(item.copy.original.start_lane) * ByteTimePs;
+    real judged_ps[2];
+    int steered[2];
+    real from_ps[2];
+    real to_ps[2];
+    real selected_late;
+    real selected_early;
+    bit fits = 0;
+    real nearest;
+    string side;
+    string change;
+    if (item.traffic_class != CqfEdgeA && item.traffic_class != CqfEdgeB) continue;
+    checked++;
+    judged_ps[0] = edge_ps - CqfEdgeBeforePs;
+    judged_ps[1] = start_ps + CqfEdgeAfterPs;
+    foreach (judged_ps[j]) cqf_edge_window(gates, judged_ps[j], steered[j], from_ps[j], to_ps[j]);
+    selected_late = item.seen_start_ps - sched_latency.select_to_wire_ps[0] + sched_latency.slack_ps;
+    selected_early = item.seen_start_ps - sched_latency.select_to_wire_ps[1] - sched_latency.slack_ps;
+    foreach (judged_ps[j]) fits |= selected_late >= from_ps[j] && selected_early <= to_ps[j];
+    if (steered[0] != steered[1]) undecided++;
+    else decided_to[steered[0] == CqfEdgeB]++;
+    nearest = gates.changes[gates.index_at(start_ps + CqfEdgeSweepPs + 8_000.0)].at_ps;
+    if (!fits) begin
+      wrong++;
+      side = start_ps > nearest ? "after" : "before";
+      change = gates.open_at(CqfEdgeA, nearest) ? "opened" : "closed";
+      tb_error($sformatf("cqf_edge: frame with its start character %.1f ns %s gate a %s left at %.1f ns, outside the next window of class %0d (%.1f to %.1f ns)%s",
+                         (start_ps > nearest ? start_ps - nearest : nearest - start_ps) / 1000.0, side, change,
+                         item.seen_start_ps / 1000.0,
+                         steered[0], from_ps[0] / 1000.0, to_ps[0] / 1000.0,
+                         steered[0] == steered[1] ? "" : $sformatf(" or of class %0d (%.1f to %.1f ns)", steered[1],
+                                                                   from_ps[1] / 1000.0, to_ps[1] / 1000.0)));
+    end
+  end
+  tb_note($sformatf("cqf_edge: %0d frames, %0d undecided, %0d decided for class a and %0d for class b, %0d outside their window",
+                    checked, undecided, decided_to[0], decided_to[1], wrong));
+  check_count("cqf_edge: CQF frames that left port 4", checked, marker);
+  if (decided_to[0] == 0 || decided_to[1] == 0) tb_error("cqf_edge: cover: no frame decided for one of the two classes");
+  sched_check_counters("cqf_edge");
+  check_end_counters();
+endtask
+
+`BF_TEST(sched_cqf_edge)

@@ -1623,3 +1623,165 @@ task automatic test_psfp_gate_short();
 endtask
 
 `BF_TEST(psfp_gate_short)
+
+// Stream gate edges. The gate is open for 2 us and closed for 2 us, and a
+// 100-byte frame of its stream starts near every opening and every
+// closing, from 48 ns before to 48 ns after it, for each value of
+// RX_CAPTURE_DELAY in turn. A delay of 60 moves the arrival by 33.6 ns,
+// so the sweep reaches 48 ns to keep decided frames on both sides of the
+// moved edge. A frame may be judged by the state of the
+// cycle before or after the one of its start character, so the model
+// leaves a frame undecided when the gate changes within that span.
+localparam bit [19:0] RegRxCaptureDelay = 20'h2_0040;
+localparam int RxCaptureDelayReset = 18;
+localparam real QuarterTickPs = 800.0;
+localparam longint EdgeHalfNs = 2000;
+localparam real EdgeSweepPs = 48_000.0;
+localparam real EdgeStepPs = 2_000.0;
+// The release lead puts the start character from 3.2 ns before to 3.2 ns
+// after the planned time, on lane 0 of an idle link
+localparam real EdgeReleaseLeadPs = 1.5 * XgmiiPeriodPs;
+localparam real EdgeBeforePs = 2 * CorePeriodPs + 1_000.0;
+localparam real EdgeAfterPs = CorePeriodPs + 1_000.0;
+// Away from the reset value the capture's own quarter tick decides the
+// rounding, so the span grows by half a tick on each side
+localparam real EdgeRoundingPs = CorePeriodPs / 2.0;
+localparam int EdgeHandle = 124;
+localparam int EdgeGate = 13;
+
+typedef struct {
+  int delay;
+  bit opening;
+  real edge_ps;
+} edge_plan_t;
+
+task automatic test_psfp_gate_edge();
+  bf_sid_table mac_table = new(0);
+  bit [47:0] destination = 48'h027D_0000_0001;
+  gate_entry_t entries[$];
+  int delays[3] = '{RxCaptureDelayReset, 0, 60};
+  edge_plan_t plans[int];
+  count_map_t delivered;
+  int marker = 0;
+  int mismatched = 0;
+  int undecided = 0;
+  int decided_pass[3][2];
+  int decided_drop[3][2];
+  int against[3][2];
+  real against_from_ps[3][2];
+  real against_to_ps[3][2];
+  watchdog_cycles = 1_500_000;
+  setup_streams();
+  single_stream(mac_table, destination, EdgeHandle, 9'h004);
+  entries.push_back(gate_entry(1, EdgeHalfNs));
+  entries.push_back(gate_entry(0, EdgeHalfNs));
+  set_stream_gate(EdgeGate, entries);
+  set_policed_filter(EdgeHandle, 1514, -1, EdgeGate);
+  record_free_cells();
+
+  // PHC against simulation time from the cycle the gate monitor has seen
+  @(posedge clk_core);
+  model.phc_origin_ps = $realtime - CorePeriodPs;
+  model.phc_origin_ns = u_gate_monitor.phc_now;
+  model.gate_margin_ns = 0;
+
+  // The capture delay calibrates the receive capture to the start
+  // character at its reset value, so another value moves the arrival by
+  // its difference in quarter ticks
+  foreach (delays[d]) begin
+    longint first_ns;
+    int steps = int'(2.0 * EdgeSweepPs / EdgeStepPs) + 1;
+    reg_write(RegRxCaptureDelay, 32'(delays[d]));
+    model.arrival_shift_ps = real'(delays[d] - RxCaptureDelayReset) * QuarterTickPs;
+    model.gate_before_ps = EdgeBeforePs + (delays[d] == RxCaptureDelayReset ? 0.0 : EdgeRoundingPs);
+    model.gate_after_ps = EdgeAfterPs + (delays[d] == RxCaptureDelayReset ? 0.0 : EdgeRoundingPs);
+    first_ns = (model.phc_at($realtime) / (2 * EdgeHalfNs) + 2) * (2 * EdgeHalfNs);
+    for (int k = 0; k < steps; k++) begin
+      real offset_ps = -EdgeSweepPs + real'(k) * EdgeStepPs;
+      for (int half = 0; half < 2; half++) begin
+        edge_plan_t plan;
+        plan.delay = delays[d];
+        plan.opening = half == 0;
+        plan.edge_ps = time_of_phc(first_ns + longint'(2 * k + half) * EdgeHalfNs);
+        plans[marker] = plan;
+        send_at(0, build_frame(destination, station(0, marker), 100, 200, 0, 16'h8100, marker),
+                plan.edge_ps + offset_ps - EdgeReleaseLeadPs);
+        marker++;
+      end
+    end
+    wait_sent_and_received();
+    repeat (500) @(posedge clk_core);
+  end
+  model.gate_before_ps = 0.0;
+  model.gate_after_ps = 0.0;
+
+  // Every decided frame as the model has it, every undecided one settled
+  delivered = delivered_markers(2);
+  foreach (model.gate_decisions[i]) begin
+    gate_decision_t decision = model.gate_decisions[i];
+    int number = frame_marker(decision.frame);
+    bit passed = delivered.exists(number);
+    int d;
+    edge_plan_t plan;
+    real after_ps;
+    string side;
+    string change;
+    if (!plans.exists(number)) continue;
+    plan = plans[number];
+    d = plan.delay == RxCaptureDelayReset ? 0 : plan.delay == 0 ? 1 : 2;
+    after_ps = decision.frame.start_ps - plan.edge_ps;
+    if (decision.frame.start_lane != 0) tb_note($sformatf("psfp_gate_edge: frame %0d started on lane %0d", number,
+                                                          decision.frame.start_lane));
+    if (!decision.decided) begin
+      undecided++;
+      model.resolve_gate(decision, passed);
+      continue;
+    end
+    if (decision.pass) decided_pass[d][plan.opening]++;
+    else decided_drop[d][plan.opening]++;
+    if (passed != decision.pass) begin
+      if (against[d][plan.opening] == 0 || after_ps < against_from_ps[d][plan.opening]) begin
+        against_from_ps[d][plan.opening] = after_ps;
+      end
+      if (against[d][plan.opening] == 0 || after_ps > against_to_ps[d][plan.opening]) begin
+        against_to_ps[d][plan.opening] = after_ps;
+      end
+      against[d][plan.opening]++;
+      mismatched++;
+      side = after_ps < 0.0 ? "before" : "after";
+      change = plan.opening ? "opened" : "closed";
+      tb_error($sformatf("psfp_gate_edge: RX_CAPTURE_DELAY %0d, start character %.1f ns %s the gate %s: the gate state gives %s, the bridge %s it",
+                         plan.delay, (after_ps < 0.0 ? -after_ps : after_ps) / 1000.0, side, change,
+                         decision.pass ? "pass" : "drop", passed ? "passed" : "dropped"));
+    end
+  end
+  if (model.gate_decisions.size() != marker) begin
+    tb_error($sformatf("psfp_gate_edge: the model judged %0d of %0d frames at the gate",
+                       model.gate_decisions.size(), marker));
+  end
+  foreach (delays[d]) begin
+    tb_note($sformatf("psfp_gate_edge: RX_CAPTURE_DELAY %0d, openings %0d pass %0d drop, closings %0d pass %0d drop decided",
+                      delays[d], decided_pass[d][1], decided_drop[d][1], decided_pass[d][0],
+                      decided_drop[d][0]));
+    for (int half = 0; half < 2; half++) begin
+      if (against[d][half] == 0) continue;
+      tb_note($sformatf("psfp_gate_edge: RX_CAPTURE_DELAY %0d, %0d frames against the gate state at %s, from %.1f to %.1f ns after the edge",
+                        delays[d], against[d][half], half ? "openings" : "closings",
+                        against_from_ps[d][half] / 1000.0, against_to_ps[d][half] / 1000.0));
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (decided_pass[d][half] == 0 || decided_drop[d][half] == 0) begin
+        tb_error($sformatf("psfp_gate_edge: cover: RX_CAPTURE_DELAY %0d has no decided frame on one side of a%s",
+                           delays[d], half ? "n opening" : " closing"));
+      end
+    end
+  end
+  tb_note($sformatf("psfp_gate_edge: %0d frames, %0d undecided, %0d against the gate state", marker, undecided,
+                    mismatched));
+  reg_write(RegRxCaptureDelay, 32'(RxCaptureDelayReset));
+  check_policing_counters(EdgeHandle);
+  check_gate_drops(EdgeGate);
+  check_stream_end();
+endtask
+
+`BF_TEST(psfp_gate_edge)
