@@ -1439,4 +1439,77 @@ task automatic test_sched_cqf_edge();
   check_end_counters();
 endtask
 
+// SCHED_GATE_STATUS read back to back under a list of three entries.
+// Every read must show an entry and the gate states of that entry. The
+// entry must also be one in force during the read or up to 64 ns before
+// it, because the documents give the register no read latency.
+localparam int SchedGateStatus = 'h4C;
+localparam int StatusPort = 3;
+localparam int StatusReads = 400;
+localparam longint StatusLagNs = 64;
+
+function automatic int list_entry_at(bf_gate_list list, longint change_at, longint phc);
+  longint offset = (phc - change_at) % list.cycle_time;
+  for (int e = 0; e < list.intervals.size(); e++) begin
+    if (offset < list.intervals[e]) return e;
+    offset -= list.intervals[e];
+  end
+  return list.intervals.size() - 1;
+endfunction
+
+task automatic test_sched_gate_status();
+  bf_gate_list list = new;
+  longint change_at;
+  int seen[3];
+  int mixed = 0;
+  int stale = 0;
+  watchdog_cycles = 400_000;
+  sched_setup();
+  list.add(8'h0F, 200);
+  list.add(8'hF0, 232);
+  list.add(8'h3C, 264);
+  list.cycle_time = 696;
+  list.base_time = u_gate_monitor.phc_now + 20000;
+  sched_change(StatusPort, list, change_at);
+  sched_wait_change(StatusPort, change_at);
+
+  for (int i = 0; i < StatusReads; i++) begin
+    bit [31:0] value;
+    longint phc_before = u_gate_monitor.phc_now;
+    longint phc_after;
+    int entry;
+    int entry_before;
+    int entry_after;
+    reg_read(sched_reg(StatusPort, SchedGateStatus), value);
+    phc_after = u_gate_monitor.phc_now;
+    entry = int'(value[23:16]);
+    entry_before = list_entry_at(list, change_at, phc_before - StatusLagNs);
+    entry_after = list_entry_at(list, change_at, phc_after);
+    if (entry >= list.states.size() || value[7:0] != list.states[entry] || value[8] != 0 || value[31:24] != 0 ||
+        value[15:9] != 0) begin
+      mixed++;
+      if (mixed <= 5) begin
+        tb_error($sformatf("sched_gate_status: read %0d gives %06h, entry %0d with gate states %02h and hold %0b, the list gives states %02h and hold 0 for entry %0d",
+                           i, value, entry, value[7:0], value[8], entry < list.states.size() ? list.states[entry] : 8'h00,
+                           entry));
+      end
+      continue;
+    end
+    seen[entry]++;
+    if (entry != entry_before && entry != entry_after) begin
+      stale++;
+      if (stale <= 5) begin
+        tb_error($sformatf("sched_gate_status: read %0d from PHC %0d to %0d ns shows entry %0d, the list shows %0d then %0d",
+                           i, phc_before, phc_after, entry, entry_before, entry_after));
+      end
+    end
+  end
+  tb_note($sformatf("sched_gate_status: %0d reads, entries 0, 1 and 2 seen %0d, %0d and %0d times, %0d with states of another entry, %0d with an entry not in force",
+                    StatusReads, seen[0], seen[1], seen[2], mixed, stale));
+  foreach (seen[e]) if (seen[e] == 0) tb_error($sformatf("sched_gate_status: cover: entry %0d never read", e));
+  sched_check_monitor("sched_gate_status");
+  check_end_counters();
+endtask
+
 `BF_TEST(sched_cqf_edge)
+`BF_TEST(sched_gate_status)
