@@ -5,10 +5,23 @@ set core_period  3200
 set xgmii_period 6400
 set ports        8
 
-# Maximum input delays of the top-level ports, which a layout block's reset
-# port also takes below
-set core_input_delay  1000
-set xgmii_input_delay 2000
+# Delays of the top-level ports outside the bridge, as maximum and minimum
+set core_input_delay   {1000 100}
+set core_output_delay  {1000 -100}
+set xgmii_input_delay  {2000 200}
+set xgmii_output_delay {2000 -200}
+
+# A reset reaches a unit from its pin through a tree across the die. A layout
+# block's reset port takes the pin's maximum delay plus this budget.
+set reset_budget 400
+
+# Margins (Synthesis and timing, section Constraints)
+set clock_jitter     30
+set clock_skew       20
+set xgmii_ppm        100
+set input_driver     BUFx2_ASAP7_75t_R
+set input_transition 20
+set output_load      4
 set top [expr {[llength [get_ports -quiet clk_core]] == 1}]
 set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 
@@ -17,8 +30,10 @@ set xgmii [expr {[llength [get_ports -quiet xgmii_rx_clk*]] > 0}]
 # with a write and a read clock (a clock-crossing FIFO) gets one clock per
 # side, PNR_CLOCK naming the domains as write:read (core:xgmii, for example).
 set unit_clocks {}
+set clock_ports {}
 if {$top} {
   create_clock -name clk_core -period $core_period [get_ports clk_core]
+  lappend clock_ports clk_core
   lappend unit_clocks clk_core $core_period *
 } else {
   set domains {core}
@@ -34,6 +49,7 @@ if {$top} {
       append name _$side
     }
     create_clock -name $name -period $period [get_ports $port]
+    lappend clock_ports $port
     lappend unit_clocks $name $period [expr {$side eq "" ? "*" : "${side}_*"}]
   }
 }
@@ -44,6 +60,7 @@ foreach {name period pattern} $unit_clocks {
 for {set port 0} {$xgmii && $port < $ports} {incr port} {
   create_clock -name xgmii_rx_clk_$port -period $xgmii_period [get_ports "xgmii_rx_clk\[$port\]"]
   create_clock -name xgmii_tx_clk_$port -period $xgmii_period [get_ports "xgmii_tx_clk\[$port\]"]
+  lappend clock_ports "xgmii_rx_clk\[$port\]" "xgmii_tx_clk\[$port\]"
   lappend group_args -group [get_clocks xgmii_rx_clk_$port]
   lappend group_args -group [get_clocks xgmii_tx_clk_$port]
 }
@@ -62,10 +79,10 @@ if {$top} {
   set core_outputs [get_ports {s_axis_tready m_axis_tdata* m_axis_tkeep* m_axis_tlast
     m_axis_tvalid s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready
     s_axil_rdata* s_axil_rresp* s_axil_rvalid irq pps_out}]
-  set_input_delay  -max $core_input_delay -clock clk_core $core_inputs
-  set_input_delay  -min  100 -clock clk_core $core_inputs
-  set_output_delay -max 1000 -clock clk_core $core_outputs
-  set_output_delay -min -100 -clock clk_core $core_outputs
+  set_input_delay  -max [lindex $core_input_delay 0] -clock clk_core $core_inputs
+  set_input_delay  -min [lindex $core_input_delay 1] -clock clk_core $core_inputs
+  set_output_delay -max [lindex $core_output_delay 0] -clock clk_core $core_outputs
+  set_output_delay -min [lindex $core_output_delay 1] -clock clk_core $core_outputs
 } else {
   # A path between two units gets half a period in each
   foreach {name period pattern} $unit_clocks {
@@ -88,21 +105,6 @@ if {$top} {
     set_input_delay  -min 0 -clock $name $inputs
     set_output_delay -max $budget -clock $name $outputs
     set_output_delay -min 0 -clock $name $outputs
-
-    # Inside the bridge every reset of a unit is the top-level reset port of
-    # its domain, with no logic in between, so a reset input gets that port's
-    # delay. A ready or active flag that must be low in the first cycle of a
-    # reset is combinational from the reset and passes on to the next unit.
-    set resets {}
-    foreach port $inputs {
-      if {[string match *rst [get_name $port]]} {
-        lappend resets $port
-      }
-    }
-    if {[llength $resets] > 0} {
-      set reset_delay [expr {[string match xgmii* $name] ? $xgmii_input_delay : $core_input_delay}]
-      set_input_delay -max $reset_delay -clock $name $resets
-    }
   }
 
   # Port budgets of layout blocks other than half a period. Each splits a
@@ -135,6 +137,43 @@ if {$top} {
       set_${direction}_delay -max $delay -clock $name $ports
     }
   }
+
+  # A block port wired straight to a top-level port (make pnr lists them as
+  # port:pin in PNR_TOP_PINS) takes that pin's delays, and a reset port the
+  # reset budget on top of its maximum
+  set top_pins [expr {[info exists ::env(PNR_TOP_PINS)] ? $::env(PNR_TOP_PINS) : ""}]
+  foreach pair [split $top_pins ,] {
+    lassign [split $pair :] port_name pin
+    set ports {}
+    foreach port [concat [all_inputs] [all_outputs]] {
+      set name [get_name $port]
+      if {$name eq $port_name || [string first "$port_name\[" $name] == 0} {
+        lappend ports $port
+      }
+    }
+    if {[llength $ports] == 0} {
+      error "top pin $pin: no port $port_name"
+    }
+    switch -glob -- $pin {
+      xgmii_txd - xgmii_txc {set delay $xgmii_output_delay}
+      xgmii_*               {set delay $xgmii_input_delay}
+      default {
+        set direction [get_property [lindex $ports 0] direction]
+        set delay [expr {$direction eq "output" ? $core_output_delay : $core_input_delay}]
+      }
+    }
+    lassign $delay maximum minimum
+    if {[string match *rst* $pin]} {
+      incr maximum $reset_budget
+    }
+    foreach {name period clock_pattern} $unit_clocks {
+      if {[string match $clock_pattern $port_name]} {
+        set direction [get_property [lindex $ports 0] direction]
+        set_${direction}_delay -max $maximum -clock $name $ports
+        set_${direction}_delay -min $minimum -clock $name $ports
+      }
+    }
+  }
 }
 
 # XGMII ports, each on its own clock. The packed per-port buses are flat
@@ -153,13 +192,35 @@ for {set port 0} {$xgmii && $port < $ports} {incr port} {
   set tx_inputs [get_ports [port_bits xgmii_tx_rst $port 1]]
   set tx_outputs [get_ports [concat [port_bits xgmii_txd [expr {64 * $port}] 64] \
     [port_bits xgmii_txc [expr {8 * $port}] 8]]]
-  set_input_delay  -max $xgmii_input_delay -clock xgmii_rx_clk_$port $rx_inputs
-  set_input_delay  -min  200 -clock xgmii_rx_clk_$port $rx_inputs
-  set_input_delay  -max $xgmii_input_delay -clock xgmii_tx_clk_$port $tx_inputs
-  set_input_delay  -min  200 -clock xgmii_tx_clk_$port $tx_inputs
-  set_output_delay -max 2000 -clock xgmii_tx_clk_$port $tx_outputs
-  set_output_delay -min -200 -clock xgmii_tx_clk_$port $tx_outputs
+  set_input_delay  -max [lindex $xgmii_input_delay 0] -clock xgmii_rx_clk_$port $rx_inputs
+  set_input_delay  -min [lindex $xgmii_input_delay 1] -clock xgmii_rx_clk_$port $rx_inputs
+  set_input_delay  -max [lindex $xgmii_input_delay 0] -clock xgmii_tx_clk_$port $tx_inputs
+  set_input_delay  -min [lindex $xgmii_input_delay 1] -clock xgmii_tx_clk_$port $tx_inputs
+  set_output_delay -max [lindex $xgmii_output_delay 0] -clock xgmii_tx_clk_$port $tx_outputs
+  set_output_delay -min [lindex $xgmii_output_delay 1] -clock xgmii_tx_clk_$port $tx_outputs
 }
+
+# Margins. Setup loses the clock jitter and the skew between units, which no
+# block layout sees, and an XGMII cycle may also be 100 ppm short. Hold loses
+# the skew only, since launch and capture share one edge.
+foreach clock [all_clocks] {
+  set fast 0
+  if {[string match xgmii* [get_name $clock]]} {
+    set fast [expr {int(ceil($xgmii_period * $xgmii_ppm * 1e-6))}]
+  }
+  set_clock_uncertainty -setup [expr {$clock_jitter + $clock_skew + $fast}] $clock
+  set_clock_uncertainty -hold $clock_skew $clock
+}
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $clock_ports [get_name $port]] < 0} {
+    lappend data_inputs $port
+  }
+}
+set_driving_cell -lib_cell $input_driver -pin Y -input_transition_rise $input_transition \
+  -input_transition_fall $input_transition $data_inputs
+set_input_transition $input_transition [get_ports $clock_ports]
+set_load $output_load [all_outputs]
 
 # Clock crossings. Every bf_sync first stage samples another domain, and the
 # storage of each bf_cdc_fifo and the holding register of each bf_sync_word

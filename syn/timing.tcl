@@ -1,6 +1,6 @@
 # Static timing of one unit of the repaired netlist at one corner. Run by
 # make synth with NETLIST, TOP (the unit's module), PREFIX (its instance),
-# SDC, CORNER (WC or BC), LIBS and REPORT set.
+# SDC, CORNER (WC or BC), LIBS and REPORT set, and WHOLE for the whole netlist.
 
 # One corner per run, to halve the memory of the arrival times
 set corner $::env(CORNER)
@@ -12,11 +12,13 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
-# Before placement the reset nets are single unbuffered wires to every flop
-# of their domain, and their delay means nothing until the placer has built
-# their trees. We time data pins only, so paths from the reset ports are
-# left out here and timed after placement.
-set_false_path -from [get_ports -quiet {rst rst_core xgmii_rx_rst* xgmii_tx_rst*}]
+# A unit timed alone has no placement, and its reset reaches the unit from a
+# pin across the die, so paths from its reset ports are left out and timed
+# in layout. The whole netlist (WHOLE, set by syn/whole.sh) times them from
+# the top-level pins with their delays.
+if {![info exists ::env(WHOLE)]} {
+  set_false_path -from [get_ports -quiet {rst rst_core xgmii_rx_rst* xgmii_tx_rst*}]
+}
 
 # Logic levels leave out the buffers of the repair step (gain<n>), so that
 # a path shows the depth that synthesis gave it

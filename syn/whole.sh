@@ -38,7 +38,7 @@ for corner in WC BC; do
   stamp "  bf_bridge $corner, $instances instances, within $limit GB"
   (
     ulimit -v $((limit * 1048576))
-    NETLIST=$whole/bf_bridge.v TOP=bf_bridge PREFIX=bf_bridge SDC=$root/syn/constraints.sdc \
+    WHOLE=1 NETLIST=$whole/bf_bridge.v TOP=bf_bridge PREFIX=bf_bridge SDC=$root/syn/constraints.sdc \
       CORNER=$corner LIBS="$(cat "$SYNTH_DIR/libs_$corner")" REPORT=$whole/bf_bridge_$corner.rpt \
       /usr/bin/time -v "$OPENSTA" -no_splash -exit "$here/timing.tcl"
   ) > "$whole/bf_bridge_$corner.log" 2>&1

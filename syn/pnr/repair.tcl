@@ -6,8 +6,16 @@
 # delay from the clock pin of one of the block's own flops: inputs from the
 # earliest flop and outputs to the latest, which is the worst case for hold
 # and leaves port setup optimistic by at most the block's clock skew. The
-# delay values stay those of the SDC.
+# delay values stay those of the SDC. A port wired straight to a top-level
+# port (PNR_TOP_PINS) keeps the ideal edge instead, because the clock at that
+# pin is the reference of its delays, so its paths see the block's own tree.
 proc pnr_reference_ports {} {
+  set top_ports {}
+  if {[info exists ::env(PNR_TOP_PINS)]} {
+    foreach pair [split $::env(PNR_TOP_PINS) ,] {
+      lappend top_ports [lindex [split $pair :] 0]
+    }
+  }
   set reference [dict create]
   foreach clock [all_clocks] {
     set pins [all_registers -clock [get_name $clock] -clock_pins]
@@ -45,6 +53,9 @@ proc pnr_reference_ports {} {
   set count 0
   dict for {key entries} $delays {
     lassign $key direction port
+    if {[lsearch -exact $top_ports [regsub {\[\d+\]$} $port {}]] >= 0} {
+      continue
+    }
     set add {}
     foreach entry $entries {
       lassign $entry value clock options

@@ -32,12 +32,20 @@ elab=$PNR_DIR/elab/results/asap7/bf_bridge/base/1_1_yosys_canonicalize.rtlil
 flow_make WORK_HOME="$PNR_DIR/elab" DESIGN_NAME=bf_bridge VERILOG_TOP_PARAMS="$PNR_PARAMS" \
   "$elab" > "$PNR_DIR/elab.log" 2>&1 || fail "elaboration (see $PNR_DIR/elab.log)"
 
+# The top-level pins of the table must be those of the design
+stamp "top pins"
+"$PYTHON" "$here/top_pins.py" --check --rtlil "$elab" --blocks "$here/blocks.txt" $blocks \
+  > "$PNR_DIR/top_pins.log" 2>&1 || fail "top pins of blocks.txt (see $PNR_DIR/top_pins.log)"
+
 status=0
 for block in $blocks; do
   instance=$(echo "$table" | awk -v block="$block" '$1 == block {print $2}')
   [ -n "$instance" ] || fail "$block is not in $here/blocks.txt"
   PNR_CLOCK=$(echo "$table" | awk -v block="$block" '$1 == block {print $3}')
-  export PNR_CLOCK=${PNR_CLOCK:-core}
+  export PNR_CLOCK
+  PNR_TOP_PINS=$(echo "$table" | awk -v block="$block" '$1 == block {print $4}')
+  [ "$PNR_TOP_PINS" = - ] && PNR_TOP_PINS=
+  export PNR_TOP_PINS
   work=$PNR_DIR/$block
   results=$work/results/asap7/$block/base
   mkdir -p "$results"
