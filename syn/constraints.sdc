@@ -123,6 +123,37 @@ if {$top} {
     bf_mac_core_tx  output rd_data*  2400
     bf_mac_tx       input  fifo_data 4000
     bf_mac_merge_tx input  fifo_data 4000
+
+    bf_mac_tx_fifo  output rd_valid*     3600
+    bf_mac_tx_fifo  output rd_active*    3600
+    bf_mac_tx_fifo  output rd_level*     3600
+    bf_mac_tx_fifo  input  rd_ready*     5000
+    bf_mac_core_tx  output rd_valid*     3600
+    bf_mac_core_tx  output rd_active*    3600
+    bf_mac_core_tx  output rd_level*     3600
+    bf_mac_core_tx  input  rd_ready*     5000
+    bf_mac_merge_tx input  fifo_valid    2900
+    bf_mac_merge_tx input  fifo_active   2900
+    bf_mac_merge_tx input  fifo_level    2900
+    bf_mac_merge_tx input  ends_written  400
+    bf_mac_merge_tx output cut_ok        3000
+    bf_mac_merge_tx output ahead_full    3000
+    bf_mac_merge_tx output in_hand       3000
+    bf_mac_merge_tx input  out_ready     4700
+    bf_mac_merge_tx output fifo_ready    1400
+    bf_mac_tx       input  fifo_valid    2900
+    bf_mac_tx       input  fifo_active   2900
+    bf_mac_tx       input  pre_active    2900
+    bf_mac_tx       input  core_open     400
+    bf_mac_tx       input  send_verify   400
+    bf_mac_tx       input  send_respond  400
+    bf_mac_tx       input  pre_cut_ok    3400
+    bf_mac_tx       input  pre_ahead_full 3400
+    bf_mac_tx       input  pre_in_hand   3400
+    bf_mac_tx       output pre_ready     1700
+    bf_mac_tx       output fifo_ready    1700
+    bf_mac_tx       output event_valid   1000
+    bf_mac_tx       output event_data    1000
   }
   set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
   foreach {block direction pattern delay} $port_budgets {
