@@ -129,12 +129,13 @@ the inserted buffers, whose instances are named ``gain<n>``.
 
 Every flop has a synchronous reset, so a reset reaches the flops through
 their data pins like any other signal, and the netlist holds no flop with an
-asynchronous reset and no clock gate. ``syn/timing.tcl`` leaves out the paths
-that start at a reset port (``rst``, ``rst_core``, ``xgmii_rx_rst`` and
-``xgmii_tx_rst``), because a reset net spans the whole unit, its delay is
-only known once the flops are placed, and the half-period budget of a unit
-port says nothing about it. Every other path is timed, including those of the clock
-crossings.
+asynchronous reset and no clock gate. In a unit timed alone,
+``syn/timing.tcl`` leaves out the paths that start at a reset port (``rst``,
+``rst_core``, ``xgmii_rx_rst`` and ``xgmii_tx_rst``), because a reset net
+spans the whole unit and reaches it from a pin across the die, which the unit
+alone does not show. Every other path is timed, including those of the clock
+crossings. The whole netlist (step 7, ``WHOLE`` set) and every layout block
+time the reset ports as well, with the delays of Constraints.
 
 Constraints
 -----------
@@ -186,10 +187,69 @@ then has the 3,200 ps limit for setup, which is tighter than the XGMII
 period, and keeps its hold check, since the hold exceptions go by clock pair
 and not by cell.
 
-Every input of a domain has a maximum delay of 1,000 ps (core) or 2,000 ps
-(XGMII) and a minimum delay of 100 ps or 200 ps from its clock edge. Every
-output has a maximum external delay of 1,000 ps or 2,000 ps and a minimum of
--100 ps or -200 ps, which asks for that much hold margin at the pin.
+The top-level ports have these external delays from their clock edge. A
+negative minimum output delay asks for that much hold margin at the pin.
+
+.. list-table:: Top-level port delays
+   :header-rows: 1
+
+   * - ports
+     - maximum
+     - minimum
+   * - core inputs, ``rst_core`` included
+     - 1,000 ps
+     - 100 ps
+   * - core outputs (``s_axis_tready``, ``m_axis_*``, ``s_axil_*``, ``irq``,
+       ``pps_out``)
+     - 1,000 ps
+     - -100 ps
+   * - XGMII inputs (``xgmii_rxd``, ``xgmii_rxc``, ``xgmii_rx_rst``,
+       ``xgmii_tx_rst``)
+     - 2,000 ps
+     - 200 ps
+   * - XGMII outputs (``xgmii_txd``, ``xgmii_txc``)
+     - 2,000 ps
+     - -200 ps
+
+Every flop takes its synchronous reset from the top-level reset pin of its
+domain, with no register in between, and a ready or active flag that must be
+low in the first cycle of a reset is combinational from it. The reset
+therefore has a budget of 400 ps from the pin to the reset port of a unit or
+layout block, on top of the pin's maximum delay, so that a block sees
+``rst`` at 1,400 ps (core) or 2,400 ps (XGMII) and its own reset tree and
+reset logic get the rest of the period. The minimum stays that of the pin.
+The 400 ps stand for the tree across the die, which no layout of the whole
+bridge has built yet.
+
+The margins are the same for the whole design and for every block:
+
+.. list-table:: Margins
+   :header-rows: 1
+
+   * - constraint
+     - value
+     - why
+   * - setup uncertainty
+     - 50 ps, 51 ps on an XGMII clock
+     - 30 ps of clock jitter and 20 ps of skew between units, whose tree is
+       not in any block layout. An XGMII clock may run 100 ppm fast, which
+       takes 0.64 ps off its period, rounded up to 1 ps.
+   * - hold uncertainty
+     - 20 ps
+     - the skew alone, because launch and capture share one edge
+   * - driver of every data input
+     - ``BUFx2_ASAP7_75t_R`` with a 20 ps transition at its input
+     - the platform's smallest buffer that the flow may use, standing for
+       the gate of the other unit or of the chip around the bridge
+   * - transition at a clock input
+     - 20 ps
+     - a buffered clock net
+   * - load of every output
+     - 4 fF
+     - a gate input and about 20 um of wire at the platform's 0.17 fF/um
+
+Within a block the clock tree is propagated after CTS, so the skew inside
+the block is counted both there and in the uncertainty.
 
 RAMs
 ----
@@ -789,7 +849,10 @@ Flow
 
 1. The flow's canonicalize step elaborates the whole reduced bridge once,
    into ``build/pnr/elab``, so that every block keeps exactly the parameters
-   it gets inside the bridge.
+   it gets inside the bridge. ``syn/pnr/top_pins.py`` then finds the ports of
+   each block that are wired straight to a top-level port in that design, and
+   ``make pnr`` stops when they differ from the last column of ``blocks.txt``
+   (see below).
 2. For each block, Yosys cuts the block's instance and everything below it
    out of that design and renames it to the block name (``cut.ys`` in the
    block folder). The cut is written after the flow's clock period file, so
@@ -855,8 +918,9 @@ are checked like any other hold check. The platform has one library per
 macro, which both corners use.
 
 At a block the SDC takes its branch for a unit timed alone: ``clk`` is
-``clk_core`` at 3,200 ps, and every other port has a maximum delay of half
-a core period (1,600 ps) and a minimum delay of 0. These delays are counted
+``clk_core`` at 3,200 ps, and every other port that is not a top-level pin
+(below) has a maximum delay of half a core period (1,600 ps) and a minimum
+delay of 0. These delays are counted
 from the ideal clock edge, while after CTS the block's flops see the whole
 clock tree (66 to 77 ps at the fast corner and 132 to 151 ps at the slow one
 in a first run of ``bf_edit_ctx``). Timed that way, every input path has to
@@ -879,16 +943,29 @@ at the top, which no layout of the whole bridge has shown. The same script
 raises the resizer's buffer limit from 20 % to 60 % of the instances,
 because hold repair still buffers many input bits of a small block.
 
-A reset input is the one port whose driver is known exactly. Inside the
-bridge every unit's reset is the top-level reset of its domain, wired
-straight through, so a block's ``rst`` (or ``wr_rst`` and ``rd_rst``) takes
-that port's maximum input delay from the top-level constraints, 1,000 ps for
-``rst_core`` and 2,000 ps for an XGMII reset, instead of half a period. The
-minimum stays 0. This matters where a ready or active flag must be low in the
-first cycle of a reset and so is combinational from it, as in
-``bf_cdc_fifo``: such a flag then has the rest of the half period before the
-output budget. The distribution of a reset from the top-level port to a
-block is not budgeted, as no wire between two blocks is.
+Some block ports are top-level ports of the bridge, wired through the
+hierarchy without a gate: the reset of every block, ``txd`` and ``txc`` of
+``bf_mac_tx``, ``rxd`` and ``rxc`` of ``bf_mac_rx``, ``pps_out`` of
+``bf_time_pps`` and ``irq`` of ``bf_csr_global``. Every other block port,
+``bf_mac_merge_tx`` included, faces another unit, and the AXI ports of the
+bridge belong to no block. ``syn/pnr/top_pins.py`` reads the elaborated
+reduced bridge and follows each bit of a block port up through the plain
+connections of every level to the top. A port counts when all its bits reach
+the same top-level port, and the clock ports are left out. ``blocks.txt``
+lists the result for every block as ``port:pin``, ``run.sh`` hands it to the
+flow as ``PNR_TOP_PINS``, and the SDC gives each such port the delays of its
+pin (Constraints) instead of half a period and 0. A reset port takes the
+pin's maximum plus the 400 ps reset budget, so ``rst`` of a core block is at
+1,400 ps and that of an XGMII block at 2,400 ps, and the pin's minimum.
+
+These ports also keep the ideal clock edge in ``repair.tcl`` instead of a
+reference pin, because their delays are counted from the clock at the
+top-level pin. Their paths then see the block's own clock tree, which is
+what the 200 ps of hold at ``xgmii_txd`` needs. The tree at the top, from
+the clock pin to the block, is not in the layout. It would add hold margin
+at the outputs and take some from the inputs, whose minimum delays of 100 ps
+and 200 ps are far above a flop's hold time. The wire from the block to the
+pin is not budgeted either.
 
 Any other combinational path from a unit input to a unit output has no time
 left once both halves of the period are spent, so it always fails setup. Such
@@ -946,6 +1023,66 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - 4,000 ps
      - the other side of the budget above: 2,400 ps of the XGMII period for
        the transmit MAC and the look-ahead
+   * - ``bf_mac_tx_fifo``, ``bf_mac_core_tx``
+     - ``rd_valid``, ``rd_active``, ``rd_level`` (outputs)
+     - 3,600 ps
+     - each is combinational from ``rd_rst`` (2,400 ps) through
+       ``rd_active``, and 400 ps cover those gates
+   * - ``bf_mac_merge_tx``, ``bf_mac_tx``
+     - ``fifo_valid``, ``fifo_active``, ``fifo_level``, ``pre_active``
+       (inputs)
+     - 2,900 ps
+     - the other side of the budget above, with 100 ps for the gate of
+       ``pre_active`` in ``bf_mac_port`` and the wire
+   * - ``bf_mac_merge_tx``
+     - ``ends_written`` (input)
+     - 400 ps
+     - the register of ``bf_gray_sync`` and its wire
+   * - ``bf_mac_merge_tx``
+     - ``cut_ok``, ``ahead_full``, ``in_hand`` (outputs)
+     - 3,000 ps
+     - ``in_hand`` adds ``fifo_level`` to the look-ahead count and compares
+       the sum, about 300 ps behind ``fifo_level``
+   * - ``bf_mac_tx``
+     - ``pre_cut_ok``, ``pre_ahead_full``, ``pre_in_hand`` (inputs)
+     - 3,400 ps
+     - the other side of the budget above
+   * - ``bf_mac_tx``
+     - ``core_open``, ``send_verify``, ``send_respond`` (inputs)
+     - 400 ps
+     - a ``bf_sync`` register, a register and the state compare of
+       ``bf_mac_verify``
+   * - ``bf_mac_tx``
+     - ``pre_ready``, ``fifo_ready`` (outputs)
+     - 1,700 ps
+     - both follow from ``fifo_data`` (4,000 ps) through the cut and start
+       decisions, about 450 ps before placement
+   * - ``bf_mac_merge_tx``
+     - ``out_ready`` (input)
+     - 4,700 ps
+     - the other side of the budget above
+   * - ``bf_mac_merge_tx``
+     - ``fifo_ready`` (output)
+     - 1,400 ps
+     - two gates behind ``out_ready``
+   * - ``bf_mac_tx_fifo``, ``bf_mac_core_tx``
+     - ``rd_ready`` (input)
+     - 5,000 ps
+     - the later of the two budgets above, 1,700 ps and 1,400 ps, leaving
+       the FIFO 1,400 ps for its read pointer
+   * - ``bf_mac_tx``
+     - ``event_valid``, ``event_data`` (outputs)
+     - 1,000 ps
+     - the write side of the result FIFO in ``bf_mac_port``, which is in no
+       block. Both follow from ``fifo_data``, about 750 ps before placement
+
+The budgets of the transmit domain follow one cycle of the XGMII transmit
+clock through the FIFO read side, the look-ahead of ``bf_mac_merge_tx`` and
+the transmit MAC and back to the FIFO read. The FIFO shows a word, the
+look-ahead passes its state on, the MAC decides to start, cut or take a
+word, and the look-ahead and the FIFO take it out, all combinational and in
+one 6,400 ps cycle. Under half-period budgets each block on the way had no
+time left for its part of it.
 
 OpenSTA warns that the XOR, XNOR and half adder cells of the platform's
 fast library (a later release than the slow one) have timing groups that
