@@ -108,8 +108,10 @@ copies to the host).
    * - 15
      - ``CNT_DROP_BAD_FRAME``
      - frames that had ended bad when their lookup reached the buffer stage
-       and were not dropped before it. Every bad store-and-forward frame
-       counts here as well as in codes 2 to 6.
+       and were not dropped before it. A bad store-and-forward frame counts
+       here as well as in codes 2 to 6, unless it was dropped before (codes
+       11, 12, 17 and 18) or never reaches the lookup. A frame with a
+       preamble or SFD error and a frame with no frame byte never reach it.
    * - 16
      - ``CNT_LEARN_DROP``
      - learn requests dropped (VLAN and MAC tables)
@@ -155,8 +157,8 @@ above. The merge sublayer codes are in Frame preemption.
 Codes 26 to 30 are counted by the egress edit once per frame,
 when the frame's first word enters its egress context, with the egress port
 as index. They follow from the frame's metadata alone, also for a frame too
-short to reach the edit. Frames to the host are not edited and count
-nothing. For example, a frame that arrived untagged and leaves port 5 tagged
+short to reach the edit. Copies to the host count nothing. For
+example, a frame that arrived untagged and leaves port 5 tagged
 with an R-TAG inserted counts once in ``CNT_EDIT_TAG_INSERT`` and once in
 ``CNT_EDIT_RTAG_INSERT`` of index 5.
 
