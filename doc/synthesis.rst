@@ -1075,6 +1075,57 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - 1,000 ps
      - the write side of the result FIFO in ``bf_mac_port``, which is in no
        block. Both follow from ``fifo_data``, about 750 ps before placement
+   * - ``bf_mac_rx_fifo``, ``bf_mac_core_rx``
+     - ``wr_active`` (output)
+     - 3,600 ps
+     - combinational from ``wr_rst`` (2,400 ps), as on the transmit side
+   * - ``bf_mac_rx``
+     - ``fifo_active`` (input)
+     - 2,800 ps
+     - the other side of the budget above
+   * - ``bf_mac_rx``
+     - ``fifo_valid``, ``fifo_data`` (outputs)
+     - 2,800 ps
+     - both depend on ``fifo_active``, about 480 ps behind it before
+       placement
+   * - ``bf_mac_rx_fifo``, ``bf_mac_core_rx``
+     - ``wr_valid``, ``wr_data`` (inputs)
+     - 3,600 ps
+     - the other side of the budget above, which leaves the FIFO about
+       2,750 ps for its write
+   * - ``bf_mac_rx``
+     - ``enable``, ``tick``, ``max_frame_len`` (inputs)
+     - 400 ps
+     - registers of ``bf_sync``, ``bf_gray_sync`` and ``bf_sync_word``
+   * - ``bf_mac_rx``
+     - ``aligned_data``, ``aligned_ctrl``, ``start_capture`` (outputs)
+     - 5,800 ps
+     - straight from the alignment registers
+   * - ``bf_mac_merge_rx``
+     - ``data``, ``ctrl``, ``start_cap``, ``max_frame_len`` (inputs)
+     - 600 ps
+     - the other side of the budget above, and the register of
+       ``bf_sync_word``
+   * - ``bf_mac_merge_rx``
+     - ``fifo_active`` (input)
+     - 2,800 ps
+     - as for ``bf_mac_rx``
+   * - ``bf_mac_merge_rx``
+     - ``fifo_valid``, ``fifo_data`` (outputs)
+     - 2,800 ps
+     - the frame CRC and its compare with the held mCRC or FCS lie between
+       ``ctrl`` and ``fifo_valid``, about 2,250 ps before placement
+   * - ``bf_csr_global``
+     - ``access``, ``access_we``, ``access_addr``, ``access_wdata``,
+       ``access_wstrb`` (inputs)
+     - 600 ps
+     - registers of the access engine of ``bf_csr`` or one decode behind
+       them, with the buffer tree of ``eng_addr``, which also goes to every
+       unit's register window
+   * - ``bf_csr_global``
+     - ``access_rdata``, ``access_err`` (outputs)
+     - 500 ps
+     - the engine takes both into its registers behind a mux of its state
 
 The budgets of the transmit domain follow one cycle of the XGMII transmit
 clock through the FIFO read side, the look-ahead of ``bf_mac_merge_tx`` and

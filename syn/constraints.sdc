@@ -154,6 +154,37 @@ if {$top} {
     bf_mac_tx       output fifo_ready    1700
     bf_mac_tx       output event_valid   1000
     bf_mac_tx       output event_data    1000
+
+    bf_mac_rx_fifo  output wr_active     3600
+    bf_mac_core_rx  output wr_active*    3600
+    bf_mac_rx       input  fifo_active   2800
+    bf_mac_rx       output fifo_valid    2800
+    bf_mac_rx       output fifo_data     2800
+    bf_mac_rx_fifo  input  wr_valid      3600
+    bf_mac_rx_fifo  input  wr_data       3600
+    bf_mac_core_rx  input  wr_valid*     3600
+    bf_mac_core_rx  input  wr_data*      3600
+    bf_mac_rx       input  enable        400
+    bf_mac_rx       input  tick          400
+    bf_mac_rx       input  max_frame_len 400
+    bf_mac_rx       output aligned_data  5800
+    bf_mac_rx       output aligned_ctrl  5800
+    bf_mac_rx       output start_capture 5800
+    bf_mac_merge_rx input  data          600
+    bf_mac_merge_rx input  ctrl          600
+    bf_mac_merge_rx input  start_cap     600
+    bf_mac_merge_rx input  max_frame_len 600
+    bf_mac_merge_rx input  fifo_active   2800
+    bf_mac_merge_rx output fifo_valid    2800
+    bf_mac_merge_rx output fifo_data     2800
+
+    bf_csr_global   input  access        600
+    bf_csr_global   input  access_we     600
+    bf_csr_global   input  access_addr   600
+    bf_csr_global   input  access_wdata  600
+    bf_csr_global   input  access_wstrb  600
+    bf_csr_global   output access_rdata  500
+    bf_csr_global   output access_err    500
   }
   set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
   foreach {block direction pattern delay} $port_budgets {
