@@ -757,6 +757,18 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
    * - ``bf_mac_merge_tx``
      - ``mac_preempt``
      - the look-ahead of the port
+   * - ``bf_mac_tx``
+     - ``mac_tx``
+     - the transmit MAC of the port
+   * - ``bf_mac_rx``
+     - ``mac_rx``
+     - the receive MAC of the port
+   * - ``bf_mac_merge_rx``
+     - ``mac_preempt``
+     - the receive merge sublayer of the port
+   * - ``bf_csr_global``
+     - ``csr_axil``
+     - the global registers inside ``bf_csr``
 
 The other blocks have no unit test that builds their module at the
 parameters they were cut with, so only the reset check runs on them. The
