@@ -1528,6 +1528,47 @@ by instance.
 Results
 ~~~~~~~
 
+The runs of this release use the constraints above: top-level pin delays at
+the block ports that are pins, the reset budget, clock uncertainty, input
+drivers, output loads and the port budgets of the MAC paths. Each was made
+with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3``, one at a time on the shared
+eight-core machine, and each clean block was then checked with ``make gl
+GL_BLOCKS=<block>``. The commit is the one whose RTL and constraints the run
+used. Slacks are in ps after routing, with parasitics from OpenRCX, at the
+slow (WC) and fast (BC) corner, and include the uncertainty.
+
+.. list-table:: ``make pnr`` and ``make gl`` with the sign-off constraints
+   :header-rows: 1
+
+   * - block
+     - commit
+     - cells
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - gate level
+   * - ``bf_mac_tx``
+     - ``1414076``
+     - 5,195
+     - 212.8
+     - 454.7
+     - 44.1
+     - 2.2
+     - 0
+     - 0
+     - reset and ``mac_tx`` pass
+
+The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
+the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
+after the clock edge, and the flow inserted seven hold buffers behind each
+bit of ``txd`` and ``txc`` to reach 222 ps at the pin.
+
+The rows below are from the constraints before this release, with
+half-period budgets, 0 ps minimum delays at every block port and no margins.
+
 Each block was run with ``make pnr PNR_BLOCKS=<block>`` on the shared
 eight-core machine, one layout at a time, with ``PNR_CORES`` of 3 (the first
 runs of ``bf_frer`` and ``bf_sched_port``), 4 (``bf_time`` and the first
