@@ -1563,8 +1563,8 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
-after the clock edge, and the flow inserted seven hold buffers behind each
-bit of ``txd`` and ``txc`` to reach 222 ps at the pin.
+after the clock edge, and hold repair put seven buffers behind that bit to
+reach 222 ps at the pin, 518 hold buffers in the whole block.
 
 The rows below are from the constraints before this release, with
 half-period budgets, 0 ps minimum delays at every block port and no margins.
