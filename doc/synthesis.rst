@@ -1087,6 +1087,34 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - 1,000 ps
      - the write side of the result FIFO in ``bf_mac_port``, which is in no
        block. Both follow from ``fifo_data``, about 750 ps before placement
+   * - ``bf_mac_tx_fifo``
+     - ``wr_ready``, ``wr_active``, ``wr_level`` (outputs)
+     - 1,650 ps
+     - each is combinational from ``wr_rst`` (1,400 ps) through
+       ``wr_active``, with 150 ps for those gates
+   * - ``bf_mac_tx_core``
+     - ``fifo_ready``, ``fifo_active``, ``fifo_level`` (inputs)
+     - 1,550 ps
+     - the other side of the budget above
+   * - ``bf_mac_tx_core``
+     - ``ready`` (output)
+     - 1,300 ps
+     - ``ready`` falls in the first cycle of a reset and follows the room
+       left in the FIFO, about 200 ps behind ``fifo_level`` before placement
+   * - ``bf_edit_ctx``
+     - ``out_ready`` (input)
+     - 1,900 ps
+     - the other side of the budget above, with 50 ps for the wiring in
+       ``bf_mac``. ``in_ready`` comes from the skid buffer's register, so
+       ``out_ready`` ends at flops of the context
+   * - ``bf_mac_tx_core``
+     - ``fifo_valid``, ``fifo_data`` (outputs)
+     - 1,000 ps
+     - the FIFO's write enables and storage
+   * - ``bf_mac_tx_fifo``
+     - ``wr_valid``, ``wr_data`` (inputs)
+     - 2,200 ps
+     - the other side of the budget above
    * - ``bf_mac_rx_fifo``, ``bf_mac_core_rx``
      - ``wr_active`` (output)
      - 3,600 ps

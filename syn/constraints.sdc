@@ -178,6 +178,19 @@ if {$top} {
     bf_mac_merge_rx output fifo_valid    2800
     bf_mac_merge_rx output fifo_data     2800
 
+    bf_mac_tx_core  input  fifo_ready    1550
+    bf_mac_tx_core  input  fifo_active   1550
+    bf_mac_tx_core  input  fifo_level    1550
+    bf_mac_tx_core  output ready         1300
+    bf_mac_tx_core  output fifo_valid    1000
+    bf_mac_tx_core  output fifo_data     1000
+    bf_mac_tx_fifo  output wr_ready      1650
+    bf_mac_tx_fifo  output wr_active     1650
+    bf_mac_tx_fifo  output wr_level      1650
+    bf_mac_tx_fifo  input  wr_valid      2200
+    bf_mac_tx_fifo  input  wr_data       2200
+    bf_edit_ctx     input  out_ready     1900
+
     bf_csr_global   input  access        600
     bf_csr_global   input  access_we     600
     bf_csr_global   input  access_addr   600
