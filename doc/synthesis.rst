@@ -135,7 +135,9 @@ asynchronous reset and no clock gate. In a unit timed alone,
 spans the whole unit and reaches it from a pin across the die, which the unit
 alone does not show. Every other path is timed, including those of the clock
 crossings. The whole netlist (step 7, ``WHOLE`` set) and every layout block
-time the reset ports as well, with the delays of Constraints.
+time the reset ports as well, with the delays of Constraints. No run of
+``make synth`` has reached step 7 yet, so the reset paths from the pins have
+been timed in the layout blocks only.
 
 Constraints
 -----------
