@@ -1590,11 +1590,23 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 0
      - 0
      - reset and ``mac_tx`` pass
+   * - ``bf_time_pps``
+     - ``341e9cf``
+     - 2,017
+     - 869.3
+     - 1,232.4
+     - 35.8
+     - 10.5
+     - 0
+     - 0
+     - reset and ``time_pps`` pass
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
 after the clock edge, and hold repair put seven buffers behind that bit to
 reach 222 ps at the pin, 518 hold buffers in the whole block.
+``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
+11.2 ps to spare at the fast corner.
 
 The rows below are from the constraints before this release, with
 half-period budgets, 0 ps minimum delays at every block port and no margins.
