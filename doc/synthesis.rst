@@ -768,12 +768,12 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
    * - ``bf_mac_merge_rx``
      - ``mac_preempt``
      - the receive merge sublayer of the port
-   * - ``bf_csr_global``
-     - ``csr_axil``
-     - the global registers inside ``bf_csr``
 
 The other blocks have no unit test that builds their module at the
 parameters they were cut with, so only the reset check runs on them. The
+``csr_axil`` test builds ``bf_csr`` and so ``bf_csr_global``, but it reads a
+signal of a bound checker, which the gate-level build leaves out, so it
+does not build on the netlist. The
 ``sched_port`` test is not run on ``bf_sched_port`` either, because it
 compares the credit registers inside the block with its model, and the
 netlist has no such signal.
@@ -1600,6 +1600,16 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 0
      - 0
      - reset and ``time_pps`` pass
+   * - ``bf_csr_global``
+     - ``bf43eb5``
+     - 7,638
+     - 712.5
+     - 895.8
+     - 41.6
+     - 8.2
+     - 0
+     - 0
+     - reset passes, no unit test
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
