@@ -124,14 +124,15 @@ Synthesis, layout and gate level:
 - The core clock is missed after two attempts, because the last complete `make synth` failed setup at the IP key hash (-1,796.7 ps), the scheduler selection from `tick` (-1,180.7 ps), `bf_buf` free-list ready (-1,008.6 ps), two unit-to-unit ready paths of `bf_edit` and `bf_parse` (-345.2 ps), the cell high-water update (-169.5 ps), the host ready of `bf_mac` (-92.9 ps) and `bf_buf` head valid (-89.9 ps); the two runs since the fixes of these paths were stopped before their timing step, because a full run needs more hours than a session leaves beside the tests.
 - `bf_psfp` has 166,572 cells against its target of 150,000 after two reductions, because the per-gate cycle time, length and next-entry compares stay in flops (the unit document names the next step).
 - The whole netlist has never been timed in one OpenSTA run, because no full run has reached that step; units are timed alone with ideal wires.
-- Hold fails before layout at the XGMII transmit outputs and core unit inputs, because of the SDC minimum delays; the layout flow repairs it.
+- Hold fails before layout at the XGMII transmit outputs and core unit inputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (2.2 ps of slack at BC).
+- The reset reaches each layout block 400 ps after its pin by budget only, because no layout of the whole bridge has built the tree across the die and the whole-netlist timing of the reset ports has not run.
 - The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
 - `make pnr` has laid out 8 of the blocks in `syn/pnr/blocks.txt`, because each takes 13 to 65 minutes here beside the tests; the rest, including the new blocks of stream identification, `bf_fdb` lookup, the stream gate engine and the MAC core side, have no run yet, and `make gl` over all blocks fails on them.
 - `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
 - `bf_mac_tx_core` and `bf_mac_merge_tx` fail setup on paths from a block input to a block output after two attempts, because registering them added a cycle between selection and the wire that the preemption tests do not allow.
 - `bf_mac_merge_tx` leaves reset with `out_data` unknown, because its word is not reset (the registered version that fixed it was withdrawn with its outputs).
-- Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree.
+- Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
 
 Test runs:
