@@ -577,6 +577,18 @@ Tests
        before the arm and both operational lists after it, gate states in
        every cycle against the monitor, starts under traffic of every class.
      - not yet run
+   * - ``sched_cqf_edge``
+     - CQF on classes 6 and 7 of port 4 with 2 µs windows. 82 frames of 100
+       bytes start from 40 ns before to 40 ns after every opening and closing
+       of gate a. Each leaves in the next window of the class that gate a
+       at its arrival gives. Where gate a changes within a cycle of the
+       start character, either class is allowed.
+     -
+   * - ``sched_gate_status``
+     - A list of 0x0F, 0xF0 and 0x3C for 200, 232 and 264 ns on port 3, and
+       ``SCHED_GATE_STATUS`` read 400 times back to back. Every read shows an
+       entry with that entry's gate states and ``hold`` clear.
+     -
 
 Review case 10 is the gate monitor in ``sched_uc3_gates``, and case 15 is
 ``pre_guard_band``.
@@ -729,6 +741,19 @@ Tests
        after that edge. Cover: a frame cut by a stop and continued after it,
        an express frame after a stop.
      - fails, a known issue (30 starts inside stops)
+   * - ``pre_inactive_order``, ``pre_inactive_verify``
+     - Ten class 0 frames of 1,500 bytes back to back to port 1, where
+       preemption is active without verification. While frame 2 is on the
+       wire (100 to 300 bytes out) ``PORT_CTRL`` is written 0x003, or 0x01B
+       with the partner answering the verify. Frames end in the order sent,
+       none is cut, and every frame arrives whole.
+     -
+   * - ``pre_inactive_stop``
+     - Twelve such frames. While frame 3 is on the wire (150 to 350 bytes
+       out), 0x009, 0x001 and 0x003 are written about 1 µs apart. Frame 3 is
+       cut once inside the stop and its rest goes whole before frame 4, no
+       other frame is cut, and frames end in the order sent.
+     -
 
 Stream policing and FRER tests
 ------------------------------
@@ -747,7 +772,12 @@ Meters and ATS use the arrival tick, taken as the partner's start time over
 color differs within 3 ticks either side is undecided, as is a frame within
 500 ns of a stream gate change or within one timer unit of a reset timeout.
 An undecided frame fails the test. ``psfp_gate_short`` takes the PHC from the
-gate monitor and narrows the band to 16 ns.
+gate monitor and narrows the band to 16 ns. ``psfp_gate_edge`` places frames
+at the gate changes on purpose. There the model leaves a frame undecided when
+its gate changes between two cycles before the edge of its start character
+and one cycle after the character, with half a tick more on each side for a
+capture delay other than the reset value. Its copies are optional, and the
+test settles its counts from what the bridge did.
 
 The links of ``dv/tb/bf_tb_link_pkg.sv`` share one grid of 400 ns slots with
 one frame per slot. A frame waits a random number of slots up to the reorder
@@ -833,6 +863,13 @@ wire plus 20 core cycles).
    * - ``psfp_gate_short``
      - Two 200 ns entries, 1,518-byte frames 1.6 µs apart at phases 8 ns
        apart. Every frame judged by the state at its arrival.
+     -
+   * - ``psfp_gate_edge``
+     - A gate open 2 µs and closed 2 µs, and 100-byte frames from 48 ns before
+       to 48 ns after every opening and closing, with ``RX_CAPTURE_DELAY``
+       18, 0 and 60. A capture delay d moves the arrival by d - 18 quarter
+       ticks. Every decided frame passes or is dropped as the gate state at
+       its arrival gives.
      -
    * - ``ats_order``
      - Two ATS streams of 100 and 50 Mb/s in one group. Every frame after
