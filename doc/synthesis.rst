@@ -1610,6 +1610,16 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 0
      - 0
      - reset passes, no unit test
+   * - ``bf_mac_tx_core``
+     - ``02d59da``
+     - 517
+     - 121.4
+     - 218.1
+     - 37.3
+     - 9.6
+     - 0
+     - 0
+     - reset and ``mac_tx`` pass
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
@@ -1617,6 +1627,24 @@ after the clock edge, and hold repair put seven buffers behind that bit to
 reach 222 ps at the pin, 518 hold buffers in the whole block.
 ``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
 11.2 ps to spare at the fast corner.
+
+``bf_mac_tx_core`` and ``bf_mac_merge_tx`` failed their earlier runs only on
+paths from a block input to a block output. The split at the block ports was
+at fault there, not the RTL. Each such path runs from a register of one unit
+through two or three blocks to a register of another within one cycle, and
+under half-period budgets a block in the middle had no time left for its
+gates. In the transmit domain the FIFO shows a word, the look-ahead passes its
+state on, the MAC decides to start, cut or take a word, and the look-ahead
+and the FIFO take it out, all combinational. On the core side ``ready`` of
+``bf_mac_tx_core`` falls in the first cycle of a reset and follows the FIFO's
+write flags, which are combinational from the same reset, and it goes on to
+the context of ``bf_edit``. The port budgets above follow the gates on these
+paths, and with them ``bf_mac_tx_core`` passes. Its worst setup path runs
+from ``fifo_level`` to ``ready``. The feed-through of the transmit word needs
+hold buffers on every bit against the hold uncertainty, more than the
+resizer's limit of 60 % of the instances, so it was run with
+``PNR_MAX_BUFFER_PERCENT=100`` on the ``make pnr`` command line. The first run
+stopped in CTS on that limit.
 
 The rows below are from the constraints before this release, with
 half-period budgets, 0 ps minimum delays at every block port and no margins.
