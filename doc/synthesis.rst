@@ -1933,9 +1933,10 @@ Both fixes were taken out of the design again, because each adds a cycle
 between selection and the wire. With them ``top-pre_guard_band``,
 ``top-pre_guard_hold`` and ``top-pre_guard_hold_wire`` started frames
 outside the windows of their latency model. The present RTL therefore has
-the combinational paths of the first runs, and both blocks fail as in their
-rows marked present RTL. A register on these paths has to be won back
-elsewhere on the path from selection to the wire.
+the combinational paths of the first runs, and under the earlier constraints
+both blocks fail as in their rows marked present RTL. The port budgets of
+this release give these paths the time their gates take (see the runs with
+the sign-off constraints above).
 
 ``bf_buf_alloc`` failed its first run, under half-period budgets, on two
 kinds of paths from a block input to a block output. The round-robin
