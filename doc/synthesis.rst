@@ -1646,6 +1646,15 @@ resizer's limit of 60 % of the instances, so it was run with
 ``PNR_MAX_BUFFER_PERCENT=100`` on the ``make pnr`` command line. The first run
 stopped in CTS on that limit.
 
+Every other block has no run with these constraints. That includes the
+blocks that the RTL mends of this release touch (``bf_sched_port``,
+``bf_gate_engine``, ``bf_fdb_learn``, ``bf_buf_writer``, ``bf_sched_ats``,
+``bf_mac_rx``, ``bf_mac_merge_rx`` and ``bf_psfp_gate_state``), whose mends
+had not reached the main line while layout time was left, and the far sides
+of the new MAC port budgets (``bf_mac_tx_fifo``, ``bf_mac_core_tx``,
+``bf_mac_rx_fifo``, ``bf_mac_core_rx`` and ``bf_edit_ctx``). No block has an
+ECO or a metal change, and a change of RTL is taken into a new layout run.
+
 The rows below are from the constraints before this release, with
 half-period budgets, 0 ps minimum delays at every block port and no margins.
 

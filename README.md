@@ -105,18 +105,24 @@ Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`), slack in ps,
 and the reset check from X and unit test on the routed netlist
 (`make gl GL_BLOCKS=<block>`). Clean is every net routed, no router DRC
 violation and no negative slack. Earlier RTL means that the block's RTL has
-changed since its run.
+changed since its run, and earlier constraints that the run predates the
+top-level pin delays, the reset budget, the clock uncertainty, the port
+drivers and loads and the MAC port budgets of the Synthesis and timing
+document.
 
 | block | cells | setup WC / BC | hold WC / BC | layout | gate level |
 |---|---|---|---|---|---|
-| `bf_frer` | 20,242 | 461.7 / 1,094.1 | 30.7 / 4.9 | clean, earlier RTL | not run |
-| `bf_sched_port` | 19,801 | 149.2 / 937.3 | 28.5 / 11.1 | clean, earlier RTL | not run |
-| `bf_edit_ctx` | 5,154 | 807.1 / 1,212.6 | 24.0 / 7.5 | clean, earlier RTL | both pass |
-| `bf_fdb_regs` | 926 | 1,075.1 / 1,369.4 | 20.9 / 9.8 | clean | reset passes |
-| `bf_edit_regs` | 1,336 | 992.9 / 1,340.1 | 19.0 / 10.9 | clean | reset passes |
-| `bf_buf_alloc` | 3,932 | 426.0 / 594.5 | 27.8 / 9.2 | clean, earlier RTL | reset failed, since fixed |
-| `bf_mac_tx_core` | 273 | -128.4 / -62.9 | -2.7 / -1.6 | fails | both pass |
-| `bf_mac_merge_tx` | 4,176 | -298.4 / -137.4 | 29.0 / 12.6 | fails | reset fails (`out_data`) |
+| `bf_mac_tx` | 5,195 | 212.8 / 454.7 | 44.1 / 2.2 | clean | both pass |
+| `bf_mac_tx_core` | 517 | 121.4 / 218.1 | 37.3 / 9.6 | clean | both pass |
+| `bf_time_pps` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | clean | both pass |
+| `bf_csr_global` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | clean | reset passes |
+| `bf_frer` | 20,242 | 461.7 / 1,094.1 | 30.7 / 4.9 | clean, earlier RTL and constraints | not run |
+| `bf_sched_port` | 19,801 | 149.2 / 937.3 | 28.5 / 11.1 | clean, earlier RTL and constraints | not run |
+| `bf_edit_ctx` | 5,154 | 807.1 / 1,212.6 | 24.0 / 7.5 | clean, earlier RTL and constraints | both pass |
+| `bf_fdb_regs` | 926 | 1,075.1 / 1,369.4 | 20.9 / 9.8 | clean, earlier constraints | reset passes |
+| `bf_edit_regs` | 1,336 | 992.9 / 1,340.1 | 19.0 / 10.9 | clean, earlier constraints | reset passes |
+| `bf_buf_alloc` | 3,932 | 426.0 / 594.5 | 27.8 / 9.2 | clean, earlier RTL and constraints | reset failed, since fixed |
+| `bf_mac_merge_tx` | 4,176 | -298.4 / -137.4 | 29.0 / 12.6 | fails, earlier constraints | reset fails (`out_data`) |
 
 ## Known issues
 
@@ -128,9 +134,10 @@ Synthesis, layout and gate level:
 - The reset reaches each layout block 400 ps after its pin by budget only, because no layout of the whole bridge has built the tree across the die and the whole-netlist timing of the reset ports has not run.
 - The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- `make pnr` has laid out 8 of the blocks in `syn/pnr/blocks.txt`, because each takes 13 to 65 minutes here beside the tests; the rest, including the new blocks of stream identification, `bf_fdb` lookup, the stream gate engine and the MAC core side, have no run yet, and `make gl` over all blocks fails on them.
+- `make pnr` has laid out 12 of the blocks in `syn/pnr/blocks.txt`, 4 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with them, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
+- The far sides of the new MAC port budgets (`bf_mac_tx_fifo`, `bf_mac_core_tx`, `bf_mac_rx_fifo`, `bf_mac_core_rx` and `bf_edit_ctx`) have no layout with them yet, because of the same time limit.
 - `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
-- `bf_mac_tx_core` and `bf_mac_merge_tx` fail setup on paths from a block input to a block output after two attempts, because registering them added a cycle between selection and the wire that the preemption tests do not allow.
+- `bf_mac_merge_tx` MERGE_PLACEHOLDER
 - `bf_mac_merge_tx` leaves reset with `out_data` unknown, because its word is not reset (the registered version that fixed it was withdrawn with its outputs).
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
