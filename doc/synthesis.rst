@@ -1098,8 +1098,8 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - ``fifo_ready``, ``fifo_active``, ``fifo_level`` (inputs)
      - 1,550 ps
      - the other side of the budget above
-   * - ``bf_mac_tx_core``
-     - ``ready`` (output)
+   * - ``bf_mac_tx_core``, ``bf_mac_core_tx``
+     - ``ready``, ``wr_ready`` (outputs)
      - 1,300 ps
      - ``ready`` falls in the first cycle of a reset and follows the room
        left in the FIFO, about 200 ps behind ``fifo_level`` before placement

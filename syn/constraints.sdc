@@ -182,6 +182,7 @@ if {$top} {
     bf_mac_tx_core  input  fifo_active   1550
     bf_mac_tx_core  input  fifo_level    1550
     bf_mac_tx_core  output ready         1300
+    bf_mac_core_tx  output wr_ready*     1300
     bf_mac_tx_core  output fifo_valid    1000
     bf_mac_tx_core  output fifo_data     1000
     bf_mac_tx_fifo  output wr_ready      1650
