@@ -1633,9 +1633,8 @@ paths from a block input to a block output. The split at the block ports was
 at fault there, not the RTL. Each such path runs from a register of one unit
 through two or three blocks to a register of another within one cycle, and
 under half-period budgets a block in the middle had no time left for its
-gates. In the transmit domain the FIFO shows a word, the look-ahead passes its
-state on, the MAC decides to start, cut or take a word, and the look-ahead
-and the FIFO take it out, all combinational. On the core side ``ready`` of
+gates (see the port budgets of Flow for the transmit domain). On the core
+side ``ready`` of
 ``bf_mac_tx_core`` falls in the first cycle of a reset and follows the FIFO's
 write flags, which are combinational from the same reset, and it goes on to
 the context of ``bf_edit``. The port budgets above follow the gates on these
