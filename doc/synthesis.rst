@@ -1620,6 +1620,16 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 0
      - 0
      - reset and ``mac_tx`` pass
+   * - ``bf_mac_merge_tx``
+     - ``02d59da``
+     - 4,300
+     - 107.8
+     - 185.6
+     - 42.9
+     - 8.1
+     - 0
+     - 0
+     - reset fails (``out_data`` unknown), ``mac_preempt`` passes
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
@@ -1638,8 +1648,11 @@ side ``ready`` of
 ``bf_mac_tx_core`` falls in the first cycle of a reset and follows the FIFO's
 write flags, which are combinational from the same reset, and it goes on to
 the context of ``bf_edit``. The port budgets above follow the gates on these
-paths, and with them ``bf_mac_tx_core`` passes. Its worst setup path runs
-from ``fifo_level`` to ``ready``. The feed-through of the transmit word needs
+paths, and with them both blocks pass. The worst setup path of
+``bf_mac_tx_core`` runs from ``fifo_level`` to ``ready`` and that of
+``bf_mac_merge_tx`` from ``fifo_active`` to ``out_valid``. The reset check
+of ``bf_mac_merge_tx`` still finds ``out_data`` unknown after reset, because
+the look-ahead's words are not reset. The feed-through of the transmit word needs
 hold buffers on every bit against the hold uncertainty, more than the
 resizer's limit of 60 % of the instances, so it was run with
 ``PNR_MAX_BUFFER_PERCENT=100`` on the ``make pnr`` command line. The first run
