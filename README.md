@@ -3,9 +3,8 @@
 An eight-port 10 Gb/s Time-Sensitive Networking bridge in hand-written
 SystemVerilog. Ports are 64-bit XGMII at 156.25 MHz and the core runs at
 312.5 MHz. The host has a 64-bit AXI4-Stream pair for frames and timestamps
-and a 32-bit AXI4-Lite register port. The figures below were measured on
-2026-12-21 by the runs named in the results table. The targets the block
-still misses are in the known issues.
+and a 32-bit AXI4-Lite register port. Each figure below names the run that
+measured it. The targets the block still misses are in the known issues.
 
 ```
    XGMII rx x8, AXI4-Stream in              XGMII tx x8, AXI4-Stream out
@@ -61,9 +60,8 @@ the path. `make model` needs rumur, and the last four the OpenROAD flow in
 
 ## Measured results
 
-Full size, seed 7. Unit and top-level figures come from the tests of the
-last `.ci/run` or, for the preemption, line-rate and timestamp rows, from
-`make top-<test>` on the final tree.
+Full size, seed 7. Unit and top-level figures come from `make test` or
+`make top-<test>`; rows marked earlier run predate the last RTL change.
 
 | target | requirement | measured | make |
 |---|---|---|---|
@@ -76,6 +74,9 @@ last `.ci/run` or, for the preemption, line-rate and timestamp rows, from
 | gate change at selection | one core clock | exact in 593,121 cycles, 56 list changes, 27 steps (earlier run) | `unit-sched_gate` |
 | gate states, random lists | one core clock | 3,656 changes exact, 16 at list changes | `top-sched_uc3_gates` |
 | CQF | next cycle | 100 of 100, also across a backward step | `top-sched_cqf`, `top-sched_dr_step_cqf` |
+| stream gates and CQF at a gate edge | state of the arrival cycle | every frame within 48 ns of an edge as model, `RX_CAPTURE_DELAY` 0, 18 and 60 | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
+| `SCHED_GATE_STATUS` | entry and states of one cycle | 400 of 400 reads | `top-sched_gate_status` |
+| preemption made inactive mid-frame | no cut, class order kept | frames in order, one cut only inside a stop | `top-pre_inactive_order`, `_verify`, `_stop` |
 | CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.047, 2.021) | `top-sched_cbs` |
 | scheduled frames behind short cut-through frames | in their windows | 8 of 8 starts as model, 41 copies selected without length | `top-sched_guard_ct` |
 | guard band backlog at its limit | saturates | saturates, class held until drained | `unit-sched_port` |
@@ -85,6 +86,8 @@ last `.ci/run` or, for the preemption, line-rate and timestamp rows, from
 | 32 stream gates, 160 ns entries, changes in one cycle | first cycle at or after the change time | every change, 1,024-tick view window | `unit-psfp_gates_all` |
 | timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 122 whole, 1 stomped, every cell back | `top-err_no_cell` |
+| runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_host` |
+| host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
 | counters, all sources at the worst rate, top level | read back as model | fails (known failures) | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both (earlier run, models unchanged) | `model` |
@@ -148,14 +151,17 @@ Test runs:
 Failing tests (`dv/known_failures.txt`):
 - `make top-err_tx_reset_backlog`, because the class 5 frames after a transmit reset start about 1.0 µs late; an egress model that queued store-and-forward copies at their end made it pass but failed two other tests, so the cause is open.
 - `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
-- `make top-cnt_worst_rate`, because six host copies differ from the model after the VLAN tag, no continuation mPacket is seen and the host transmit counters read 0; whether design, model or test is at fault is not known yet.
+- `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
+- `make top-pre_guard_band`, because copy 4 starts 4.0 ns after the model's latest start in the merged tree; it passes with the preemption takeover change alone, and the cause among the changes merged with it is not isolated.
+- `make top-pipe_age_learn`, because a new source learnt at `FDB_AGE_INTERVAL` 4 and 2 is still flooded 1,100 cycles after its frame; the refresh at interval 2, which failed before, passes, and whether the learn is late or the allowance too short is open.
+- `make top-err_runt_flood_port`, because its own check finds that the 5-byte gaps did not alternate the runts between lanes, so the case is shown at unit level only (`unit-buf_path`).
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, and a receive start in the word of the previous terminate.
 - A shared-pool charge per multicast frame rather than per copy.
 
 Open in the Interface document:
-- Admin writes to a stream gate while its change is pending, the class of a host copy whose IPV a stream gate sets, and the FCS in `CNT_TX_BYTES` of host records, because no rule states them; the tests accept either reading.
+- Admin writes to a stream gate while its change is pending, and the class of a host copy whose IPV a stream gate sets, because no rule states them; the tests accept either reading.
 
 Limits in use:
 - Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
@@ -174,4 +180,7 @@ Limits in use:
 - A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
 - `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake (about 48 ns against at least 102.4 ns), which the port checker asserts at every transmit reset that begins after a core reset has finished.
 - Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
-- `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s.
+- `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s, and it leaves out the retirement of a bad one-cell frame, which only the two-frame model covers.
+- With `RX_CAPTURE_DELAY` near its maximum the arrival tick lies up to 59 ticks after the start character, because the delay moves it, and an early cut-through check can then precede it.
+- Runts flooding many ports at once can still fill a context's staging cells, because bad one-cell frames retire only in free status-write cycles; the start refused then counts in `CNT_DROP_NO_CELL`.
+- While a change of the class split waits for the port to drain, no frame of the port is selected, because the takeover needs both contexts idle to the wire.
