@@ -1630,6 +1630,16 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 0
      - 0
      - reset fails (``out_data`` unknown), ``mac_preempt`` passes
+   * - ``bf_mac_rx``, RTL before its mend
+     - ``d74c908``
+     - 3,803
+     - 194.5
+     - 455.4
+     - 44.8
+     - 11.5
+     - 0
+     - 0
+     - reset and ``mac_rx`` pass
 
 The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
 the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
@@ -1661,8 +1671,9 @@ stopped in CTS on that limit.
 Every other block has no run with these constraints. That includes the
 blocks that the RTL mends of this release touch (``bf_sched_port``,
 ``bf_gate_engine``, ``bf_fdb_learn``, ``bf_buf_writer``, ``bf_sched_ats``,
-``bf_mac_rx``, ``bf_mac_merge_rx`` and ``bf_psfp_gate_state``), whose mends
-had not reached the main line while layout time was left, and the far sides
+``bf_mac_merge_rx`` and ``bf_psfp_gate_state``), whose mends had not reached
+the main line while layout time was left, so that ``bf_mac_rx`` above has the
+RTL before its mend, and the far sides
 of the new MAC port budgets (``bf_mac_tx_fifo``, ``bf_mac_core_tx``,
 ``bf_mac_rx_fifo``, ``bf_mac_core_rx`` and ``bf_edit_ctx``). No block has an
 ECO or a metal change, and a change of RTL is taken into a new layout run.

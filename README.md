@@ -114,6 +114,7 @@ document.
 |---|---|---|---|---|---|
 | `bf_mac_tx` | 5,195 | 212.8 / 454.7 | 44.1 / 2.2 | clean | both pass |
 | `bf_mac_tx_core` | 517 | 121.4 / 218.1 | 37.3 / 9.6 | clean | both pass |
+| `bf_mac_rx` | 3,803 | 194.5 / 455.4 | 44.8 / 11.5 | clean, earlier RTL | both pass |
 | `bf_mac_merge_tx` | 4,300 | 107.8 / 185.6 | 42.9 / 8.1 | clean | reset fails (`out_data`), unit test passes |
 | `bf_time_pps` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | clean | both pass |
 | `bf_csr_global` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | clean | reset passes |
@@ -134,7 +135,7 @@ Synthesis, layout and gate level:
 - The reset reaches each layout block 400 ps after its pin by budget only, because no layout of the whole bridge has built the tree across the die and the whole-netlist timing of the reset ports has not run.
 - The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- `make pnr` has laid out 11 of the blocks in `syn/pnr/blocks.txt`, 5 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with them, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
+- `make pnr` has laid out 12 of the blocks in `syn/pnr/blocks.txt`, 6 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with their mends, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
 - The far sides of the new MAC port budgets (`bf_mac_tx_fifo`, `bf_mac_core_tx`, `bf_mac_rx_fifo`, `bf_mac_core_rx` and `bf_edit_ctx`) have no layout with them yet, because of the same time limit.
 - `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
 - `bf_mac_merge_tx` leaves reset with `out_data` unknown, because its word is not reset (the registered version that fixed it was withdrawn with its outputs).
