@@ -90,10 +90,10 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
 | counters, all sources at the worst rate, top level | read back as model | fails (known failures) | `top-cnt_worst_rate` |
-| protocol models | no error, bugs caught | both (earlier run, models unchanged) | `model` |
+| protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of 20; the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run | `coverage` |
-| deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent | `mutants` |
+| line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of 20; the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run (earlier run) | `coverage` |
+| deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent (earlier run; rows m19 to m22 and m18 rerun alone since) | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
 | cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
 | slack WC, setup / hold (ps), earlier design | not negative | core -1,796.7 / -17.4, rx 1,558.4 / 73.8, tx 1,064.5 / -112.2 | `synth` |
@@ -147,7 +147,7 @@ Synthesis, layout and gate level:
 
 Test runs:
 - `.ci/run` took 63 minutes beside layouts and builds against its 30-minute aim, because the shared machine was loaded; no quiet run was timed.
-- Not every top-level test has run on the final tree, because its last change (the withdrawn MAC output registers) came after the last `.ci/run`; the preemption, cut-through, line-rate, timestamp, scheduler, stream and reset tests were rerun with `make top-<test>`.
+- The last complete `.ci/run` predates the mends of preemption takeover, arrival tick, gate status, learning, runts, oversize status and host counters, because its run on the final tree had not finished when the figures were written; on that tree lint, elab, formal and every unit test passed in it, and every top-level test ran from one plain build with `make top-<test>` (results in the table and the failing tests below).
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-err_tx_reset_backlog`, because the class 5 frames after a transmit reset start about 1.0 µs late; an egress model that queued store-and-forward copies at their end made it pass but failed two other tests, so the cause is open.
