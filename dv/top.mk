@@ -33,8 +33,11 @@ TOP_SOURCES := $(shell cat rtl/bf_bridge.f $(TOP_CHK_LISTS) 2>/dev/null | grep -
 
 # Functions are split because the instrumented build puts about 40,000
 # coverage inserts into one generated function, which took gcc over 45
-# minutes at -O1 (13 minutes for the whole build when split).
-TOP_VFLAGS := --binary --timing --assert --output-split-cfuncs 2000 -Wno-fatal -Wno-lint -Wno-style \
+# minutes at -O1 (13 minutes for the whole build when split). The generated
+# files go into 24 compile units rather than one per build job, because one
+# unit per job took up to 4 GB per compiler.
+TOP_VFLAGS := --binary --timing --assert --output-split-cfuncs 2000 --output-groups 24 \
+              -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -O2 -CFLAGS -O1 --build-jobs $(JOBS) \
               -Idv/tb -Idv/tests $(SCHED_VFLAGS) $(COV_FLAGS)
 
