@@ -1157,6 +1157,12 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - 2,800 ps
      - the frame CRC and its compare with the held mCRC or FCS lie between
        ``ctrl`` and ``fifo_valid``, about 2,250 ps before placement
+   * - ``bf_gate_engine``
+     - ``arm`` (input)
+     - 400 ps
+     - a flop of ``bf_sched_regs`` and its wire. In the cycle of ``arm`` the
+       engine zeroes the guard band horizon of every gate, so the input goes
+       on to ``horizon``, which ``bf_sched_port`` takes straight into a flop
    * - ``bf_csr_global``
      - ``access``, ``access_we``, ``access_addr``, ``access_wdata``,
        ``access_wstrb`` (inputs)

@@ -192,6 +192,8 @@ if {$top} {
     bf_mac_tx_fifo  input  wr_data       2200
     bf_edit_ctx     input  out_ready     1900
 
+    bf_gate_engine  input  arm           400
+
     bf_csr_global   input  access        600
     bf_csr_global   input  access_we     600
     bf_csr_global   input  access_addr   600
