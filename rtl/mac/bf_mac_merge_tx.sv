@@ -83,9 +83,14 @@ module bf_mac_merge_tx
   assign in_hand = eop_in_view || eop_in_fifo ||
       ((LEVEL_W + 1)'(fifo_level) + (LEVEL_W + 1)'(count) >= (LEVEL_W + 1)'(START_WORDS));
 
+  // Only the first word is reset. The head points at it after reset, so
+  // out_data is known then, while the read mux stays free of a reset term.
   always_ff @(posedge clk) begin
     if (push) begin
       words[tail] <= fifo_data;
+    end
+    if (rst) begin
+      words[0] <= '0;
     end
   end
 
