@@ -823,8 +823,11 @@ right after the block's layout, while its netlist was newer than every RTL
 source. Wall time and peak memory are those of the whole target, Icarus and
 Verilator builds included. With the withdrawn registered outputs the word of
 ``bf_mac_merge_tx`` was zero while ``out_valid`` was low, so that block left
-reset with every output known. The present RTL fails the reset check on
-``out_data`` alone, as its first netlist did. The other blocks have no routed netlist of this release,
+reset with every output known. Its netlists without them failed the reset
+check on ``out_data`` alone, because the look-ahead's words had no reset. The
+present RTL resets the first word, which the head points at after reset, and
+``make unit-mac_reset_outputs`` checks every MAC block for outputs that
+depend on unreset state, but no layout of it has run. The other blocks have no routed netlist of this release,
 so ``make gl`` over all of ``blocks.txt`` fails on them.
 
 The whole bridge
@@ -1661,8 +1664,8 @@ the context of ``bf_edit``. The port budgets above follow the gates on these
 paths, and with them both blocks pass. The worst setup path of
 ``bf_mac_tx_core`` runs from ``fifo_level`` to ``ready`` and that of
 ``bf_mac_merge_tx`` from ``fifo_active`` to ``out_valid``. The reset check
-of ``bf_mac_merge_tx`` still finds ``out_data`` unknown after reset, because
-the look-ahead's words are not reset. The feed-through of the transmit word needs
+of that run found ``out_data`` of ``bf_mac_merge_tx`` unknown after reset,
+because the look-ahead's words had no reset (see Gate-level). The feed-through of the transmit word needs
 hold buffers on every bit against the hold uncertainty, more than the
 resizer's limit of 60 % of the instances, so it was run with
 ``PNR_MAX_BUFFER_PERCENT=100`` on the ``make pnr`` command line. The first run

@@ -915,6 +915,15 @@ Verification
        rules. Before the fix it fails on the first oversize preemptable
        frame (1,524 bytes passed on under a limit of 1,522), and with the
        runts first on a frame of one byte.
+   * - ``make unit-mac_reset_outputs``
+     - every block of the unit but the ``bf_mac`` top, and the receive and
+       transmit clock-crossing FIFOs at the port's sizes, each in eight
+       copies from their own random initial state. As in the gate-level
+       reset check, the inputs other than clocks and resets stay 0, and each
+       reset is released after 16 cycles of its clock. From the next falling
+       edge on, for 256 transmit cycles, every output must agree between the
+       copies. An output that differs depends on state that reset leaves
+       alone, so it would be unknown in a gate-level run from X.
    * - ``make unit-mac_verify_restart``
      - one port with a partner that answers verifies: receive resets of 1
        and 300 cycles, a local fault on both lanes, a remote fault on lane

@@ -252,7 +252,9 @@ Clock-crossing FIFO
 reader likewise, and each side sees the other's Gray pointer through
 ``bf_sync``. The entries are flops. The read side is first-word fall-through:
 ``rd_data`` shows the oldest entry whenever ``rd_valid`` is high, and the
-entry is taken in a cycle with ``rd_valid`` and ``rd_ready`` both high. A
+entry is taken in a cycle with ``rd_valid`` and ``rd_ready`` both high.
+Otherwise ``rd_data`` is zero, so that it is known after reset although
+neither the entries nor the read pointer are reset. A
 write is taken in a cycle with ``wr_valid`` and ``wr_ready`` both high. Each
 side has a level output counted from its own view (the write level includes
 entries the reader has taken but not yet reported).
@@ -303,7 +305,7 @@ entries the reader has taken but not yet reported).
    * - ``rd_data``
      - out
      - ``WIDTH``
-     - oldest entry
+     - oldest entry, zero while ``rd_valid`` is low
    * - ``rd_level``
      - out
      - ``DEPTH_LOG2 + 1``

@@ -88,6 +88,7 @@ module bf_cdc_fifo #(
   logic      [   PtrWidth-1:0] rd_wr_ptr_gray;
   logic      [   PtrWidth-1:0] rd_wr_ptr;
   logic      [   PtrWidth-1:0] rd_used;
+  logic                        rd_filled;
   logic                        rd_pop;
   logic                        rd_clear;
 
@@ -200,9 +201,14 @@ module bf_cdc_fifo #(
   assign rd_wr_ptr = gray_to_bin(rd_wr_ptr_gray);
   assign rd_used = rd_wr_ptr - rd_ptr;
   assign rd_active = (rd_state == RdRun) && !rd_rst;
-  assign rd_valid = rd_active && (rd_used != '0);
+  assign rd_filled = (rd_state == RdRun) && (rd_used != '0);
+  assign rd_valid = rd_filled && !rd_rst;
   assign rd_level = rd_active ? rd_used : '0;
-  assign rd_data = storage[rd_ptr[DEPTH_LOG2-1:0]];
+
+  // The word reads as zero while the FIFO is empty, so that it is known after
+  // reset, when neither the storage nor the read pointer is. The reset pin
+  // stays off this path.
+  assign rd_data = rd_filled ? storage[rd_ptr[DEPTH_LOG2-1:0]] : '0;
   assign rd_pop = rd_valid && rd_ready;
   assign rd_clear = ((rd_state == RdRestart) || (rd_state == RdRun)) && rd_flush_req_synced && !rd_rst;
 

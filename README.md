@@ -141,7 +141,7 @@ Synthesis, layout and gate level:
 - `make pnr` has laid out 12 of the blocks in `syn/pnr/blocks.txt`, 6 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with their mends, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
 - The far sides of the new MAC port budgets (`bf_mac_tx_fifo`, `bf_mac_core_tx`, `bf_mac_rx_fifo`, `bf_mac_core_rx` and `bf_edit_ctx`) have no layout with them yet, because of the same time limit.
 - `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
-- `bf_mac_merge_tx` leaves reset with `out_data` unknown, because its word is not reset (the registered version that fixed it was withdrawn with its outputs).
+- The layout row of `bf_mac_merge_tx` fails its reset check on `out_data`, because that run predates the reset of the look-ahead's first word. The read word of `bf_cdc_fifo`, which `unit-mac_reset_outputs` also found unknown after reset, is now zero while the FIFO is empty; no layout has run with either mend (`bf_mac_merge_tx`, and `bf_cdc_fifo` in `bf_mac_rx_fifo`, `bf_mac_tx_fifo`, `bf_mac_core_rx` and `bf_mac_core_tx`).
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
 
