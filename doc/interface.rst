@@ -320,8 +320,10 @@ XGMII
 Receive. A frame starts with the start character (0xFB, control) on lane 0 or
 lane 4, followed by six preamble bytes 0x55 and the SFD 0xD5, and ends with
 the terminate character (0xFD, control) in any lane. Idle is 0x07. An error
-character (0xFE, control) inside a frame makes it bad. The FCS is checked and
-removed. A frame is dropped and counted when its FCS is wrong, it contains an
+character (0xFE, control) inside a frame makes it bad. The lanes after the
+terminate are not part of the frame, so an error character there is ignored.
+The FCS is checked and removed.
+A frame is dropped and counted when its FCS is wrong, it contains an
 error character, it is shorter than 64 bytes (runt) or it is longer than the
 port's maximum frame length (oversize). Lengths here include the FCS. The
 maximum frame length is a per-port register from 64 to 2,000 bytes, reset
@@ -605,8 +607,8 @@ A preemptable frame is discarded and counted once in
 * a continuation carries another frame count or an unexpected fragment count;
 * a new SMD-S arrives (the open frame has lost its continuation);
 * one of its mPackets ends with neither a good mCRC nor a good FCS, contains
-  an error character, or ends with a control character other than the
-  terminate.
+  an error character before its terminate, or ends with a control character
+  other than the terminate.
 
 The continuations of a discarded frame (those with its frame count) are
 ignored without a count, up to the next SMD-S. When an SMD-S discarded the

@@ -591,6 +591,9 @@ A continuation is taken only while a frame is open, with its frame count and
 the expected fragment count. A continuation with another count, a fragment
 ending with neither a good mCRC nor a good FCS, an error character, or a new
 SMD-S while a frame is open counts one ``CNT_RX_ASSEMBLY_ERR`` for the frame.
+An mPacket ends at its first control character, so an error character in it
+is a bad end, and the lanes after a terminate are not looked at, as in
+``bf_mac_rx``.
 The rest of that frame (continuations with its frame count) is then ignored up
 to the next SMD-S, and what was already written is closed with a truncated eop
 marked ``discarded``. The preemptable receive context is store-and-forward in
@@ -909,7 +912,9 @@ Verification
        three fragments (empty fragments included), 150 random frames, and
        oversize frames with an error character ahead of the word that ends
        them (an XGMII error on the express context, an assembly error on the
-       preemptable one) or behind it (oversize on both).
+       preemptable one) or behind it (oversize on both), and frames of 64 to
+       127 bytes with error characters in the lanes after every terminate,
+       whole and in two or three fragments (good on both contexts).
        Every frame passed to ``rx[0]`` and ``rx[1]`` (bytes and status) and
        every receive counter are checked against a model of the length
        rules. Before the fix it fails on the first oversize preemptable

@@ -43,7 +43,6 @@ module bf_mac_merge_rx
   logic [3:0] data_bytes;
   logic       word_end;
   logic       term_ok;
-  logic       error_in;
 
   always_comb begin
     start_word  = ctrl[0] && (data[7:0] == XgmiiStart) && (ctrl[7:1] == '0);
@@ -81,17 +80,13 @@ module bf_mac_merge_rx
     end
     fragment_count_ok = data[63:56] == FragCountCode[next_fragment];
 
+    // An error character ends the mPacket as a bad end, and the lanes after
+    // the terminate are not part of it
     word_end = ctrl != '0;
     term_ok = 1'b0;
-    error_in = 1'b0;
     for (int k = 0; k < 8; k++) begin
       if (4'(k) == data_bytes) begin
         term_ok = data[8*k+:8] == XgmiiTerminate;
-      end
-    end
-    for (int k = 0; k < 8; k++) begin
-      if (ctrl[k] && data[8*k+:8] == XgmiiError) begin
-        error_in = 1'b1;
       end
     end
   end
@@ -328,7 +323,7 @@ module bf_mac_merge_rx
   // the start of the next mPacket
   assign lost_open = start_word && writing && !sop_pending && pending_valid &&
       ((smd_start && assembling) || (smd_cont && !cont_ok));
-  assign body_bad = !term_ok || error_in || !(fcs_ok || mcrc_ok);
+  assign body_bad = !term_ok || !(fcs_ok || mcrc_ok);
 
   // An oversize frame is cut where the receive MAC cuts an express frame of
   // the same length: after the last full word within the limit, once four

@@ -160,8 +160,10 @@ module tb_mac_reassembly_limits;
     end
   end
 
+  // With errors_after set, the lanes after the terminate in its word carry
+  // error characters, which are not part of the mPacket
   function automatic void queue_raw(input byte unsigned header[$], input byte unsigned body[$],
-                                    input int error_at = -1);
+                                    input int error_at = -1, input bit errors_after = 0);
     for (int i = 0; i < 12; i++) begin
       lane_ctrl.push_back(1'b1);
       lane_byte.push_back(8'h07);
@@ -182,6 +184,10 @@ module tb_mac_reassembly_limits;
     end
     lane_ctrl.push_back(1'b1);
     lane_byte.push_back(8'hFD);
+    while (errors_after && lane_ctrl.size() % 8 != 0) begin
+      lane_ctrl.push_back(1'b1);
+      lane_byte.push_back(8'hFE);
+    end
   endfunction
 
   function automatic void append_crc(inout byte unsigned bytes[$], input byte unsigned over[$],
@@ -220,14 +226,14 @@ module tb_mac_reassembly_limits;
     end
   endfunction
 
-  function automatic void send_express(input int length);
+  function automatic void send_express(input int length, input bit errors_after = 0);
     bytes_t   frame;
     bytes_t   body;
     outcome_t result;
     frame = make_frame(0, serial++, length);
     body  = frame;
     append_crc(body, frame, 0);
-    queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, SmdE}, body);
+    queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, SmdE}, body, -1, errors_after);
     result = model(frame, current_limit);
     if (result.delivered) expected[0].push_back(result);
     count_outcome(result, length);
@@ -237,7 +243,7 @@ module tb_mac_reassembly_limits;
   // some of them. A continuation is taken into the frame while the frame
   // has not been cut before it starts.
   function automatic void send_preemptable(input int length, input int sizes[$],
-                                           input bit express_between);
+                                           input bit express_between, input bit errors_after = 0);
     bytes_t frame;
     bytes_t sent;
     outcome_t result;
@@ -260,10 +266,11 @@ module tb_mac_reassembly_limits;
       end
       append_crc(body, sent, !last);
       if (f == 0) begin
-        queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, smd_s[frame_number%4]}, body);
+        queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, 8'h55, smd_s[frame_number%4]}, body, -1,
+                  errors_after);
       end else begin
         queue_raw({8'h55, 8'h55, 8'h55, 8'h55, 8'h55, smd_c[frame_number%4], frag_code[(f-1)%4]},
-                  body);
+                  body, -1, errors_after);
         if (!(cut_early && position > cut + 3)) model_count[int'(CNT_RX_FRAGMENTS)]++;
       end
       position += sizes[f];
@@ -532,6 +539,19 @@ module tb_mac_reassembly_limits;
     end
     send_express_error(1596, 100);
     drain("error characters");
+
+    // Error characters in the lanes after the terminate, on every lane the
+    // terminate can take, whole and in fragments. Each frame is good.
+    for (int i = 0; i < 64; i++) begin
+      int length;
+      length = 64 + i;
+      send_express(length, 1);
+      send_preemptable(length, {length}, 0, 1);
+      send_preemptable(length + 64, {57 + i % 8, length + 7 - i % 8}, i % 2, 1);
+      send_preemptable(length + 128, {60 + i % 5, 68 - i % 5, length}, 0, 1);
+      while (lane_ctrl.size() > 4000) @(posedge rx_clk);
+    end
+    drain("error characters after the terminate");
     pass();
   end
 
