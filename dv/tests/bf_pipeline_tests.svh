@@ -1563,10 +1563,13 @@ endtask
 // of 4,096 cycles) station S2 on port 2 and its peer on port 5 send to each
 // other every half pass, so neither may age out. Then a new source address
 // on port 3 is learnt at intervals 4, 3, 2 and 1, and a frame from the peer
-// must find it. Learning must land within AgeLearnCycles of a frame's end:
-// a request waits behind at most the 16 of its queue, each of which gets a
-// management beat at least once in 16 beats of two cycles, and aging may
-// take every other one (16 x 32 x 2 = 1,024 cycles).
+// must find it. Learning must land within AgeLearnCycles of a frame's end.
+// No headers wait here, so the one request gets a management beat within a
+// few beats of two cycles, taking turns with aging and the timer scan. The
+// allowance would also cover a full queue of 16 while headers wait, each
+// request waiting 16 beats of two cycles twice over because of aging
+// (16 x 32 x 2 = 1,024 cycles), as long as no timer scan or table command
+// shares the management beats.
 localparam bit [19:0] RegFdbAgeInterval = 20'h4_0000;
 localparam int AgeStation = 2;
 localparam int AgePeer = 5;
@@ -1629,11 +1632,19 @@ task automatic test_pipe_age_learn();
   // A new address at each interval
   foreach (intervals[i]) begin
     bit [47:0] address = station(AgeNewPort, 100 + intervals[i]);
+    int sent_before = sent_log[AgeNewPort].size();
     real learnt_ps;
     age_interval_write(intervals[i]);
     send(AgeNewPort, build_frame(48'hFFFF_FFFF_FFFF, address, AgeFrameLength, -1, 0, 16'h8100, marker++));
-    while (!send_queues_empty()) @(posedge clk_core);
-    learnt_ps = sent_log[AgeNewPort][$].end_ps;
+
+    // The frame joins sent_log at a core edge that can follow the one at
+    // which the send queue is seen empty, so we wait for its own entry
+    while (sent_log[AgeNewPort].size() == sent_before) @(posedge clk_core);
+    if (sent_log[AgeNewPort][sent_before].smac() != address) begin
+      tb_error($sformatf("stimulus: FDB_AGE_INTERVAL %0d: frame %0d of port %0d is not the one from the new address",
+                         intervals[i], sent_before, AgeNewPort));
+    end
+    learnt_ps = sent_log[AgeNewPort][sent_before].end_ps;
     wait_until_ps(learnt_ps + AgeLearnCycles * CorePeriodPs);
     age_unicast($sformatf("FDB_AGE_INTERVAL %0d: frame to the new address", intervals[i]), AgePeer,
                 address, station(AgePeer), AgeNewPort, marker);
