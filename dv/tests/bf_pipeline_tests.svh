@@ -1593,6 +1593,9 @@ endtask
 task automatic age_unicast(string what, int ingress, bit [47:0] destination, bit [47:0] source,
                            int egress, ref int marker);
   int counts_before[NumPorts];
+
+  // Copies of earlier frames still on their way would count as flooding
+  while (scoreboard.pending() != 0) @(posedge clk_core);
   foreach (counts_before[p]) counts_before[p] = xgmii_received_count[p];
   send(ingress, build_frame(destination, source, AgeFrameLength, -1, 0, 16'h8100, marker++));
   while (!send_queues_empty()) @(posedge clk_core);
