@@ -508,17 +508,19 @@ top level.
    * - 53
      - After a transmit reset of a port without a gate list, the second
        class 5 frame of a burst of 1,000-byte store-and-forward frames
-       starts about 1.0 µs after the model's window, and every later one
-       with it. One suspected cause was the egress model, which queues a
-       store-and-forward copy from its ingress start, so the credit of an
-       idle shaped class rises while the frame arrives. Queuing such copies
-       only at their frame's end in the model made ``top-sched_cbs`` and
-       ``top-sched_priority`` fail, so that model was withdrawn and the
-       cause is still open.
+       starts about 0.8 µs after the model's window, and every later one
+       with it. The model let the credit of the idle shaped class rise
+       while the first frame of the burst arrived, and the Interface
+       document did not say when a copy joins its queue.
      - low
-     - Open. The test stays in the known failures.
-     - ``top-err_tx_reset_backlog`` (fails), ``unit-sched_port``
-       (transmit side down in the cycle after a counted selection)
+     - None in the RTL, which enqueues a copy of a frame that is not a
+       cut-through candidate at its header pass after the frame's end. The
+       Interface document states that rule (Selection), and the egress
+       model queues such copies at their end, in the order in which they
+       join their queues.
+     - ``top-err_tx_reset_backlog``, ``top-sched_cbs``,
+       ``top-sched_priority``, ``unit-sched_port`` (transmit side down in
+       the cycle after a counted selection)
    * - 54
      - A preemptable frame cut by ``hold`` while ``hold`` is still crossing
        to the MAC may or may not be cut, so no test could time a selection

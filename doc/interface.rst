@@ -1564,6 +1564,19 @@ in cycle ``n`` are the states that selection uses in that cycle.
 Selection
 ~~~~~~~~~
 
+A copy joins its class queue when the header of its frame has passed the
+ingress pipeline. A frame received on an express context of a port with
+cut-through enabled and without an R-TAG passes it once its header has
+arrived, while the rest is still being received. Its copies then wait as
+heads until they may start, also those to ports without cut-through. Every
+other frame passes it after its end, for example every frame of a port
+without cut-through, a preemptable frame and a host frame. A copy of such a
+frame is not a head while the frame arrives, so the credit of its class does
+not rise for it before the frame has ended (Credit-based shaper). For
+example, a 1,000-byte frame from a port without cut-through is on the receive
+XGMII for 806 ns, and its copy for a shaped class that is idle with zero
+credit is selected with zero credit, not with the credit of those 806 ns.
+
 A class of port p is a candidate in cycle ``n`` when its queue has a head
 and all of the following hold:
 

@@ -396,7 +396,7 @@ Interface document.
        class 5 and no gate list, discarded by an 800-cycle transmit reset,
        then class 5 bursts. Starts and rate as the model, for which the
        discarded bytes never count in the guard band backlog.
-     - fails, a known issue (every start about 1.0 µs late)
+     - 13 of 13 starts as the model, burst at 1.998 Gb/s (model 2.000)
    * - ``err_tx_reset_selected``
      - Port 4 with class 3 and class 5 windows. A transmit reset of 8 cycles
        begins 30 ns after a class 3 opening, after the 1,500-byte class 3
@@ -406,7 +406,7 @@ Interface document.
        the model says, which counts the aborted copy in ``B`` from its
        selection. The copy must be missing, no frame cut on the wire, and
        ``CNT_DROP_TX_RESET`` one.
-     - fails, a known issue (7 of 7 starts as the model, lost copy not found by the test)
+     - 7 of 7 starts as the model, lost copy found
 
 Scheduled traffic tests
 -----------------------
@@ -422,10 +422,14 @@ restarts at the first cycle start at or after ``t(s) + 8,192 ns``. The change
 time must equal ``SCHED_CHANGE_TIME`` for some ``T0`` between the PHC before
 and after the arm write.
 
-The egress model replays selection for the copies that left a port. A head
-is a candidate when it is complete, its gate is open, it fits the guard band
-(bytes ``W`` plus backlog ``B`` at 0.8 ns a byte against the horizon ``H``)
-and its shaped class has no negative credit. The highest candidate goes on a
+The egress model replays selection for the copies that left a port. A copy
+of a cut-through candidate joins its class queue a bounded time after its
+ingress start, and every other copy joins only when it becomes a complete
+head after its ingress end, as the Interface document's Selection rules say
+(bounds in the table below). A head is a candidate when it is complete, its
+gate is open, it fits the guard band (bytes ``W`` plus backlog ``B`` at
+0.8 ns a byte against the horizon ``H``) and its shaped class has no negative
+credit. The highest candidate goes on a
 wire at the port's own clock with preamble and a 12-byte gap. The CBS credit
 keeps rising after a selection until the port's backlog, that frame
 included, has gone. A cycle end counts as a change to the states of entry 0,
@@ -455,7 +459,7 @@ could be.
    * - ingress end to a complete head (store-and-forward)
      - 0
      - 200 ns
-   * - ingress start to the queued copy
+   * - ingress start to the queued copy (cut-through candidate)
      - 0
      - 200 ns
    * - reader time per cell

@@ -192,6 +192,9 @@ package bf_ref_pkg;
     int ingress = 0;
     int traffic_class = 0;
     bit cut_through = 0;
+    // Enqueued at the header pass of a cut-through candidate, not at the
+    // frame's end
+    bit header_queued = 0;
     expect_e expect_kind = EXPECT_EXACT;
     // Ingress times of the original frame
     real ingress_start_ps = 0.0;
@@ -814,6 +817,7 @@ package bf_ref_pkg;
             int'(ports[egress].class_of_prio[ipv >= 0 ? 3'(ipv) : priority_code]);
         copy.cut_through = ingress < HostPort && egress < HostPort && ports[ingress].ct_enable &&
             ports[egress].ct_enable;
+        copy.header_queued = cut_through_candidate(received, ingress) && rtag_offset(received) < 0;
         copy.ingress_start_ps = frame.start_ps;
         copy.ingress_end_ps = frame.end_ps;
         copy.serial = serial++;

@@ -798,8 +798,9 @@ package bf_ref_sched_pkg;
       return best;
     endfunction
 
-    // One run with all latencies at one bound. Queue order is the order of
-    // the copies at ingress, and a class waits behind its head.
+    // One run with all latencies at one bound. Queue order is the order in
+    // which the copies joined their queues, and a class waits behind its
+    // head.
     function automatic void run(int bound, bf_sched_latency latency);
       bf_sched_item class_queue[NumClasses][$];
       bf_sched_item order[$];
@@ -817,11 +818,19 @@ package bf_ref_sched_pkg;
       int next_arrival = 0;
       int position = 0;
 
+      // A copy joins its queue at the header pass, which for a frame that
+      // is not a cut-through candidate comes after its end. Arrivals are
+      // taken in that order, not in the order of the ingress starts.
       order = items;
-      order.sort() with (item.copy.ingress_start_ps);
       foreach (order[k]) begin
         bf_sched_item item = order[k];
-        item.queued_ps = item.copy.ingress_start_ps + latency.start_to_queue_ps[bound];
+        item.queued_ps = item.copy.header_queued ?
+            item.copy.ingress_start_ps + latency.start_to_queue_ps[bound] :
+            item.copy.ingress_end_ps + latency.end_to_ready_ps[bound];
+      end
+      order.sort() with (item.queued_ps);
+      foreach (order[k]) begin
+        bf_sched_item item = order[k];
         item.ready_ps = (item.copy.cut_through ? item.copy.ingress_start_ps :
                          item.copy.ingress_end_ps) + latency.end_to_ready_ps[bound];
         item.position[bound] = -1;

@@ -77,7 +77,8 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | stream gates and CQF at a gate edge | state of the arrival cycle | every frame within 48 ns of an edge as model, `RX_CAPTURE_DELAY` 0, 18 and 60 | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
 | `SCHED_GATE_STATUS` | entry and states of one cycle | 400 of 400 reads | `top-sched_gate_status` |
 | preemption made inactive mid-frame | no cut, class order kept | frames in order, one cut only inside a stop | `top-pre_inactive_order`, `_verify`, `_stop` |
-| CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.047, 2.021) | `top-sched_cbs` |
+| CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.043, 2.020) | `top-sched_cbs` |
+| shaped class after a transmit reset | starts as model | 13 of 13 starts, 1.998 Gb/s (model 2.000) | `top-err_tx_reset_backlog` |
 | scheduled frames behind short cut-through frames | in their windows | 8 of 8 starts as model, 41 copies selected without length | `top-sched_guard_ct` |
 | guard band backlog at its limit | saturates | saturates, class held until drained | `unit-sched_port` |
 | redundant stream, path cut | each number once | 240 of 240, across the wrap | `top-uc4_frer` |
@@ -150,7 +151,6 @@ Test runs:
 - The last complete `.ci/run` predates the mends of preemption takeover, arrival tick, gate status, learning, runts, oversize status and host counters, because its run on the final tree had not finished when the figures were written; on that tree lint, elab, formal and every unit test passed in it, and every top-level test ran from one plain build with `make top-<test>` (results in the table and the failing tests below).
 
 Failing tests (`dv/known_failures.txt`):
-- `make top-err_tx_reset_backlog`, because the class 5 frames after a transmit reset start about 1.0 µs late; an egress model that queued store-and-forward copies at their end made it pass but failed two other tests, so the cause is open.
 - `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
 - `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
 - `make top-pre_guard_band`, because copy 4 starts 4.0 ns after the model's latest start in the merged tree; it passes with the preemption takeover change alone, and the cause among the changes merged with it is not isolated.
