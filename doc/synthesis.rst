@@ -1160,6 +1160,18 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
      - 2,800 ps
      - the frame CRC and its compare with the held mCRC or FCS lie between
        ``ctrl`` and ``fifo_valid``, about 2,250 ps before placement
+   * - ``bf_buf_writer``
+     - ``rx_valid``, ``rx_sop``, ``rx_eop``, ``rx_data``, ``rx_nbytes``,
+       ``rx_status`` (inputs)
+     - 400 ps
+     - flops of ``bf_mac_rx_core`` or ``bf_mac_host_rx`` and their wire
+   * - ``bf_buf_writer``
+     - ``cell_taken`` (output)
+     - 1,900 ps
+     - a cell is taken in the cycle of the word that needs it, so the flag
+       follows ``rx_nbytes`` through the length check. ``bf_buf`` adds the
+       flags of every context (about 300 ps) before ``bf_buf_alloc``, whose
+       ``cells_taken`` input keeps half a period
    * - ``bf_gate_engine``
      - ``arm`` (input)
      - 400 ps

@@ -193,6 +193,8 @@ if {$top} {
     bf_edit_ctx     input  out_ready     1900
 
     bf_gate_engine  input  arm           400
+    bf_buf_writer   input  rx_*          400
+    bf_buf_writer   output cell_taken    1900
 
     bf_csr_global   input  access        600
     bf_csr_global   input  access_we     600
