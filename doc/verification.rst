@@ -624,6 +624,15 @@ The express bound is the longest preemptable frame that cannot be cut,
 express frame's wait is its latency through the loaded bridge less that of
 the same frame through the idle one.
 
+While preemption is active, a preemptable frame starts on XGMII only once its
+end or 32 words are in hand (bf_mac unit document, Merge sublayer). While no
+express copy is read, the reader brings one cell of eight words per wheel
+revolution, so the 32nd word reaches the transmit FIFO up to three revolutions
+and seven core cycles after the first. The end count crosses one transmit
+cycle behind the write pointer, and one more transmit cycle covers the
+sampling. The tests therefore add 131.2 ns to the upper selection-to-XGMII
+bound of a preemptable frame.
+
 Hold checks
 ~~~~~~~~~~~
 

@@ -937,9 +937,11 @@ localparam int SchedHoldAdvance = 'h40;
 localparam int SchedReleaseAdvance = 'h44;
 localparam int CounterTxHold = 25;
 localparam longint HoldPlanNs = 3_000_000;
-// A preemptable frame that may be cut waits until eight words or its end
-// are in view of the merge sublayer, up to eight transmit cycles
-localparam real PreemptableLookAheadPs = 8 * XgmiiPeriodPs;
+// A preemptable frame starts only with its end or 32 words in hand. With
+// no express copy read, the 32nd word enters the FIFO at most three wheel
+// revolutions and seven core cycles after the first, and the end count and
+// the sampling on the transmit side add a transmit cycle each.
+localparam real PreemptableLookAheadPs = 3 * WheelPs + 7 * CorePeriodPs + 2 * XgmiiPeriodPs;
 
 // Frame bytes of the fragment that are on the wire at a time, behind its
 // start character, preamble and SMD
@@ -1078,7 +1080,7 @@ endfunction
 // Guard band at the shortest lengths the MAC can cut
 //
 // Hold rises 128 ns after each close, not at it. A frame selected at an
-// opening can reach XGMII up to 194 ns later, and with hold at the close
+// opening can reach XGMII about 200 ns later, and with hold at the close
 // the MAC would keep it whole until the release.
 localparam longint GuardCycleNs = 8000;
 localparam longint GuardNarrowNs = 96;
