@@ -1105,7 +1105,7 @@ Method:
   show the selection time.
 * A cut by ``hold`` is pinned to one point only when ``hold`` reaches the MAC
   before the frame's 64th byte, which no run has done. In ``pre_guard_band``
-  a frame selected at an opening can reach XGMII up to 194 ns later, after
+  a frame selected at an opening can reach XGMII up to 274.4 ns later, after
   hold, and is then sent whole.
 * The express bound is checked as the model's worst case for every frame,
   not against a per-frame prediction of the cut point, and ``pre_sweep``
