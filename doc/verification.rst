@@ -1107,6 +1107,10 @@ Method:
   before the frame's 64th byte, which no run has done. In ``pre_guard_band``
   a frame selected at an opening can reach XGMII up to 274.4 ns later, after
   hold, and is then sent whole.
+* Every preemptable frame is allowed the 131.2 ns of a frame that waits for
+  32 words (Frame preemption tests). A frame whose end is in its second cell
+  waits at most one revolution, so its start may be up to 64 ns later than
+  its own bound without failing a test.
 * The express bound is checked as the model's worst case for every frame,
   not against a per-frame prediction of the cut point, and ``pre_sweep``
   places the express frame by its ingress time, so its arrival at the MAC
