@@ -628,6 +628,15 @@ The express bound is the longest preemptable frame that cannot be cut,
 express frame's wait is its latency through the loaded bridge less that of
 the same frame through the idle one.
 
+While preemption is active, a preemptable frame starts on XGMII only once its
+end or 32 words are in hand (bf_mac unit document, Merge sublayer). While no
+express copy is read, the reader brings one cell of eight words per wheel
+revolution, so the 32nd word reaches the transmit FIFO up to three revolutions
+and seven core cycles after the first. The end count crosses one transmit
+cycle behind the write pointer, and one more transmit cycle covers the
+sampling. The tests therefore add 131.2 ns to the upper selection-to-XGMII
+bound of a preemptable frame.
+
 Hold checks
 ~~~~~~~~~~~
 
@@ -1100,8 +1109,12 @@ Method:
   show the selection time.
 * A cut by ``hold`` is pinned to one point only when ``hold`` reaches the MAC
   before the frame's 64th byte, which no run has done. In ``pre_guard_band``
-  a frame selected at an opening can reach XGMII up to 194 ns later, after
+  a frame selected at an opening can reach XGMII up to 274.4 ns later, after
   hold, and is then sent whole.
+* Every preemptable frame is allowed the 131.2 ns of a frame that waits for
+  32 words (Frame preemption tests). A frame whose end is in its second cell
+  waits at most one revolution, so its start may be up to 64 ns later than
+  its own bound without failing a test.
 * The express bound is checked as the model's worst case for every frame,
   not against a per-frame prediction of the cut point, and ``pre_sweep``
   places the express frame by its ingress time, so its arrival at the MAC

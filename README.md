@@ -154,7 +154,6 @@ Test runs:
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
 - `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
-- `make top-pre_guard_band`, because copy 4 starts 4.0 ns after the model's latest start in the merged tree; it passes with the preemption takeover change alone, and the cause among the changes merged with it is not isolated.
 - `make top-err_runt_flood_port`, because its own check finds that the 5-byte gaps did not alternate the runts between lanes, so the case is shown at unit level only (`unit-buf_path`).
 
 Not built (unit documents):
