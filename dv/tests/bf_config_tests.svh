@@ -385,14 +385,16 @@ endtask
 // Transmit enable under load. Port 1 has a merge sublayer partner and gets
 // preemptable class 0 frames from port 0 and express class 7 frames from
 // port 2, ports 4 and 5 get mixed frames from ports 3 and 7. PORT_CTRL bit
-// 1 of each falls and rises three times, one port at a time, and port 1
-// falls while a preemptable fragment is on its wire, with express frames
-// sent to it at once. No frame may be lost, no start character may follow
-// the bound after a write of 0 before the write of 1, and the fragment on
-// the wire is cut no later than the first point allowed after the bound.
+// 1 of each falls and rises three times, one port at a time. Port 1 falls
+// about 200 bytes into the first fragment of a preemptable frame, with
+// express frames sent to it at once. No frame may be lost, no start
+// character may follow the bound after a write of 0 before the write of 1,
+// and the fragment on the wire is cut no later than the first point allowed
+// after the bound, and its rest waits for the write of 1.
 localparam int TxEnablePorts[3] = '{1, 4, 5};
 localparam int TxEnableRounds = 3;
 localparam int TxEnableCutPort = 1;
+localparam int TxEnableCutDelayCycles = 50;
 // The bound is the 16th transmit edge after the write. One more edge is
 // allowed for a start on lane 4 and for the phase of the first edge.
 localparam int TxEnableBoundEdges = 17;
@@ -472,8 +474,14 @@ task automatic test_pre_tx_enable();
       int port = TxEnablePorts[k];
       stop.port = port;
       if (port == TxEnableCutPort) begin
-        for (int waited = 0; waited < 200_000 && !mm_rx_in_fragment[port]; waited++) @(posedge clk_core);
-        if (!mm_rx_in_fragment[port]) tb_error("pre_tx_enable: no preemptable fragment on port 1 to stop");
+        bit fresh = 0;
+        for (int waited = 0; waited < 200_000 && !fresh; waited++) begin
+          bit in_fragment = mm_rx_in_fragment[port];
+          @(posedge clk_core);
+          fresh = !in_fragment && mm_rx_in_fragment[port] && !mm_rx_open[port];
+        end
+        if (!fresh) tb_error("pre_tx_enable: no SMD-S fragment began on port 1 to stop");
+        repeat (TxEnableCutDelayCycles) @(posedge clk_core);
       end
       tx_enable_write(port, 0, stop.low_ps);
       if (port == TxEnableCutPort) begin
@@ -505,28 +513,56 @@ task automatic test_pre_tx_enable();
     end
   end
 
-  // The preemptable fragment on the wire at each stop of port 1
+  // Preemptable fragments on the wire of port 1 from each write of 0 to its
+  // bound. A cut at or after the first point the write allows, with nothing
+  // but verify or respond on the wire until the write of 1, is the stop's.
   wire_frames(TxEnableCutPort, frames);
   foreach (stops[s]) begin
     real bound_ps = stops[s].low_ps + TxEnableBoundEdges * period_ps;
     real late_ps = bound_ps + sched_latency.hold_to_cut_ps[1] - HoldSeenPs[1];
+    int on_wire = 0;
     if (stops[s].port != TxEnableCutPort) continue;
     foreach (frames[f]) begin
       foreach (frames[f].start_ps[i]) begin
         bit last = i == frames[f].start_ps.size() - 1;
+        int frame_bytes = frames[f].complete ? frames[f].frame_bytes : 1 << 20;
+        int offset = frames[f].offset[i];
         int cut;
+        int low;
         int high;
-        if (frames[f].start_ps[i] >= bound_ps || frames[f].end_ps[i] <= late_ps) continue;
-        cut = last ? -1 : frames[f].offset[i] + frames[f].bytes[i];
-        high = first_cut_from(bytes_out(late_ps, frames[f].start_ps[i], frames[f].offset[i]), frames[f].offset[i],
-                              frames[f].complete ? frames[f].frame_bytes : 1 << 20, 0);
+        if (frames[f].start_ps[i] >= bound_ps || frames[f].end_ps[i] <= stops[s].low_ps) continue;
+        cut = last ? -1 : offset + frames[f].bytes[i];
+        low = first_cut_from(bytes_out(stops[s].low_ps, frames[f].start_ps[i], offset), offset, frame_bytes, 0);
+        high = first_cut_from(bytes_out(late_ps, frames[f].start_ps[i], offset), offset, frame_bytes, 0);
+        on_wire++;
         checked_cuts++;
+        tb_note($sformatf("pre_tx_enable: stop at %.1f ns, fragment from %.1f to %.1f ns at byte %0d of a %0d-byte frame, %0d bytes out at the write, cut at %0d, allowed %0d to %0d (-1 is none), next fragment at %.1f ns, write of 1 at %.1f ns",
+                          stops[s].low_ps / 1000.0, frames[f].start_ps[i] / 1000.0, frames[f].end_ps[i] / 1000.0,
+                          offset, frames[f].frame_bytes, bytes_out(stops[s].low_ps, frames[f].start_ps[i], offset),
+                          cut, low, high, last ? -1.0 : frames[f].start_ps[i+1] / 1000.0,
+                          stops[s].high_ps / 1000.0));
         if (high >= 0 && (cut < 0 || cut > high)) begin
           tb_error($sformatf("pre_tx_enable: frame of %0d bytes on port 1 cut at %0d (-1 is none), the stop from %.1f ns allows no later than %0d",
                              frames[f].frame_bytes, cut, stops[s].low_ps / 1000.0, high));
         end
-        if (!last && frames[f].start_ps[i+1] >= stops[s].high_ps) cut_in_stop++;
+        if (cut >= 0 && !cut_allowed(cut, offset, frame_bytes, 0)) begin
+          tb_error($sformatf("pre_tx_enable: frame of %0d bytes on port 1 cut at %0d, not a point the cut rule allows",
+                             frames[f].frame_bytes, cut));
+        end
+        if (cut >= 0 && low >= 0 && cut >= low && frames[f].start_ps[i+1] >= stops[s].high_ps) begin
+          bit quiet = 1;
+          foreach (mm_seen[TxEnableCutPort][m]) begin
+            mpacket_t packet = mm_seen[TxEnableCutPort][m];
+            if (packet.kind == MP_VERIFY || packet.kind == MP_RESPOND) continue;
+            if (packet.start_ps > frames[f].end_ps[i] && packet.start_ps < stops[s].high_ps) quiet = 0;
+          end
+          if (quiet) cut_in_stop++;
+        end
       end
+    end
+    if (on_wire == 0) begin
+      tb_error($sformatf("pre_tx_enable: stimulus missed, no preemptable fragment on port 1 at the stop written at %.1f ns",
+                         stops[s].low_ps / 1000.0));
     end
     foreach (mm_seen[TxEnableCutPort][i]) begin
       mpacket_t packet = mm_seen[TxEnableCutPort][i];
