@@ -128,6 +128,19 @@ function automatic void send(int port, bf_frame frame);
   xgmii_send[port].push_back(frame);
 endfunction
 
+// Waits until every queued port frame has been sent and is in sent_log. A
+// port model hands a frame over at its end and the log takes it at the next
+// core edge, so we also wait for the hand-over queues to empty rather than
+// race that edge.
+task automatic wait_sent_logged();
+  forever begin
+    bit logged = send_queues_empty();
+    for (int p = 0; p < NumPorts; p++) if (xgmii_sent[p].size() != 0) logged = 0;
+    if (logged) break;
+    @(posedge clk_core);
+  end
+endtask
+
 function automatic bit [47:0] station(int port, int index = 0);
   return {8'h02, 8'hB1, 8'(port), 8'h00, 16'(index)};
 endfunction

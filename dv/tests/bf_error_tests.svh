@@ -570,6 +570,7 @@ endtask
 
 task automatic test_err_runt_flood_port();
   real previous_ps = -1.0;
+  int previous_lane = -1;
   int marker = 1;
   int lanes[2] = '{0, 0};
   int first_result;
@@ -582,7 +583,7 @@ task automatic test_err_runt_flood_port();
     frame.gap_after = RuntGap;
     send(RuntPort, frame);
   end
-  while (!send_queues_empty()) @(posedge clk_core);
+  wait_sent_logged();
   foreach (sent_log[RuntPort][i]) begin
     bf_frame frame = sent_log[RuntPort][i];
     if (frame.data.size() != RuntLength) continue;
@@ -591,10 +592,17 @@ task automatic test_err_runt_flood_port();
       tb_error($sformatf("stimulus: runt %0d started %.1f ns after the one before", i,
                          (frame.start_ps - previous_ps) / 1000.0));
     end
+    if (frame.start_lane == previous_lane) begin
+      tb_error($sformatf("stimulus: runt %0d started on lane %0d, as the one before", i, frame.start_lane));
+    end
     previous_ps = frame.start_ps;
+    previous_lane = frame.start_lane;
   end
   tb_note($sformatf("err_runt_flood_port: runt starts on lane 0 %0d, on lane 4 %0d", lanes[0], lanes[1]));
-  if (lanes[0] + lanes[1] != RuntCount || lanes[1] == 0) tb_error("stimulus: the runts did not alternate lanes");
+  if (lanes[0] + lanes[1] != RuntCount) begin
+    tb_error($sformatf("stimulus: %0d runts logged as sent, %0d queued", lanes[0] + lanes[1], RuntCount));
+  end
+  if (lanes[0] == 0 || lanes[1] == 0) tb_error("stimulus: the runts did not alternate lanes");
 
   // Later good frames
   wait_until_ps($realtime + RuntPausePs);
