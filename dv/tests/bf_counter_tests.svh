@@ -9,6 +9,7 @@ localparam int WorstShortLength = 64;
 localparam int WorstLongLength = 188;
 localparam int WorstFragmentBytes = 60;
 localparam int WorstFirstLongPort = 4;
+localparam bit [2:0] WorstLongPcp = 3'd1;
 localparam bit [47:0] WorstBroadcast = 48'hFFFF_FFFF_FFFF;
 
 // Wire time of one long frame in three mPackets and of one minimum frame,
@@ -77,10 +78,14 @@ function automatic bf_frame worst_frame(int source, int i, int length);
   return build_frame(WorstBroadcast, station(source, kind), length, vid, pcp, 16'h8100, marker);
 endfunction
 
-// Preemptable frame that the partner cuts into minimum fragments
+// Preemptable frame that the partner cuts into minimum fragments. It is
+// tagged with PCP 1, so it has class 1 to itself at every egress. A class 0
+// queue stays full of one-cell copies and refuses nearly every three-cell
+// copy, and then an express copy seldom finds a long frame on the egress
+// wire to cut.
 function automatic bf_frame worst_long_frame(int port, int j);
   bf_frame frame = build_frame(WorstBroadcast, station(port, KindPass), WorstLongLength,
-                               j % 2 == 1 ? 100 : -1, 0, 16'h8100, (port << 12) | 'h800 | j);
+                               j % 2 == 1 ? 100 : 1, WorstLongPcp, 16'h8100, (port << 12) | 'h800 | j);
   frame.preemptable = 1;
   for (int at = WorstFragmentBytes; at + MinFrameLen - 4 <= WorstLongLength - 4;
        at += WorstFragmentBytes) begin
@@ -320,9 +325,11 @@ function automatic void worst_check_stimulus();
   int continuations[NumPorts];
   int egress_fragments = 0;
   for (int p = 0; p < NumPorts; p++) begin
+    int sent = count_mpackets(p, MP_CONTINUE);
     continuations[p] = 0;
     foreach (sent_log[p][i]) continuations[p] += sent_log[p][i].fragments - 1;
-    egress_fragments += count_mpackets(p, MP_CONTINUE);
+    egress_fragments += sent;
+    if (sent == 0) tb_error($sformatf("stimulus: port %0d sent no continuation mPacket", p));
   end
   for (int p = 0; p < WorstFirstLongPort; p++) begin
     for (int i = 1; i < sent_log[p].size(); i++) begin
