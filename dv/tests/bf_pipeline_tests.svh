@@ -1632,7 +1632,7 @@ task automatic test_pipe_age_learn();
     real learnt_ps;
     age_interval_write(intervals[i]);
     send(AgeNewPort, build_frame(48'hFFFF_FFFF_FFFF, address, AgeFrameLength, -1, 0, 16'h8100, marker++));
-    while (!send_queues_empty()) @(posedge clk_core);
+    wait_sent_logged();
     learnt_ps = sent_log[AgeNewPort][$].end_ps;
     wait_until_ps(learnt_ps + AgeLearnCycles * CorePeriodPs);
     age_unicast($sformatf("FDB_AGE_INTERVAL %0d: frame to the new address", intervals[i]), AgePeer,
