@@ -86,7 +86,7 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | 32 stream gates, 160 ns entries, changes in one cycle | first cycle at or after the change time | every change, 1,024-tick view window | `unit-psfp_gates_all` |
 | timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 122 whole, 1 stomped, every cell back | `top-err_no_cell` |
-| runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_host` |
+| runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_port`, `top-err_runt_flood_host` |
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
 | counters, all sources at the worst rate, top level | read back as model | fails (known failures) | `top-cnt_worst_rate` |
@@ -152,10 +152,8 @@ Test runs:
 Failing tests (`dv/known_failures.txt`):
 - `make top-err_tx_reset_backlog`, because the class 5 frames after a transmit reset start about 1.0 µs late; an egress model that queued store-and-forward copies at their end made it pass but failed two other tests, so the cause is open.
 - `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
-- `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
+- `make top-cnt_worst_rate`, because no port sends a continuation mPacket; the long preemptable frames now have class 1 to themselves, but their copies leave only once class 0 has drained, so no express copy finds one on the wire.
 - `make top-pre_guard_band`, because copy 4 starts 4.0 ns after the model's latest start in the merged tree; it passes with the preemption takeover change alone, and the cause among the changes merged with it is not isolated.
-- `make top-pipe_age_learn`, because a new source learnt at `FDB_AGE_INTERVAL` 4 and 2 is still flooded 1,100 cycles after its frame; the refresh at interval 2, which failed before, passes, and whether the learn is late or the allowance too short is open.
-- `make top-err_runt_flood_port`, because its own check finds that the 5-byte gaps did not alternate the runts between lanes, so the case is shown at unit level only (`unit-buf_path`).
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, and a receive start in the word of the previous terminate.
