@@ -1011,8 +1011,8 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        send 48 preemptable 188-byte frames cut into 64-byte fragments between
        112 express minimum frames, and the host sends 256 minimum frames
        back to back. The long frames carry PCP 1, so they have class 1 to
-       themselves at every egress and are on the wire when class 7 copies
-       come, and every port must send continuation mPackets. Every frame floods to all ports and the host, with class
+       themselves at every egress and are not refused behind one-cell
+       copies of class 0, and every port must send continuation mPackets. Every frame floods to all ports and the host, with class
        and port maxima of 48 and 192 cells, and belongs to one of six streams
        per source (pass, yellow, red, SDU or blocked filter, tagless at
        recovery with generation, R-TAG duplicates with strip). The host reads
