@@ -87,7 +87,7 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | 32 stream gates, 160 ns entries, changes in one cycle | first cycle at or after the change time | every change, 1,024-tick view window | `unit-psfp_gates_all` |
 | timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 122 whole, 1 stomped, every cell back | `top-err_no_cell` |
-| runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_host` |
+| runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_port`, `top-err_runt_flood_host` |
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | every new source found 1,100 cycles after its frame, refresh every half pass kept, all 12 entries aged out once traffic stopped | `top-pipe_age_learn` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
@@ -153,8 +153,7 @@ Test runs:
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
-- `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
-- `make top-err_runt_flood_port`, because its own check finds that the 5-byte gaps did not alternate the runts between lanes, so the case is shown at unit level only (`unit-buf_path`).
+- `make top-cnt_worst_rate`, because no port sends a continuation mPacket; the long preemptable frames now have class 1 to themselves, but their copies leave only once class 0 has drained, so no express copy finds one on the wire.
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, and a receive start in the word of the previous terminate.
