@@ -733,14 +733,17 @@ Tests
      - 714 frames matched, smallest fragment 64 bytes after each lowered size
    * - ``pre_tx_enable``
      - ``tx_enable`` of ports 1, 4 and 5 falls and rises three times each
-       under load, port 1 while a preemptable fragment is on its wire, with
-       two express frames sent to it at once. Every frame arrives whole, no
-       start character comes from the 17th transmit edge after a write of 0
-       to the write of 1 (one edge over the bound for the start lane), and
-       the fragment on the wire is cut no later than the first allowed point
-       after that edge. Cover: a frame cut by a stop and continued after it,
+       under load, port 1 about 200 bytes into the first fragment of a
+       preemptable frame, with two express frames sent to it at once. Every
+       frame arrives whole, no start character comes from the 17th transmit
+       edge after a write of 0 to the write of 1 (one edge over the bound for
+       the start lane), and every preemptable fragment on the wire from the
+       write of 0 to that edge is cut at a point the cut rule allows, no
+       later than the first one after it. Each stop of port 1 must find such
+       a fragment. Cover: a frame cut by a stop, with nothing but verify and
+       respond on the wire until the write of 1, and continued after it, and
        an express frame after a stop.
-     - fails, a known issue (30 starts inside stops)
+     - not yet run in this form, a known issue
    * - ``pre_inactive_order``, ``pre_inactive_verify``
      - Ten class 0 frames of 1,500 bytes back to back to port 1, where
        preemption is active without verification. While frame 2 is on the

@@ -151,7 +151,7 @@ Test runs:
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-err_tx_reset_backlog`, because the class 5 frames after a transmit reset start about 1.0 µs late; an egress model that queued store-and-forward copies at their end made it pass but failed two other tests, so the cause is open.
-- `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
+- `make top-pre_tx_enable`, because it has not run since its stop was placed 200 bytes into a first fragment and its cut check and cover were widened to every fragment on the wire from the write of 0; before that the cover could count only a cut later than the first allowed point.
 - `make top-cnt_worst_rate`, because no port sends a continuation mPacket, so the merge sublayer counters are not driven at their worst rate.
 - `make top-pre_guard_band`, because copy 4 starts 4.0 ns after the model's latest start in the merged tree; it passes with the preemption takeover change alone, and the cause among the changes merged with it is not isolated.
 - `make top-pipe_age_learn`, because a new source learnt at `FDB_AGE_INTERVAL` 4 and 2 is still flooded 1,100 cycles after its frame; the refresh at interval 2, which failed before, passes, and whether the learn is late or the allowance too short is open.
