@@ -152,7 +152,7 @@ Test runs:
 - The last complete `.ci/run` predates the mends of preemption takeover, arrival tick, gate status, learning, runts, oversize status and host counters, because its run on the final tree had not finished when the figures were written; on that tree lint, elab, formal and every unit test passed in it, and every top-level test ran from one plain build with `make top-<test>` (results in the table and the failing tests below).
 
 Failing tests (`dv/known_failures.txt`):
-- `make top-pre_tx_enable`, because its cover of a preemptable frame cut by a stop and continued after it is never reached.
+- `make top-pre_tx_enable`, because it has not run since its stop was placed 200 bytes into a first fragment and its cut check and cover were widened to every fragment on the wire from the write of 0; before that the cover could count only a cut later than the first allowed point.
 - `make top-cnt_worst_rate`, because no port sends a continuation mPacket; the long preemptable frames now have class 1 to themselves, but their copies leave only once class 0 has drained, so no express copy finds one on the wire.
 
 Not built (unit documents):
