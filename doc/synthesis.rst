@@ -924,8 +924,9 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
      - 100
      - setup repair works on every failing endpoint
    * - resizer buffer limit (``PNR_MAX_BUFFER_PERCENT``)
-     - 60 % of the instances
-     - see the port timing below
+     - 60 % of the instances, 100 % for ``bf_mac_tx_core``
+     - see the port timing below. The transmit word of ``bf_mac_tx_core``
+       passes from input to output, and hold repair buffers every bit of it
 
 ``CORNERS`` is ``WC BC`` as for ``make synth``, so placement, CTS, timing
 repair and the final report see the slow and the fast corner. The register

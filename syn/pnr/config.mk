@@ -27,3 +27,9 @@ export TNS_END_PERCENT    = 100
 export PNR_MAX_BUFFER_PERCENT = 60
 export PRE_CTS_TCL            = $(BRIDGE_HOME)/syn/pnr/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL   = $(BRIDGE_HOME)/syn/pnr/repair.tcl
+
+# The transmit word of bf_mac_tx_core passes from input to output, and hold
+# repair buffers every bit of it, more than 60 % of the block's instances
+ifeq ($(DESIGN_NAME),bf_mac_tx_core)
+export PNR_MAX_BUFFER_PERCENT = 100
+endif
