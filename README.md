@@ -138,7 +138,7 @@ Synthesis, layout and gate level:
 - The whole netlist has never been timed in one OpenSTA run, because no full run has reached that step; units are timed alone with ideal wires.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (2.2 ps of slack at BC).
 - The reset reaches each layout block 400 ps after its pin by budget only, because no layout of the whole bridge has built the tree across the die and the whole-netlist timing of the reset ports has not run.
-- The `bf_time` figures predate its command log, whose paths no synthesis has timed yet.
+- The `bf_time` figures predate its command log, because no synthesis of the unit has run since it was added.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
 - `make pnr` has laid out 12 of the blocks in `syn/pnr/blocks.txt`, 6 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with their mends, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
 - The far sides of the new MAC port budgets (`bf_mac_tx_fifo`, `bf_mac_core_tx`, `bf_mac_rx_fifo`, `bf_mac_core_rx` and `bf_edit_ctx`) have no layout with them yet, because of the same time limit.
@@ -156,28 +156,28 @@ Failing tests (`dv/known_failures.txt`):
 - `make top-cnt_worst_rate`, because no port sends a continuation mPacket; the long preemptable frames now have class 1 to themselves, but their copies leave only once class 0 has drained, so no express copy finds one on the wire.
 
 Not built (unit documents):
-- Inner VLAN tag edits in `bf_edit`, and a receive start in the word of the previous terminate.
-- A shared-pool charge per multicast frame rather than per copy.
+- Inner VLAN tag edits in `bf_edit`, because the edit parses only the outer tag, and a receive start in the word of the previous terminate, because such a gap is below the five bytes a receiver must accept.
+- A shared-pool charge per multicast frame rather than per copy, because the admission rule charges each copy.
 
 Open in the Interface document:
 - Admin writes to a stream gate while its change is pending, and the class of a host copy whose IPV a stream gate sets, because no rule states them; the tests accept either reading.
 
 Limits in use:
-- Cut-through has 8.4 ns of margin (394.8 ns at another clock phase), because starts fall on lane boundaries.
-- Express windows can lose up to 117.6 ns at their end, because the guard band cannot see preemptable mPackets.
+- Cut-through has about 5 ns of margin (391.6 ns measured, up to 394.8 ns estimated at another clock phase), because starts fall on lane boundaries.
+- Express windows can lose up to P at their end (117.6 ns at `addFragSize` 0, 271.2 ns at 3), because the guard band cannot see preemptable mPackets.
 - A cut by `hold` idles the line for one selection-to-wire delay, because preemptable selection waits for the rest to end.
-- `hold` cannot be timed exactly for a short window, because selection to XGMII (up to 194 ns) has no specified bound.
+- `hold` cannot be timed exactly for a short window, because selection to XGMII has no specified bound (the egress model allows 117.6 ns plus slack, and 131.2 ns more for a preemptable frame).
 - `CNT_TX_HOLD` is not driven at its bank's worst rate at the top level, because list entries of 64 ns or more cannot raise `hold` every other cycle.
 - The guard band assumes trims within a few hundred ppm, because its backlog drains at 4 bytes a cycle.
 - A cut-through copy counts 1,542 bytes in the guard band backlog until its reader finds its length, because its length is unknown at selection.
-- Near 65,535 bytes of guard band backlog the span of a selected frame can wrap, and the express and preemptable parts can saturate apart from their sum, which `a_backlog_sum` would report; no test reaches either.
+- Near 65,535 bytes of guard band backlog the span of a selected frame can wrap and the two parts can saturate apart from their sum, because these sums are 16 bits wide; no test reaches either, and `a_backlog_sum` would report the second.
 - A stream gate judges a frame exactly only when the frame is checked within 1,024 ticks (3.28 µs) of its arrival or the gate changed at most once in between, because only that many views are kept; a preemptable or host frame held up longer at a gate with short entries can be judged by the state before the last change.
 - The first frames after `tx_enable` rises can wait for guard band bytes that already went out, because the backlog stands still while the port is stopped.
-- `FRER_HISTORY_LENGTH` must be raised with instances disabled, because otherwise numbers can pass again.
+- `FRER_HISTORY_LENGTH` must be changed with instances disabled, because otherwise numbers can pass again.
 - New sources at line rate on every port lose learns, because each context has two slots and the queue 16.
-- A core reset can cut a frame after one word and loses a preemptable frame between fragments, as specified.
-- A receive reset blinds its port for up to 32 receive cycles while its FIFOs finish their handshake.
-- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake (about 48 ns against at least 102.4 ns), which the port checker asserts at every transmit reset that begins after a core reset has finished.
+- A core reset can cut a frame after one word and loses a preemptable frame between fragments, because the reset rule of the Interface document discards a context's frame state.
+- A receive reset blinds its port for up to 32 receive cycles, because its FIFOs finish a reset handshake across both clocks first.
+- `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake (about 48 ns against at least 102.4 ns), because it counts frames from their results; the port checker asserts the margin at every transmit reset that begins after a core reset has finished.
 - Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
 - `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s, and it leaves out the retirement of a bad one-cell frame, which only the two-frame model covers.
 - With `RX_CAPTURE_DELAY` near its maximum the arrival tick lies up to 59 ticks after the start character, because the delay moves it, and an early cut-through check can then precede it.
