@@ -682,7 +682,7 @@ Tests
      - 69 continuations, 2 count wraps, smallest 196 bytes at addFragSize 2
    * - ``pre_sweep``
      - Preemptable frames of 120 to 136 bytes, and a 64-byte express frame
-       ready one transmit word later in each case (381 cases). No fragment
+       ready one transmit word later in each case (347 cases). No fragment
        under 64 bytes, frames under 128 bytes never cut, every length from
        128 cut once.
      -
