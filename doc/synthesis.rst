@@ -342,7 +342,7 @@ slow corner in the results below: the buffer stage lookup (325 ps of slack at
 Results
 -------
 
-The figures below are from ``make synth`` on the design of this release,
+The figures below are from ``make synth`` on an earlier design (before the shared stream gate engine and the path fixes named in the known issues),
 with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
 partitions took 56 minutes, ``bf_sched`` alone 37 minutes (most of it in
 ABC) and the cell RAM array 16 minutes, and no partition needed more than

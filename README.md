@@ -133,7 +133,7 @@ document.
 ## Known issues
 
 Synthesis, layout and gate level:
-- The core clock is missed after two attempts, because the last complete `make synth` failed setup at the IP key hash (-1,796.7 ps), the scheduler selection from `tick` (-1,180.7 ps), `bf_buf` free-list ready (-1,008.6 ps), two unit-to-unit ready paths of `bf_edit` and `bf_parse` (-345.2 ps), the cell high-water update (-169.5 ps), the host ready of `bf_mac` (-92.9 ps) and `bf_buf` head valid (-89.9 ps); the two runs since the fixes of these paths were stopped before their timing step, because a full run needs more hours than a session leaves beside the tests.
+- The core clock is missed after two attempts, because the last complete `make synth` failed setup at the IP key hash (-1,796.7 ps), the scheduler selection from `tick` (-1,180.7 ps), `bf_buf` free-list ready (-1,008.6 ps), two unit-to-unit ready paths of `bf_edit` and `bf_parse` (-345.2 ps), the cell high-water update (-169.5 ps), the host ready of `bf_mac` (-92.9 ps) and `bf_buf` head valid (-89.9 ps); the two runs since the fixes of these paths were stopped before their timing step, because a full run takes more hours than were left beside the tests, so the present RTL has no full-size timing.
 - `bf_psfp` has 166,572 cells against its target of 150,000 after two reductions, because the per-gate cycle time, length and next-entry compares stay in flops (the unit document names the next step).
 - The whole netlist has never been timed in one OpenSTA run, because no full run has reached that step; units are timed alone with ideal wires.
 - Hold fails before layout at the XGMII transmit outputs and core unit inputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (2.2 ps of slack at BC).
