@@ -483,3 +483,16 @@ Verification
        all frames red and its clear, unknown length charged the maximum SDU,
        frames of one meter two cycles apart, refresh across a tick wrap,
        table reads and writes, every counter event
+   * - ``psfp_reset_outputs``
+     - ``make unit-psfp_reset_outputs``
+     - ``bf_psfp_gate_state``, ``bf_psfp_gate_sequencer``,
+       ``bf_psfp_gate_planner``, ``bf_psfp_gates`` (2 gates of 16 entries)
+       and ``bf_psfp_meter`` (64 meters), the sizes of the layout blocks,
+       each in eight copies from their own random initial state. As in the
+       gate-level reset check, every input other than the clock and the
+       reset stays 0 and the reset is released after 16 cycles. For the
+       next 256 cycles every output must agree between the copies, because
+       an output that differs depends on state that reset leaves alone.
+       Note that with ``sweep`` at 0 the meter RAM is never cleared, so the
+       first refresh (about 262 cycles after reset) shows a random word on
+       ``result_data``, after the window.

@@ -343,19 +343,25 @@ module bf_psfp_gate_planner
   logic s6_start;
   logic [STATE_W-1:0] s6_states;
 
+  // The entry time and states leave on push_at and push_states, so they are
+  // reset and held between plans. Both come from RAM words that have no reset.
   always_ff @(posedge clk) begin
     if (rst) begin
-      s6_valid <= 1'b0;
+      s6_valid  <= 1'b0;
+      s6_at     <= '0;
+      s6_states <= '0;
     end else begin
       s6_valid <= s5_valid;
+      if (s5_valid) begin
+        s6_at     <= s5_at;
+        s6_states <= list_read_data[STATE_W+31:32];
+      end
     end
     s6_gate <= s5_gate;
-    s6_at <= s5_at;
     s6_end <= {s5_end[63:32] + 32'(s5_end_carry), s5_end[31:0]};
     {s6_after_carry, s6_after_low} <= {1'b0, s5_at[31:0]} + {1'b0, list_read_data[31:0]};
     s6_entry <= s5_entry;
     s6_start <= s5_start;
-    s6_states <= list_read_data[STATE_W+31:32];
   end
 
   // Stage 6: the gate gets its next entry and the plan RAM its successor

@@ -65,8 +65,9 @@ module bf_psfp_gate_remainder
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      state <= REM_IDLE;
-      done  <= 1'b0;
+      state  <= REM_IDLE;
+      done   <= 1'b0;
+      result <= '0;
     end else begin
       done <= 1'b0;
       if (abort) begin

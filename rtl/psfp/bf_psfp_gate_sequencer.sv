@@ -182,6 +182,7 @@ module bf_psfp_gate_sequencer
       change_state <= CHANGE_IDLE;
       change_wanted <= '0;
       change_from_step <= '0;
+      change_gate_taken <= '0;
       change_done <= 1'b0;
     end else begin
       change_done <= 1'b0;
@@ -260,7 +261,13 @@ module bf_psfp_gate_sequencer
   end
 
   always_ff @(posedge clk) begin
-    if (change_state == CHANGE_READ_WAIT) begin
+    if (rst) begin
+      change_gate <= '0;
+      change_time <= '0;
+      extend_bound <= '0;
+      change_states <= '0;
+      change_interval <= '0;
+    end else if (change_state == CHANGE_READ_WAIT) begin
       change_gate <= change_gate_taken;
       change_time <= change_result;
       extend_bound <= bound;

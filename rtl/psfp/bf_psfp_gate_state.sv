@@ -248,6 +248,15 @@ module bf_psfp_gate_state
     if (change_done) begin
       bound[change_gate] <= change_bound;
       change_states[change_gate] <= change_found_states;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int g = 0; g < GATES; g++) begin
+        change_interval[g] <= '0;
+      end
+    end else if (change_done) begin
       change_interval[change_gate] <= change_found_interval;
     end
   end

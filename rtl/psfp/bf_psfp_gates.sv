@@ -602,7 +602,9 @@ module bf_psfp_gates
   end
 
   always_ff @(posedge clk) begin
-    if (host_read_done) begin
+    if (rst) begin
+      list_result <= '0;
+    end else if (host_read_done) begin
       list_result             <= '0;
       list_result[0]          <= list_copy_states.open;
       list_result[3:1]        <= list_copy_states.ipv;

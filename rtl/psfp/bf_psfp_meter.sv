@@ -461,11 +461,20 @@ module bf_psfp_meter
     excess_coupled_over  = excess_refilled + committed_refilled - committed_units - excess_units;
   end
 
+  // The meter of cycle 6 leaves on result_data, so it is reset and held
+  // between operations. It comes from a RAM word that has no reset.
   always_ff @(posedge clk) begin
-    meter5 <= meter4;
-    if (op4.kind != KIND_WRITE) begin
-      meter5.all_red <= all_red_base;
+    if (rst) begin
+      meter5 <= '0;
+    end else if (valid4) begin
+      meter5 <= meter4;
+      if (op4.kind != KIND_WRITE) begin
+        meter5.all_red <= all_red_base;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
     fits_committed5       <= fits_committed4;
     fits_excess5          <= fits_excess4;
     committed_less5       <= committed_less4;
@@ -535,8 +544,13 @@ module bf_psfp_meter
   bucket_t excess_read5;
 
   always_ff @(posedge clk) begin
-    committed_read5 <= committed_base;
-    excess_read5    <= excess_base;
+    if (rst) begin
+      committed_read5 <= '0;
+      excess_read5    <= '0;
+    end else if (valid4) begin
+      committed_read5 <= committed_base;
+      excess_read5    <= excess_base;
+    end
   end
 
   always_comb begin
