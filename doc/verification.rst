@@ -1026,18 +1026,22 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        lost). Ports 0 to 3 send 256 minimum frames back to back, ports 4 to 7
        send 48 preemptable 188-byte frames cut into 64-byte fragments between
        112 express minimum frames, and the host sends 256 minimum frames
-       back to back. The long frames carry PCP 1, so they have class 1 to
-       themselves at every egress and are not refused behind one-cell
-       copies of class 0, and every port must send continuation mPackets. Every frame floods to all ports and the host, with class
-       and port maxima of 48 and 192 cells, and belongs to one of six streams
-       per source (pass, yellow, red, SDU or blocked filter, tagless at
-       recovery with generation, R-TAG duplicates with strip). The host reads
-       four banks under traffic (no low word may go back) and ``irq`` is
-       watched with only ``IRQ_MASK`` bit 8 set. At the end every per-port,
-       edit and per-stream counter is compared with the model, and
-       ``CNT_DROP_ADMISSION`` and the class block with the copies the
-       scoreboard found refused. ``CNT_TX_HOLD`` is not driven.
-     - not yet run
+       back to back. The minimum frames are class 0, except that one in
+       sixteen each is tagged with PCP 3, 5 and 7. The long frames carry
+       PCP 6, above every preemptable class of the minimum frames, so at
+       every egress their copies keep the preemptable context busy while
+       the class 7 copies come on the express context, and every port must
+       send continuation mPackets. Every frame floods to all ports and the
+       host, with class and port maxima of 48 and 192 cells, and belongs to
+       one of six streams per source (pass, yellow, red, SDU or blocked
+       filter, tagless at recovery with generation, R-TAG duplicates with
+       strip). The host reads four banks under traffic (no low word may go
+       back) and ``irq`` is watched with only ``IRQ_MASK`` bit 8 set. At the
+       end every per-port, edit and per-stream counter is compared with the
+       model, and ``CNT_DROP_ADMISSION`` and the class block with the copies
+       the scoreboard found refused. ``CNT_TX_HOLD`` is not driven.
+     - 113 continuation mPackets sent, at least one on every port, 8,122
+       copies refused, 128 counters read back as model
 
 Cover points
 ------------

@@ -9,7 +9,7 @@ localparam int WorstShortLength = 64;
 localparam int WorstLongLength = 188;
 localparam int WorstFragmentBytes = 60;
 localparam int WorstFirstLongPort = 4;
-localparam bit [2:0] WorstLongPcp = 3'd1;
+localparam bit [2:0] WorstLongPcp = 3'd6;
 localparam bit [47:0] WorstBroadcast = 48'hFFFF_FFFF_FFFF;
 
 // Wire time of one long frame in three mPackets and of one minimum frame,
@@ -79,10 +79,11 @@ function automatic bf_frame worst_frame(int source, int i, int length);
 endfunction
 
 // Preemptable frame that the partner cuts into minimum fragments. It is
-// tagged with PCP 1, so it has class 1 to itself at every egress. A class 0
-// queue stays full of one-cell copies and refuses nearly every three-cell
-// copy, and then an express copy seldom finds a long frame on the egress
-// wire to cut.
+// tagged with PCP 6, above the preemptable classes of the minimum frames
+// (0, 3 and 5), so its copies hold the preemptable context of every egress
+// while the class 7 copies come. With a lower PCP the minimum frames of
+// classes 3 and 5 are selected first and keep the long copies off the wire
+// until the express copies have left, so no egress cut happens.
 function automatic bf_frame worst_long_frame(int port, int j);
   bf_frame frame = build_frame(WorstBroadcast, station(port, KindPass), WorstLongLength,
                                j % 2 == 1 ? 100 : 1, WorstLongPcp, 16'h8100, (port << 12) | 'h800 | j);
