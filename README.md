@@ -91,7 +91,7 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | every new source found 1,100 cycles after its frame, refresh every half pass kept, all 12 entries aged out once traffic stopped | `top-pipe_age_learn` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
-| counters, all sources at the worst rate, top level | read back as model | fails (known failures) | `top-cnt_worst_rate` |
+| counters, all sources at the worst rate, top level | read back as model | 128 as model, no event lost, 113 continuation mPackets sent, at least one per port | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
 | line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of 20; the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run (earlier run) | `coverage` |
@@ -153,7 +153,6 @@ Test runs:
 
 Failing tests (`dv/known_failures.txt`):
 - `make top-pre_tx_enable`, because it has not run since its stop was placed 200 bytes into a first fragment and its cut check and cover were widened to every fragment on the wire from the write of 0; before that the cover could count only a cut later than the first allowed point.
-- `make top-cnt_worst_rate`, because no port sends a continuation mPacket; the long preemptable frames now have class 1 to themselves, but their copies leave only once class 0 has drained, so no express copy finds one on the wire.
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, and a receive start in the word of the previous terminate.
