@@ -724,6 +724,16 @@ runs:
    for example, passes words through and is not ``bf_edit_ctx`` with
    ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
    own ``PASS`` line, exits with 0 and ran at least one netlist instance.
+   The flip-flops of the netlist come from ``dv/gl/asap7_seq_models.sv`` in
+   this build, and the rest of the cells from the platform's models.
+   Verilator turns the library's sequential tables into blocking
+   assignments, and where it places them in the same scheduling region as
+   RTL flops of the same clock, those flops can sample a cell's output after
+   the edge has already changed it. The unit test then depends on
+   Verilator's evaluation order rather than on the netlist. Our models
+   update with a nonblocking assignment, as RTL does. A netlist with another
+   sequential cell (latch, clock gate, scan or asynchronous flop) fails this
+   run until that cell has a model.
 
 The target fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp``,
 ``verilator`` or a listed block's routed netlist is missing, when a netlist
@@ -817,11 +827,21 @@ netlist has no such signal.
        of simulated time
      - 259 s
      -
+   * - ``bf_mac_merge_rx``
+     - PASS
+     - ``mac_preempt`` PASS, the receive merge sublayer from the netlist
+     - 62 s
+     - 0.3 GB
 
 Each row of this release was run with ``make gl GL_BLOCKS=<block> JOBS=2``
-right after the block's layout, while its netlist was newer than every RTL
-source. Wall time and peak memory are those of the whole target, Icarus and
-Verilator builds included. With the withdrawn registered outputs the word of
+while its netlist was newer than every RTL source. The rows above
+``bf_mac_merge_rx`` ran the library's flip-flop tables in Verilator, before
+the models of ``dv/gl`` replaced them, and have not been run again. With
+those tables the ``mac_preempt`` test on the ``bf_mac_merge_rx`` netlist
+lost every preemptable frame of its reassembly part, and it passed once a
+monitor that only read the block's ports was added to the build. Wall time
+and peak memory are those of the whole target, Icarus and Verilator builds
+included. With the withdrawn registered outputs the word of
 ``bf_mac_merge_tx`` was zero while ``out_valid`` was low, so that block left
 reset with every output known. Its netlists without them failed the reset
 check on ``out_data`` alone, because the look-ahead's words had no reset. The

@@ -28,6 +28,20 @@ cell_models=("$cells"/*RVT*.v "$cells/empty.v")
 for model in "${cell_models[@]}"; do
   [ -f "$model" ] || fail "no cell model $model"
 done
+
+# Verilator builds take the flip-flops from dv/gl/asap7_seq_models.sv, so a
+# netlist with any other sequential cell cannot run there
+sim_models=()
+for model in "${cell_models[@]}"; do
+  case "$model" in
+    *_SEQ_*) seq_library=$model ;;
+    *) sim_models+=("$model") ;;
+  esac
+done
+[ -n "${seq_library:-}" ] || fail "no sequential cell library in $cells"
+sim_models+=("$here/asap7_seq_models.sv")
+seq_cells=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$seq_library")
+seq_modelled=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$here/asap7_seq_models.sv")
 for tool in "$IVERILOG" "$VVP" "$VERILATOR" "$PYTHON"; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
@@ -92,6 +106,14 @@ for block in $blocks; do
   fi
 
   # Unit tests on the netlist, in Verilator
+  missing=$(for cell in $seq_cells; do
+    grep -qE "^ *$cell " "$netlist" && ! grep -qx "$cell" <<< "$seq_modelled" && echo "$cell"
+  done)
+  if [ -n "$missing" ]; then
+    echo "FAIL gl $block: no Verilator model of $(echo $missing)"
+    status=1
+    continue
+  fi
   tests=$(echo "$units" | awk -v block="$block" '$1 == block {print $2}')
   if [ -z "$tests" ]; then
     echo "gl $block: no unit testbench of its module"
@@ -121,7 +143,7 @@ for block in $blocks; do
     if ! "$VERILATOR" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
         --x-initial unique -O1 -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
         --Mdir "$build/obj" --top-module "tb_$test" \
-        -f "$build/files.f" "$build/wrapper.sv" "${cell_models[@]}" "${regfiles[@]}" \
+        -f "$build/files.f" "$build/wrapper.sv" "${sim_models[@]}" "${regfiles[@]}" \
         "$root/dv/models/bf_regfile_model.sv" $overrides -o Vtb > "$build/build.log" 2>&1; then
       echo "FAIL gl $block $test: build (see $build/build.log)"
       status=1

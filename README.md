@@ -145,6 +145,7 @@ Synthesis, layout and gate level:
 - `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
 - The layout row of `bf_mac_merge_tx` fails its reset check on `out_data`, because that run predates the reset of the look-ahead's first word. The read word of `bf_cdc_fifo`, which `unit-mac_reset_outputs` also found unknown after reset, is now zero while the FIFO is empty; no layout has run with either mend (`bf_mac_merge_tx`, and `bf_cdc_fifo` in `bf_mac_rx_fifo`, `bf_mac_tx_fifo`, `bf_mac_core_rx` and `bf_mac_core_tx`).
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
+- The gate-level results of the layout table predate the flip-flop models that `make gl` now gives Verilator, and have not been run again, because their netlists were not at hand; with the library's flip-flop tables a unit test on a netlist could pass or fail by Verilator's evaluation order alone (Gate-level, Synthesis and timing).
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
 
 Test runs:
