@@ -938,8 +938,10 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
      - the 2,862 port bits of ``bf_buf_reader`` do not fit on the die edge
        two tracks apart
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps
-     - covers the step from estimated to extracted parasitics
+     - 10 ps, 40 ps for ``bf_mac_tx``
+     - covers the step from estimated to extracted parasitics. With 10 ps,
+       four bits of ``txd`` missed the PCS hold at the fast corner by 4.6 ps
+       after routing
    * - ``TNS_END_PERCENT``
      - 100
      - setup repair works on every failing endpoint

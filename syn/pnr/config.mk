@@ -33,3 +33,9 @@ export PRE_GLOBAL_ROUTE_TCL   = $(BRIDGE_HOME)/syn/pnr/repair.tcl
 ifeq ($(DESIGN_NAME),bf_mac_tx_core)
 export PNR_MAX_BUFFER_PERCENT = 100
 endif
+
+# The transmit word meets the 200 ps PCS hold at the fast corner only with
+# more margin than the step to extracted parasitics leaves after repair
+ifeq ($(DESIGN_NAME),bf_mac_tx)
+export HOLD_SLACK_MARGIN = 40
+endif
