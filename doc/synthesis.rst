@@ -788,67 +788,85 @@ does not build on the netlist. The
 compares the credit registers inside the block with its model, and the
 netlist has no such signal.
 
+Each row was run with ``make gl GL_BLOCKS=<block>`` while the block's
+netlist was newer than every RTL source, and the commit is that of its
+layout. The reset check runs in Icarus with the platform's cell models in
+every row. The unit tests ran either with the flip-flop models of
+``dv/gl`` or, in the rows from before those models, with the library's
+tables, where a pass or a failure can come from Verilator's evaluation order
+alone.
+
 .. list-table:: ``make gl GL_BLOCKS=<block>`` on the routed netlists
    :header-rows: 1
 
    * - block
+     - commit
      - reset from X
      - unit test on the netlist
-     - wall time
-     - peak memory
-   * - ``bf_fdb_regs``
+     - flip-flops in Verilator
+   * - ``bf_mac_tx``
+     - ``50efb5d``
      - PASS
-     - none listed
-     - 1 s
-     - 30 MB
-   * - ``bf_edit_regs``
+     - ``mac_tx`` PASS
+     - models
+   * - ``bf_mac_merge_tx``
+     - ``50efb5d``
      - PASS
-     - none listed
-     - 1 s
-     - 33 MB
-   * - ``bf_mac_tx_core``, register queue (withdrawn)
-     - PASS
-     - ``mac_tx`` PASS, the express context's core from the netlist
-     - 33 s
-     - 0.3 GB
-   * - ``bf_mac_merge_tx``, registered outputs (withdrawn)
-     - PASS
-     - ``mac_preempt`` PASS, the look-ahead from the netlist
-     - 86 s
-     - 0.4 GB
-   * - ``bf_buf_alloc``, before the reset of the held head
-     - FAIL, ``status_raddr`` unknown (every other output known)
-     - none listed
-     - 1 s
-     - 58 MB
-   * - ``bf_edit_ctx``, earlier RTL
-     - PASS
-     - ``edit`` PASS, 16 netlist instances, 11,012 frames checked in 415 us
-       of simulated time
-     - 259 s
-     -
+     - ``mac_preempt`` PASS
+     - models
    * - ``bf_mac_merge_rx``
+     - ``50efb5d``
      - PASS
-     - ``mac_preempt`` PASS, the receive merge sublayer from the netlist
-     - 62 s
-     - 0.3 GB
+     - ``mac_preempt`` PASS (FAIL with the library tables, every preemptable frame of the reassembly part lost)
+     - models
+   * - ``bf_edit_ctx``
+     - ``50efb5d``
+     - PASS
+     - ``edit`` PASS, 16 netlist instances
+     - models
+   * - ``bf_psfp_gate_state``
+     - ``50efb5d``
+     - FAIL, ``change_interval`` unknown
+     - none listed
+     - -
+   * - ``bf_mac_rx``
+     - ``dbaf5f7``
+     - PASS
+     - ``mac_rx`` PASS
+     - library tables
+   * - ``bf_time_pps``
+     - ``341e9cf``
+     - PASS
+     - ``time_pps`` PASS
+     - library tables
+   * - ``bf_csr_global``
+     - ``bf43eb5``
+     - PASS
+     - none listed
+     - -
+   * - ``bf_fdb_regs``
+     - earlier constraints
+     - PASS
+     - none listed
+     - -
+   * - ``bf_edit_regs``
+     - earlier constraints
+     - PASS
+     - none listed
+     - -
+   * - ``bf_buf_alloc``
+     - earlier RTL and constraints
+     - FAIL, ``status_raddr`` unknown
+     - none listed
+     - -
 
-Each row of this release was run with ``make gl GL_BLOCKS=<block> JOBS=2``
-while its netlist was newer than every RTL source. The rows above
-``bf_mac_merge_rx`` ran the library's flip-flop tables in Verilator, before
-the models of ``dv/gl`` replaced them, and have not been run again. With
-those tables the ``mac_preempt`` test on the ``bf_mac_merge_rx`` netlist
-lost every preemptable frame of its reassembly part, and it passed once a
-monitor that only read the block's ports was added to the build. Wall time
-and peak memory are those of the whole target, Icarus and Verilator builds
-included. With the withdrawn registered outputs the word of
-``bf_mac_merge_tx`` was zero while ``out_valid`` was low, so that block left
-reset with every output known. Its netlists without them failed the reset
-check on ``out_data`` alone, because the look-ahead's words had no reset. The
-present RTL resets the first word, which the head points at after reset, and
-``make unit-mac_reset_outputs`` checks every MAC block for outputs that
-depend on unreset state, but no layout of it has run. The other blocks have no routed netlist of this release,
-so ``make gl`` over all of ``blocks.txt`` fails on them.
+``bf_psfp_gate_state`` failed its reset check because ``change_interval``
+was loaded only with a change and had no reset. ``make
+unit-psfp_reset_outputs`` now checks the outputs of every stream policing
+block for unreset state, and the outputs it found are reset. The later
+``bf_buf_alloc`` RTL resets the held head behind ``status_raddr``. Blocks
+without a routed netlist of their present RTL make ``make gl`` over all of
+``blocks.txt`` fail.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~
@@ -1602,16 +1620,17 @@ by instance.
 Results
 ~~~~~~~
 
-The runs of this release use the constraints above: top-level pin delays at
-the block ports that are pins, the reset budget, clock uncertainty, input
-drivers, output loads and the port budgets of the MAC paths. Each was made
-with ``make pnr PNR_BLOCKS=<block> PNR_CORES=3``, one at a time on the shared
-eight-core machine, and each clean block was then checked with ``make gl
-GL_BLOCKS=<block>``. The commit is the one whose RTL and constraints the run
-used. Slacks are in ps after routing, with parasitics from OpenRCX, at the
-slow (WC) and fast (BC) corner, and include the uncertainty.
+The runs below use the constraints above: top-level pin delays at the
+block ports that are pins, the reset budget, clock uncertainty, input
+drivers, output loads and the port budgets. Each was made with ``make pnr
+PNR_BLOCKS=<block>`` and ``PNR_CORES`` of 2 or 3 on the shared eight-core
+machine beside test builds, and the commit is the one whose RTL,
+constraints and flow configuration the run used. Slacks are in ps after
+routing, with parasitics from OpenRCX, at the slow (WC) and fast (BC)
+corner, and include the uncertainty. The result names a change of the RTL
+since the run.
 
-.. list-table:: ``make pnr`` and ``make gl`` with the sign-off constraints
+.. list-table:: ``make pnr`` with the sign-off constraints
    :header-rows: 1
 
    * - block
@@ -1623,17 +1642,77 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - hold BC
      - DRC
      - unrouted
-     - gate level
+     - result
    * - ``bf_mac_tx``
-     - ``1414076``
-     - 5,195
-     - 212.8
-     - 454.7
-     - 44.1
-     - 2.2
+     - ``50efb5d``
+     - 5,218
+     - 293.9
+     - 489.9
+     - 50.3
+     - -4.6
      - 0
      - 0
-     - reset and ``mac_tx`` pass
+     - FAIL, hold of four ``txd`` bits with 10 ps of hold margin
+   * - ``bf_mac_rx``
+     - ``dbaf5f7``
+     - 3,850
+     - 268.1
+     - 454.1
+     - 43.6
+     - 8.4
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_merge_tx``
+     - ``50efb5d``
+     - 4,305
+     - 91.5
+     - 177.0
+     - 42.6
+     - 8.4
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_merge_rx``
+     - ``50efb5d``
+     - 6,864
+     - 332.4
+     - 674.7
+     - 53.1
+     - 12.4
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_ctx``
+     - ``50efb5d``
+     - 5,563
+     - 529.3
+     - 967.4
+     - 29.3
+     - 7.8
+     - 0
+     - 0
+     - PASS
+   * - ``bf_psfp_gate_state``
+     - ``50efb5d``
+     - 5,950
+     - 963.0
+     - 1,266.0
+     - 18.9
+     - 8.8
+     - 0
+     - 0
+     - PASS, RTL before the reset of ``change_interval``
+   * - ``bf_buf_writer``
+     - ``50efb5d``
+     - 10,432
+     - -164.2
+     - -100.8
+     - 42.2
+     - 11.9
+     - 0
+     - 0
+     - FAIL, setup from ``write_take`` to ``retire_valid``
    * - ``bf_time_pps``
      - ``341e9cf``
      - 2,017
@@ -1643,7 +1722,7 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 10.5
      - 0
      - 0
-     - reset and ``time_pps`` pass
+     - PASS
    * - ``bf_csr_global``
      - ``bf43eb5``
      - 7,638
@@ -1653,407 +1732,76 @@ slow (WC) and fast (BC) corner, and include the uncertainty.
      - 8.2
      - 0
      - 0
-     - reset passes, no unit test
-   * - ``bf_mac_tx_core``
-     - ``02d59da``
-     - 517
-     - 121.4
-     - 218.1
-     - 37.3
-     - 9.6
-     - 0
-     - 0
-     - reset and ``mac_tx`` pass
-   * - ``bf_mac_merge_tx``
-     - ``02d59da``
-     - 4,300
-     - 107.8
-     - 185.6
-     - 42.9
-     - 8.1
-     - 0
-     - 0
-     - reset fails (``out_data`` unknown), ``mac_preempt`` passes
-   * - ``bf_mac_rx``, RTL before its mend
-     - ``d74c908``
-     - 3,803
-     - 194.5
-     - 455.4
-     - 44.8
-     - 11.5
-     - 0
-     - 0
-     - reset and ``mac_rx`` pass
+     - PASS
 
-The worst hold path of ``bf_mac_tx`` at the fast corner is ``txd[8]`` against
-the -200 ps minimum output delay. The block's clock tree puts its flops 77 ps
-after the clock edge, and hold repair put seven buffers behind that bit to
-reach 222 ps at the pin, 518 hold buffers in the whole block.
+The worst hold paths of ``bf_mac_tx`` at the fast corner are bits of
+``txd`` against the -200 ps minimum output delay. The block's clock tree
+puts its flops about 80 ps after the clock edge, and hold repair chains six
+or seven buffers behind each bit. With the flow's 10 ps of hold margin four
+bits came out 4.6 ps short after routing, so the block takes 40 ps.
 ``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
 11.2 ps to spare at the fast corner.
 
-``bf_mac_tx_core`` and ``bf_mac_merge_tx`` failed their earlier runs only on
-paths from a block input to a block output. The split at the block ports was
-at fault there, not the RTL. Each such path runs from a register of one unit
-through two or three blocks to a register of another within one cycle, and
-under half-period budgets a block in the middle had no time left for its
-gates (see the port budgets of Flow for the transmit domain). On the core
-side ``ready`` of
-``bf_mac_tx_core`` falls in the first cycle of a reset and follows the FIFO's
-write flags, which are combinational from the same reset, and it goes on to
-the context of ``bf_edit``. The port budgets above follow the gates on these
-paths, and with them both blocks pass. The worst setup path of
-``bf_mac_tx_core`` runs from ``fifo_level`` to ``ready`` and that of
-``bf_mac_merge_tx`` from ``fifo_active`` to ``out_valid``. The reset check
-of that run found ``out_data`` of ``bf_mac_merge_tx`` unknown after reset,
-because the look-ahead's words had no reset (see Gate-level). The feed-through of the transmit word needs
-hold buffers on every bit against the hold uncertainty, more than the
-resizer's limit of 60 % of the instances, so it was run with
-``PNR_MAX_BUFFER_PERCENT=100`` on the ``make pnr`` command line. The first run
-stopped in CTS on that limit.
+``bf_buf_writer`` fails on one path, from the input ``write_take`` to the
+output ``retire_valid`` through three cells (122 ps at the slow corner). Both
+ports have half-period budgets of 1,600 ps, which leave nothing for the
+gates and the clock uncertainty. Its other paths from inputs to outputs
+pass with the budgets of Flow above.
 
-Every other block has no run with these constraints. That includes the
-blocks that the RTL mends of this release touch (``bf_sched_port``,
-``bf_gate_engine``, ``bf_fdb_learn``, ``bf_buf_writer``, ``bf_sched_ats``,
-``bf_mac_merge_rx`` and ``bf_psfp_gate_state``), whose mends had not reached
-the main line while layout time was left, so that ``bf_mac_rx`` above has the
-RTL before its mend, and the far sides
-of the new MAC port budgets (``bf_mac_tx_fifo``, ``bf_mac_core_tx``,
-``bf_mac_rx_fifo``, ``bf_mac_core_rx`` and ``bf_edit_ctx``). No block has an
-ECO or a metal change, and a change of RTL is taken into a new layout run.
-
-The rows below are from the constraints before this release, with
-half-period budgets, 0 ps minimum delays at every block port and no margins.
-
-Each block was run with ``make pnr PNR_BLOCKS=<block>`` on the shared
-eight-core machine, one layout at a time, with ``PNR_CORES`` of 3 (the first
-runs of ``bf_frer`` and ``bf_sched_port``), 4 (``bf_time`` and the first
-run of ``bf_edit_ctx``) or 5 (the others). Slacks are in ps after routing, with
-parasitics from OpenRCX, and cover every path of the block, including the
-port paths. The area of the ``bf_frer`` run was not kept.
-
-The last runs were made with ``PNR_CORES`` of 3 while a full-size ``make
-synth`` and other builds loaded the machine (load average 17 to 20, and at
-times less than 1 GB of memory free), so they took two to four times as
-long as on a quiet machine. ``bf_edit_ctx`` was laid out once more that way
-and gave exactly the figures of its first passing run, in 65 minutes from
-the cut to the signoff report.
-
-The runs of this release were made with ``PNR_CORES`` of 2 while a CI run and
-a full-size ``make synth`` loaded the machine (load average 20 to 24). Their
-wall time runs from the start of ``make pnr`` to its report and includes the
-elaboration of the reduced bridge (about 2.5 minutes) where the RTL had
-changed since the run before. Their peak memory is the largest sum of the
-resident memory of the run's processes, sampled every five seconds, and the
-elaboration alone takes 1.3 GB. Rows marked earlier RTL are from runs before
-this release and have not been repeated.
-
-.. list-table:: ``make pnr``
+.. list-table:: ``make pnr`` with the earlier constraints
    :header-rows: 1
 
    * - block
+     - commit
      - cells
-     - macros
-     - area (um2)
-     - utilization
      - setup WC
-     - hold WC
      - setup BC
+     - hold WC
      - hold BC
-     - DRC
-     - unrouted
-     - wall time
-     - peak memory
      - result
    * - ``bf_fdb_regs``
+     - not kept
      - 926
-     - 0
-     - 139.1
-     - 44.6 %
      - 1,075.1
-     - 20.9
      - 1,369.4
+     - 20.9
      - 9.8
-     - 0
-     - 0
-     - 13 min
-     - 1.3 GB
      - PASS
    * - ``bf_edit_regs``
+     - not kept
      - 1,336
-     - 0
-     - 182.3
-     - 45.2 %
      - 992.9
-     - 19.0
      - 1,340.1
+     - 19.0
      - 10.9
-     - 0
-     - 0
-     - 17 min
-     - 1.4 GB
-     - PASS
-   * - ``bf_mac_tx_core``, register queue (withdrawn)
-     - 1,258
-     - 0
-     - 177.3
-     - 42.9 %
-     - 1,108.6
-     - 24.7
-     - 1,374.6
-     - 14.2
-     - 0
-     - 0
-     - 16 min
-     - 2.1 GB
-     - PASS
-   * - ``bf_mac_merge_tx``, registered outputs (withdrawn)
-     - 5,125
-     - 0
-     - 700.6
-     - 40.7 %
-     - 2,164.9
-     - 25.4
-     - 2,727.6
-     - 12.1
-     - 0
-     - 0
-     - 32 min
-     - 2.4 GB
      - PASS
    * - ``bf_buf_alloc``
+     - not kept
      - 3,932
-     - 2
-     - 1,089.0
-     - 41.3 %
      - 426.0
-     - 27.8
      - 594.5
-     - 9.2
-     - 0
-     - 0
-     - 26 min
-     - 2.2 GB
-     - PASS, before the reset of the held head
-   * - ``bf_buf_alloc``, half-period budgets
-     - 4,039
-     - 2
-     - 1,098.7
-     - 41.7 %
-     - -506.7
      - 27.8
-     - -234.3
-     - 10.0
-     - 0
-     - 0
-     - 35 min
-     - 2.2 GB
-     - FAIL, setup at ``request`` to ``grant`` and ``status_grant`` to ``free_ready``
+     - 9.2
+     - PASS, RTL before the reset of the held head
    * - ``bf_frer``
+     - not kept
      - 20,242
-     - 2
-     -
-     - 45.8 %
      - 461.7
-     - 30.7
      - 1,094.1
+     - 30.7
      - 4.9
-     - 0
-     - 0
-     -
-     -
      - PASS, earlier RTL
-   * - ``bf_edit_ctx``
-     - 5,154
-     - 0
-     - 754.1
-     - 41.6 %
-     - 807.1
-     - 24.0
-     - 1,212.6
-     - 7.5
-     - 0
-     - 0
-     - 15 min
-     -
-     - PASS, earlier RTL
-   * - ``bf_edit_ctx``, skid buffer outside
-     - 4,547
-     - 0
-     - 616.2
-     - 41.8 %
-     - -237.4
-     - 25.4
-     - -110.8
-     - 11.7
-     - 0
-     - 0
-     -
-     -
-     - FAIL, setup at ``in_ready``
    * - ``bf_sched_port``
+     - not kept
      - 19,801
-     - 0
-     - 2,457.0
-     - 41.9 %
      - 149.2
-     - 28.5
      - 937.3
+     - 28.5
      - 11.1
-     - 0
-     - 0
-     - 38 min
-     - 7.3 GB
      - PASS, earlier RTL
-   * - ``bf_sched_port``, before the registered outputs
-     - 15,873
-     - 0
-     - 1,962.7
-     - 43.0 %
-     - -829.6
-     - 32.4
-     - -384.0
-     - 15.4
-     - 0
-     - 0
-     -
-     -
-     - FAIL, setup at ``may_start``
-   * - ``bf_mac_tx_core``, present RTL
-     - 273
-     - 0
-     - 38.5
-     - 39.5 %
-     - -128.4
-     - -2.7
-     - -62.9
-     - -1.6
-     - 0
-     - 0
-     - 12 min
-     -
-     - FAIL, setup and hold at port-to-port paths
-   * - ``bf_mac_merge_tx``, present RTL
-     - 4,176
-     - 0
-     - 588.4
-     - 41.5 %
-     - -298.4
-     - 29.0
-     - -137.4
-     - 12.6
-     - 0
-     - 0
-     - 20 min
-     -
-     - FAIL, setup at port-to-port paths
 
-The macro input hold of ``bf_frer`` was 4.9 ps, at the fast corner.
+The earlier constraints had half-period budgets at every block port, a
+minimum delay of 0 ps there and no uncertainty, drivers or loads. These
+rows stand until the blocks are laid out again.
 
-``bf_edit_ctx`` passes with its skid buffer inside the block, so that
-``in_ready`` comes from the buffer's register. It took 15 minutes from
-synthesis to the signoff report. Its worst setup path at the slow corner
-runs from ``in_meta[46]`` to the side register of ``u_vlan``. In the run
-before, with the skid buffer outside, the only failing endpoint was
-``in_ready``, then combinational from ``in_meta`` in the netlist. The worst path started at ``in_meta[47]`` (the
-``untag`` field), decided ``vlan_splice`` through ``tag_out`` and reached
-``in_ready`` of the VLAN realigner ``u_vlan`` through its ``skip`` term, in
-six cells and 236 ps at the slow corner. ``skip`` reads ``plan_splice`` and
-``plan_at``, which are the incoming ``in_splice`` and ``in_splice_at`` only
-while no word is held, and ``skip`` itself needs a held word, so the path
-can never be sensitized. Synthesis keeps it all the same. Taking ``splice``
-and ``splice_at`` (the held word's own) into ``skip`` directly would remove
-it from the netlist without a change of behaviour. The skid buffer passes its
-input through while it is empty, so inside the block the path now ends at
-the buffer's register.
-
-``bf_sched_port`` passes since every output of the block comes from a
-register and the gate states are applied in ``bf_sched_select``. It took 38
-minutes from synthesis to the signoff report, 22 of them in detailed
-routing, which peaked at 7.3 GB. Its worst setup path at the slow corner
-runs from the input ``hold`` to the guard band backlog
-(``backlog_preemptable``). In its first run the only failing endpoints were
-the eight bits of ``may_start``, then combinational from the block's
-inputs. The worst path started at ``tick[0]`` and passed 21 cells (842 ps at
-the slow corner) to ``may_start[4]``.
-
-``bf_mac_tx_core`` failed its first run only on paths from a block input to
-a block output, which have no time left under the half-period budgets. For
-setup these were the six outputs ``fifo_valid``, ``ready`` and ``active``,
-each combinational from ``rst``, ``fifo_level``, ``fifo_ready`` or
-``fifo_active`` (worst 128.4 ps short from ``rst`` to ``fifo_valid`` at the
-slow corner). For hold they were the bits of the transmit word, which passed
-from ``data`` and the frame flags straight to ``fifo_data``, 2.7 ps short.
-The core side now passes every word through a queue of two registers (the
-bf_mac unit document, Transmit path), so ``ready``, ``fifo_valid`` and the
-word come from flops, and ``tx_active`` is taken from the FIFO in
-``bf_mac_port`` instead of passing through the block. The block passes with
-1,258 cells, and its worst setup path at the slow corner runs from ``valid``
-to the spare register of the queue.
-
-``bf_mac_merge_tx`` failed its first run at three paths from a block input to
-a block output: ``ends_written[0]`` to ``in_hand`` through eight cells (298.4
-ps short at the slow corner), ``out_ready`` to ``fifo_ready`` and
-``fifo_active`` to ``out_valid``. The look-ahead now holds nine words and
-takes a word from the FIFO only below nine, whatever the MAC takes in the
-same cycle, and the FIFO's active flag, its read level and the end count
-pass through a register first (the bf_mac unit document, Merge sublayer).
-Every output then comes from a flop, and the block passes. Its worst setup
-path at the slow corner runs from the head pointer through the search of the
-view to ``cut_ok``. Its ``fifo_data`` inputs have 2,914.8 ps of slack at the
-slow corner with the 3,200 ps input delay of this run, so they also meet the
-4,000 ps budget in the port budgets of Flow above, which was set after the
-run.
-
-Both fixes were taken out of the design again, because each adds a cycle
-between selection and the wire. With them ``top-pre_guard_band``,
-``top-pre_guard_hold`` and ``top-pre_guard_hold_wire`` started frames
-outside the windows of their latency model. The present RTL therefore has
-the combinational paths of the first runs, and under the earlier constraints
-both blocks fail as in their rows marked present RTL. The port budgets of
-this release give these paths the time their gates take (see the runs with
-the sign-off constraints above).
-
-``bf_buf_alloc`` failed its first run, under half-period budgets, on two
-kinds of paths from a block input to a block output. The round-robin
-arbiters of the pre-allocation requests take about 525 ps from ``request``
-to ``grant`` (17 endpoints, worst 506.7 ps short at the slow corner), and
-``status_grant`` reaches ``free_ready`` (139.5 ps short). Both run from a
-flop of one unit to a flop of another in the bridge, so they got the budgets
-in the port budgets of Flow above. With them it passes, and its worst setup
-path at the slow corner still runs from ``request[10]`` to ``grant[14]``,
-426.0 ps inside the 1,600 ps output budget. Its gate-level reset check then found
-``status_raddr`` unknown after reset, the only output that was. It is the
-held head of a free, the read address of the frame status RAM, and only
-meaningful with ``status_re``. The head is now reset, because a production
-block leaves reset with every output known, but the block has not been laid
-out again with that change, so its row and its ``make gl`` result are those
-of the netlist before it.
-
-``bf_time`` has no result as one block. Its first run had 43,474 cells after global
-routing, more than the 40,000 that ``report.py`` allows, with 37,867 after
-synthesis and 2,816 tie cells from the floorplan. Detailed routing took
-14 GB and was stopped after 21 minutes in its first iteration, to give the
-slot to the other blocks. The unit splits into ``u_time.u_regs`` (12,636
-gates at the count of Blocks above), ``u_rx_map`` and ``u_tx_map`` (5,418
-gates and 16 macros each), ``u_txts`` (6,398), ``u_pps`` (4,265) and
-``u_phc`` (3,819).
-
-It is now cut into five blocks (see Blocks).
-
-Every other block of ``blocks.txt`` has not been laid out on the RTL of this
-release: ``bf_frer``, ``bf_edit_ctx`` and ``bf_sched_port`` (their rows are
-from earlier runs), ``bf_gate_engine``, ``bf_buf_writer``, ``bf_buf_reader``,
-``bf_buf_stage``, ``bf_qm_slice``, ``bf_qm_refcount``, ``bf_qm_regs``,
-``bf_sched_ats``, the five parts of ``bf_time``, ``bf_mac_rx``,
-``bf_mac_merge_rx``, ``bf_mac_tx``, ``bf_mac_rx_fifo``, ``bf_mac_rx_core``,
-``bf_parse_extract``, ``bf_parse_arb``, ``bf_psfp_meter``, ``bf_fdb_learn``,
-``bf_csr_global``, ``bf_csr_cnt_lane`` and every block cut in this release
-(``bf_mac_core_rx``, ``bf_mac_core_tx``, ``bf_parse_sid_key``,
-``bf_parse_sid_lookup``, ``bf_fdb_lookup``, ``bf_psfp_gates`` and its three
-parts). The layouts of this release ran one at a time on the loaded machine
-and took 13 to 35 minutes each, so the rest did not fit. The output budgets
-of ``bf_buf_writer`` and ``bf_buf_stage`` and the input budget of
-``bf_mac_tx`` in the port budgets of Flow have therefore not been checked
-by a layout yet. ``bf_mac_rx_fifo`` did not finish in an earlier run either,
-and the reason was not kept.
+Every other block of ``blocks.txt`` has no layout of its present RTL.
