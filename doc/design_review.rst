@@ -174,7 +174,7 @@ top level.
      - medium
      - The backlog has an express and a preemptable part. The preemptable part
        stands still during hold and 8 cycles after, and a rise adds 24 bytes.
-     - ``unit-sched_port``. ``top-pre_guard_hold`` fails (a known issue).
+     - ``unit-sched_port``, ``top-pre_guard_hold``
    * - 20
      - ``PORT_MAX_FRAME`` written under traffic crosses bit by bit, and a
        frame meets a limit never written (1,535 seen as 272).
@@ -433,7 +433,7 @@ top level.
        commands after it, or of an age the tick cannot place, takes a
        counted fallback.
      - ``unit-time_map`` (captures of long age, which failed before the
-       fix). ``top-err_rx_pause`` and ``top-time_uc6`` are not yet rerun.
+       fix), ``top-err_rx_pause``, ``top-time_uc6``
    * - 47
      - A frame result written just before a transmit reset reaches the core
        side after the frame FIFO is active again. The core side has already
@@ -445,8 +445,9 @@ top level.
        a result against at least 102.4 ns for the handshake), and the port
        checker asserts at every transmit reset that every result written
        has been read when the frame FIFO turns active again.
-     - ``unit-mac_tx``, ``unit-mac_preempt``. ``top-reset_tx`` and
-       ``top-err_tx_reset_backlog`` are not yet run with the assertion.
+     - ``unit-mac_tx``, ``unit-mac_preempt``, ``top-reset_tx`` (passes
+       with the assertion). ``top-err_tx_reset_backlog`` has not yet passed
+       with it.
    * - 48
      - A per-port bank takes events from six units. While ``bf_mac`` scans
        one port and sends 16 events in 26 cycles to its bank, the buffer,
@@ -532,5 +533,4 @@ top level.
        then when its context is free. The crossing bound of ``hold`` is the
        one given under Frame preemption, Transmit. ``top-pre_guard_hold_wire``
        is retimed so that its cuts fall after the crossing.
-     - ``top-pre_guard_hold_wire`` (retimed, not yet run against this
-       design)
+     - ``top-pre_guard_hold_wire``

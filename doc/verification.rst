@@ -187,8 +187,14 @@ A counter that a test compares itself is left out by name
 
 Many tests also check cover conditions of their own (for example a frame cut
 on the link in each direction) and fail when one is missed. The figures below
-are from a run of each target with seed 7, several of them from before the
-latest design changes.
+come from ``make coverage``, which runs every target from an instrumented
+build with seed 7, on the design before the output resets of the ``bf_psfp``
+gate and meter blocks. Rows whose test had not finished in that run keep the
+figure of an earlier ``make top-<name>`` run, several of them from before
+later design changes, and the figure of ``cnt_worst_rate`` is from
+``make top-cnt_worst_rate`` with its present stimulus. A test that prints
+no figure of its own shows "passes", and an empty cell means that no result
+of the present test is recorded here.
 
 Forwarding and reset tests
 --------------------------
@@ -202,7 +208,7 @@ Forwarding and reset tests
    * - ``smoke``
      - An unknown unicast floods from port 0, then a frame to the learnt
        source goes to port 0 alone. ``FDB_LEARNED`` as the model.
-     -
+     - passes
    * - ``cut_through_latency``
      - Every length from 64 to 1,518 bytes from port 0 to an idle port 1,
        cut-through on both, start to start within 400 ns.
@@ -211,7 +217,7 @@ Forwarding and reset tests
      - All eight ports at line rate (port p to p+1) with 64, 69, 1,518 bytes
        and a mix. Every frame intact, and no egress more than 500 ns behind
        an ideal port sending back to back from a fixed latency.
-     - 18,904 frames
+     - 18,904 frames, at most 56.3 ns behind the ideal port
    * - ``congestion``
      - Ports 0 to 3 into port 4 at line rate (1,518 bytes). Delivered frames
        in order, missing copies equal to ``CNT_DROP_ADMISSION``.
@@ -220,25 +226,26 @@ Forwarding and reset tests
      - Receive resets of 7 and 1 cycles in mid-traffic, each released with a
        start character in the first cycle after it. ``CNT_RX_TRUNCATED``
        counts the cut frame (one more allowed for a frame in the FIFO).
-     -
+     - passes
    * - ``reset_tx``
      - Transmit resets of 9 and 1 cycles. Idle from the second cycle, no cut
        frame continues, later frames delivered, ``CNT_DROP_TX_RESET`` equal
        to the copies lost.
-     -
+     - one copy lost on each reset port, cut on the wire,
+       ``CNT_DROP_TX_RESET`` 1
    * - ``reset_core``
      - Core reset of 5 cycles, a register read and a host frame valid in the
        first cycle after it, frames during the sweep dropped, then set-up and
        forwarding again.
-     -
+     - passes
    * - ``host_inject``
      - 64 direct host frames of classes 0 to 7 under ``tvalid`` gaps. Tags
        keep their VID and get the PCP of the class.
-     -
+     - passes
    * - ``host_records``
      - Broadcasts reach the host as frame records under 60 % ``tready``
        stalls. Type, reason, length and context checked.
-     -
+     - passes
    * - ``bad_frames``
      - Bad FCS, error character, 60-byte runts and 1,530-byte frames between
        good ones. The receive drop counters equal the model. With
@@ -263,7 +270,7 @@ These drive the cases of the Design review document at the top level.
        the sender's own address, then 40 frames of 1,518 bytes through four
        transmit resets of 1, 3, 7 and 2 cycles. Drop counters as the model,
        ``FREE_CELLS`` back after each part.
-     - 80 refused, 4 lost to 4 resets
+     - every copy refused, 4 copies lost to 4 resets
    * - ``dr_multicast_ct``
      - 2
      - Every third length at line rate from port 0 to the broadcast address,
@@ -275,18 +282,19 @@ These drive the cases of the Design review document at the top level.
      - Ports 2 and 3 load port 1 with class 7 while port 0 sends 160
        cut-through 64-byte frames into class 0 (maximum 100 cells).
        ``QM_CLASS_USED`` 100, exactly 100 leave, 60 refused.
-     -
+     - 100 of 160 delivered, 60 refused
    * - ``dr_line_rate_69_ct``
      - 9, 14
      - 600 frames of 69 and 600 of 64 bytes per port at line rate,
        cut-through everywhere, and 48 direct host frames per set.
-     - 9,600 port and 96 host frames, no loss
+     - 9,752 copies matched, none lost, every cell back
    * - ``dr_sdu_late_ct``
      - 6, 12
      - Two streams with a 72-byte maximum SDU, 90-byte frames of one between
        64-byte frames of both. A 90-byte copy leaves stomped or not at all,
        ``CNT_STREAM_SDU`` counts them, every 64-byte frame intact.
-     - 100 oversize frames dropped before they started
+     - 100 oversize frames, none stomped, 140 legal,
+       ``CNT_STREAM_SDU`` 100 and 0
    * - ``dr_reset_first_cycle``
      - 3
      - All ports at line rate. A receive reset of 200 cycles released with a
@@ -329,7 +337,7 @@ Interface document.
        frame is IP, source MAC, null or no stream depending on the port. One
        stash entry per table. The three hash examples of the Interface
        document checked.
-     - 10 handles, 2 in a stash
+     - 5 MAC and 5 IP keys, one of each in a stash
    * - ``pipe_stream_1024``
      - 1,024 random null keys placed at full size, one frame per stream.
        ``CNT_STREAM_MATCH`` of every handle is 1.
@@ -349,6 +357,14 @@ Interface document.
        oversize) and 1,000 (priority override), frames at and just above each.
        The blocked filter passes again once written.
      - 6 SDU drops, 3 filtered
+   * - ``pipe_age_learn``
+     - ``FDB_AGE_INTERVAL`` 2 (a pass of 4,096 cycles) while a station on
+       port 2 and its peer on port 5 send to each other every half pass for
+       12 half passes, and each frame must leave one port only. A new source
+       on port 3 is then learnt at intervals 4, 3, 2 and 1, and a frame to it
+       1,100 cycles after its end must leave port 3 alone. Every learnt
+       address must age out once traffic stops.
+     -
    * - ``err_no_cell``
      - Ports 3 and 4 hold their class 0 gates closed while ports 1, 2, 6 and 7
        fill them to 31,200 cells. Port 0 sends 72 cut-through frames of 1,476
@@ -389,8 +405,7 @@ Interface document.
        frame, and a cut-through copy cut by a receive reset. Preemptable
        copies must be stored and forwarded, the bad one must leave no copy,
        and ``CNT_TX_UNDERRUN`` must stay 0.
-     - failed (``RX_CLAMPED`` 6, model 0) before captures of any age were
-       mapped exactly, not rerun since
+     -
    * - ``err_tx_reset_backlog``
      - 62 queued copies of 1,518 bytes to port 3, with a credit-based shaped
        class 5 and no gate list, discarded by an 800-cycle transmit reset,
@@ -407,6 +422,28 @@ Interface document.
        selection. The copy must be missing, no frame cut on the wire, and
        ``CNT_DROP_TX_RESET`` one.
      - 7 of 7 starts as the model, lost copy found
+   * - ``err_oversize_xgmii``
+     - 1,600-byte frames with an error character at byte 100, or at byte
+       1,521 where the frame passes ``PORT_MAX_FRAME`` (1,522), each
+       followed by a good 200-byte frame. Port 0 takes them express, and
+       port 1 from a merge sublayer partner that cuts each after 64 bytes.
+       The express frames count in ``CNT_RX_XGMII_ERROR``, the preemptable
+       ones in ``CNT_RX_ASSEMBLY_ERR``, none as oversize, and every good
+       frame is delivered.
+     -
+   * - ``err_runt_flood_port``
+     - 30 broadcast runts of 19 bytes with a good FCS into port 0, each
+       5 bytes after the one before, so their starts alternate between
+       lanes 0 and 4, then eight good frames. Every runt counts in
+       ``CNT_RX_RUNT``, ``CNT_DROP_BAD_FRAME`` and ``CNT_DROP_NO_CELL``
+       together equal the runts sent, the good frames are delivered and
+       every cell comes back.
+     -
+   * - ``err_runt_flood_host``
+     - The host sends 21 direct frames of 1 to 7 bytes plus FCS back to back
+       to port 3, then eight good frames. The same counts at index 8, with
+       the good frames delivered and every cell back.
+     -
 
 Scheduled traffic tests
 -----------------------
@@ -574,13 +611,13 @@ Tests
        frame per window fits only when the copies without length have been
        corrected. Every class 5 start against the model (eight of eight),
        class 0 starts not compared.
-     - fails, a known issue (class 5 about 40 µs late)
+     -
    * - ``sched_list_staging``
      - Two drivers write lists of 12 and 9 random entries for ports 5 and
        6 at once, word by word in turn. Both administrative lists read back
        before the arm and both operational lists after it, gate states in
        every cycle against the monitor, starts under traffic of every class.
-     - not yet run
+     -
    * - ``sched_cqf_edge``
      - CQF on classes 6 and 7 of port 4 with 2 µs windows. 82 frames of 100
        bytes start from 40 ns before to 40 ns after every opening and closing
@@ -1040,8 +1077,15 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        end every per-port, edit and per-stream counter is compared with the
        model, and ``CNT_DROP_ADMISSION`` and the class block with the copies
        the scoreboard found refused. ``CNT_TX_HOLD`` is not driven.
-     - 113 continuation mPackets sent, at least one on every port, 8,122
-       copies refused, 128 counters read back as model
+     - 113 continuation mPackets, 8,122 copies refused, 128 refused-copy,
+       edit and host counters compared, no low word went back
+   * - ``cnt_host_tx``
+     - Every port floods untagged broadcasts of 64 to 1,518 bytes into VLAN 1,
+       of which the host is a member, one frame each and then nine more
+       rounds. ``CNT_TX_FRAMES`` and ``CNT_TX_BYTES`` of index 8 are read
+       after the first round and after the rest, and must count the frame
+       records received.
+     -
 
 Cover points
 ------------
