@@ -445,9 +445,8 @@ top level.
        a result against at least 102.4 ns for the handshake), and the port
        checker asserts at every transmit reset that every result written
        has been read when the frame FIFO turns active again.
-     - ``unit-mac_tx``, ``unit-mac_preempt``, ``top-reset_tx`` (passes
-       with the assertion). ``top-err_tx_reset_backlog`` has not yet passed
-       with it.
+     - ``unit-mac_tx``, ``unit-mac_preempt``, ``top-reset_tx``,
+       ``top-err_tx_reset_backlog``
    * - 48
      - A per-port bank takes events from six units. While ``bf_mac`` scans
        one port and sends 16 events in 26 cycles to its bank, the buffer,

@@ -186,15 +186,15 @@ A counter that a test compares itself is left out by name
        ``CNT_TX_BYTES`` of the host index, which the test compares itself
 
 Many tests also check cover conditions of their own (for example a frame cut
-on the link in each direction) and fail when one is missed. The figures below
-come from ``make coverage``, which runs every target from an instrumented
-build with seed 7, on the design before the output resets of the ``bf_psfp``
-gate and meter blocks. Rows whose test had not finished in that run keep the
-figure of an earlier ``make top-<name>`` run, several of them from before
-later design changes, and the figure of ``cnt_worst_rate`` is from
-``make top-cnt_worst_rate`` with its present stimulus. A test that prints
-no figure of its own shows "passes", and an empty cell means that no result
-of the present test is recorded here.
+on the link in each direction) and fail when one is missed. Where a test
+finished in the last run of ``make coverage`` (every target from an
+instrumented build, seed 7, on the design before the output resets of the
+``bf_psfp`` gate and meter blocks), its figure comes from that run. The other
+rows keep the figure of an earlier ``make top-<name>`` run, several of them
+from before later design changes, and the figure of ``cnt_worst_rate`` is
+from ``make top-cnt_worst_rate`` with its present stimulus. A test that
+prints no figure of its own shows "passes", and an empty cell means that no
+result of the present test is recorded here.
 
 Forwarding and reset tests
 --------------------------
@@ -270,7 +270,7 @@ These drive the cases of the Design review document at the top level.
        the sender's own address, then 40 frames of 1,518 bytes through four
        transmit resets of 1, 3, 7 and 2 cycles. Drop counters as the model,
        ``FREE_CELLS`` back after each part.
-     - every copy refused, 4 copies lost to 4 resets
+     - 4 copies lost to 4 resets, ``CNT_DROP_TX_RESET`` 4
    * - ``dr_multicast_ct``
      - 2
      - Every third length at line rate from port 0 to the broadcast address,
@@ -358,7 +358,7 @@ Interface document.
        The blocked filter passes again once written.
      - 6 SDU drops, 3 filtered
    * - ``pipe_age_learn``
-     - ``FDB_AGE_INTERVAL`` 2 (a pass of 4,096 cycles) while a station on
+     - At ``FDB_AGE_INTERVAL`` 2 (a pass of 4,096 cycles) a station on
        port 2 and its peer on port 5 send to each other every half pass for
        12 half passes, and each frame must leave one port only. A new source
        on port 3 is then learnt at intervals 4, 3, 2 and 1, and a frame to it
@@ -435,9 +435,9 @@ Interface document.
      - 30 broadcast runts of 19 bytes with a good FCS into port 0, each
        5 bytes after the one before, so their starts alternate between
        lanes 0 and 4, then eight good frames. Every runt counts in
-       ``CNT_RX_RUNT``, ``CNT_DROP_BAD_FRAME`` and ``CNT_DROP_NO_CELL``
-       together equal the runts sent, the good frames are delivered and
-       every cell comes back.
+       ``CNT_RX_RUNT``, and ``CNT_DROP_BAD_FRAME`` and ``CNT_DROP_NO_CELL``
+       must add up to the runts sent. The good frames must be delivered and
+       every cell must come back.
      -
    * - ``err_runt_flood_host``
      - The host sends 21 direct frames of 1 to 7 bytes plus FCS back to back
