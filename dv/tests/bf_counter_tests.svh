@@ -295,9 +295,7 @@ task automatic worst_check_counters(output int compared);
     end
   end
 
-  // Frame records sent. The byte count of a record is not fixed by the
-  // Interface document (frame bytes with FCS, but records carry none), so
-  // either reading is taken and the one seen is noted.
+  // Frame records sent, and their frame bytes, which have no FCS (Counters)
   foreach (scoreboard.results[i]) begin
     if (scoreboard.results[i].seen.port != HostPort) continue;
     records++;
@@ -309,15 +307,7 @@ task automatic worst_check_counters(output int compared);
     worst_read64(frames_address, value);
     worst_compare("CNT_TX_FRAMES of index 8", frames_address, value, records, compared);
     worst_read64(bytes_address, value);
-    compared++;
-    if (value == longint'(record_bytes)) begin
-      tb_note("CNT_TX_BYTES of index 8 counts the record's frame bytes without FCS");
-    end else if (value == longint'(record_bytes + 4 * records)) begin
-      tb_note("CNT_TX_BYTES of index 8 counts the record's frame bytes plus four FCS bytes");
-    end else begin
-      tb_error($sformatf("CNT_TX_BYTES of index 8 at %05h is %0d, the model counts %0d without FCS or %0d with it",
-                         bytes_address, value, record_bytes, record_bytes + 4 * records));
-    end
+    worst_compare("CNT_TX_BYTES of index 8", bytes_address, value, record_bytes, compared);
   end
 endtask
 
