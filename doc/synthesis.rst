@@ -805,9 +805,14 @@ alone.
      - unit test on the netlist
      - flip-flops in Verilator
    * - ``bf_mac_tx``
-     - ``50efb5d``
+     - ``9136562``
      - PASS
      - ``mac_tx`` PASS
+     - models
+   * - ``bf_mac_tx_core``
+     - ``9136562``
+     - PASS
+     - ``mac_tx`` PASS, the express context's core
      - models
    * - ``bf_mac_merge_tx``
      - ``50efb5d``
@@ -825,8 +830,8 @@ alone.
      - ``edit`` PASS, 16 netlist instances
      - models
    * - ``bf_psfp_gate_state``
-     - ``50efb5d``
-     - FAIL, ``change_interval`` unknown
+     - ``1e315cc``
+     - PASS
      - none listed
      - -
    * - ``bf_mac_rx``
@@ -860,10 +865,10 @@ alone.
      - none listed
      - -
 
-``bf_psfp_gate_state`` failed its reset check because ``change_interval``
-was loaded only with a change and had no reset. ``make
-unit-psfp_reset_outputs`` now checks the outputs of every stream policing
-block for unreset state, and the outputs it found are reset. The later
+An earlier layout of ``bf_psfp_gate_state`` failed its reset check,
+because ``change_interval`` was loaded only with a change and had no reset.
+``make unit-psfp_reset_outputs`` now checks the outputs of every stream
+policing block for unreset state, and the outputs it found are reset. The later
 ``bf_buf_alloc`` RTL resets the held head behind ``status_raddr``. Blocks
 without a routed netlist of their present RTL make ``make gl`` over all of
 ``blocks.txt`` fail.
@@ -1644,15 +1649,25 @@ since the run.
      - unrouted
      - result
    * - ``bf_mac_tx``
-     - ``50efb5d``
-     - 5,218
-     - 293.9
-     - 489.9
-     - 50.3
-     - -4.6
+     - ``9136562``
+     - 5,679
+     - 297.6
+     - 491.2
+     - 90.2
+     - 24.1
      - 0
      - 0
-     - FAIL, hold of four ``txd`` bits with 10 ps of hold margin
+     - PASS
+   * - ``bf_mac_tx_core``
+     - ``9136562``
+     - 528
+     - 90.1
+     - 204.0
+     - 31.5
+     - 8.5
+     - 0
+     - 0
+     - PASS
    * - ``bf_mac_rx``
      - ``dbaf5f7``
      - 3,850
@@ -1694,15 +1709,15 @@ since the run.
      - 0
      - PASS
    * - ``bf_psfp_gate_state``
-     - ``50efb5d``
-     - 5,950
-     - 963.0
-     - 1,266.0
-     - 18.9
-     - 8.8
+     - ``1e315cc``
+     - 5,888
+     - 782.7
+     - 1,174.4
+     - 33.9
+     - 7.9
      - 0
      - 0
-     - PASS, RTL before the reset of ``change_interval``
+     - PASS
    * - ``bf_buf_writer``
      - ``50efb5d``
      - 10,432
@@ -1734,11 +1749,13 @@ since the run.
      - 0
      - PASS
 
-The worst hold paths of ``bf_mac_tx`` at the fast corner are bits of
-``txd`` against the -200 ps minimum output delay. The block's clock tree
-puts its flops about 80 ps after the clock edge, and hold repair chains six
-or seven buffers behind each bit. With the flow's 10 ps of hold margin four
-bits came out 4.6 ps short after routing, so the block takes 40 ps.
+The worst hold paths of ``bf_mac_tx`` at the fast corner are the bits of
+``txc`` and ``txd`` against the -200 ps minimum output delay. The block's
+clock tree puts its flops about 77 ps after the clock edge, and hold repair
+chains up to nine buffers behind each bit, 990 hold buffers in the block.
+Its worst setup path at the slow corner runs from ``fifo_data`` to
+``pre_ready``, and that of ``bf_mac_tx_core`` from ``fifo_active`` to
+``ready``, both across the block within the port budgets of Flow.
 ``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
 11.2 ps to spare at the fast corner.
 

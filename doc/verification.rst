@@ -793,7 +793,8 @@ Tests
        a fragment. Cover: a frame cut by a stop, with nothing but verify and
        respond on the wire until the write of 1, and continued after it, and
        an express frame after a stop.
-     - not yet run in this form, a known issue
+     - 9 stops, 3 fragments cut by a stop of port 1 and continued after the
+       write of 1, 134 frames matched
    * - ``pre_inactive_order``, ``pre_inactive_verify``
      - Ten class 0 frames of 1,500 bytes back to back to port 1, where
        preemption is active without verification. While frame 2 is on the

@@ -74,7 +74,7 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | gate change at selection | one core clock | exact in 593,121 cycles, 56 list changes, 27 steps (earlier run) | `unit-sched_gate` |
 | gate states, random lists | one core clock | 3,656 changes exact, 16 at list changes | `top-sched_uc3_gates` |
 | CQF | next cycle | 100 of 100, also across a backward step | `top-sched_cqf`, `top-sched_dr_step_cqf` |
-| stream gates and CQF at a gate edge | state of the arrival cycle | every frame within 48 ns of an edge as model, `RX_CAPTURE_DELAY` 0, 18 and 60 | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
+| stream gates and CQF at a gate edge | state of the arrival cycle | stream gates: every frame within 48 ns of an edge as model at `RX_CAPTURE_DELAY` 0, 18 and 60; CQF: 82 frames within 40 ns of an edge, each in its class | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
 | `SCHED_GATE_STATUS` | entry and states of one cycle | 400 of 400 reads | `top-sched_gate_status` |
 | preemption made inactive mid-frame | no cut, class order kept | frames in order, one cut only inside a stop | `top-pre_inactive_order`, `_verify`, `_stop` |
 | CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.043, 2.020) | `top-sched_cbs` |
@@ -86,7 +86,7 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | stream gates, 200 ns entries | judged at arrival | every frame | `top-psfp_gate_short` |
 | 32 stream gates, 160 ns entries, changes in one cycle | first cycle at or after the change time | every change, 1,024-tick view window | `unit-psfp_gates_all` |
 | timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
-| out of cells mid-frame | no cell leaked | 122 whole, 1 stomped, every cell back | `top-err_no_cell` |
+| out of cells mid-frame | no cell leaked | 66 of 72 whole, 1 truncated and stomped, every cell back | `top-err_no_cell` |
 | runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_port`, `top-err_runt_flood_host` |
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | every new source found 1,100 cycles after its frame, refresh every half pass kept, all 12 entries aged out once traffic stopped | `top-pipe_age_learn` |
@@ -94,8 +94,8 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | counters, all sources at the worst rate, top level | read back as model | 128 as model, no event lost, 113 continuation mPackets sent, at least one per port | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of 20; the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run (earlier run) | `coverage` |
-| deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent (earlier run; rows m19 to m22 and m18 rerun alone since) | `mutants` |
+| line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of the 20 cover points of that run (22 now); the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run (earlier run) | `coverage` |
+| deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent (earlier run; the rows rerun alone since are named in the mutant document) | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
 | cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
 | slack WC, setup / hold (ps), earlier design | not negative | core -1,796.7 / -17.4, rx 1,558.4 / 73.8, tx 1,064.5 / -112.2 | `synth` |
@@ -106,54 +106,56 @@ The earlier design is the one with a gate list engine per stream gate and
 before the path fixes named in the known issues, and its three rows are the
 `make synth` run of the Synthesis and timing document.
 
-Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`), slack in ps,
-and the reset check from X and unit test on the routed netlist
-(`make gl GL_BLOCKS=<block>`). Clean is every net routed, no router DRC
-violation and no negative slack. Earlier RTL means that the block's RTL has
-changed since its run, and earlier constraints that the run predates the
-top-level pin delays, the reset budget, the clock uncertainty, the port
-drivers and loads and the MAC port budgets of the Synthesis and timing
-document.
+Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`) with the
+sign-off constraints of the Synthesis and timing document, slack in ps after
+routing, and the reset check from X and unit test on the routed netlist
+(`make gl GL_BLOCKS=<block>`). Every row has no router DRC violation and no
+unrouted net, and only `bf_buf_writer` has negative slack. The commit is
+that of the run, and no block's RTL has changed since.
 
-| block | cells | setup WC / BC | hold WC / BC | layout | gate level |
+| block | commit | cells | setup WC / BC | hold WC / BC | gate level |
 |---|---|---|---|---|---|
-| `bf_mac_tx` | 5,195 | 212.8 / 454.7 | 44.1 / 2.2 | clean | both pass |
-| `bf_mac_tx_core` | 517 | 121.4 / 218.1 | 37.3 / 9.6 | clean | both pass |
-| `bf_mac_rx` | 3,803 | 194.5 / 455.4 | 44.8 / 11.5 | clean, earlier RTL | both pass |
-| `bf_mac_merge_tx` | 4,300 | 107.8 / 185.6 | 42.9 / 8.1 | clean | reset fails (`out_data`), unit test passes |
-| `bf_time_pps` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | clean | both pass |
-| `bf_csr_global` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | clean | reset passes |
-| `bf_frer` | 20,242 | 461.7 / 1,094.1 | 30.7 / 4.9 | clean, earlier RTL and constraints | not run |
-| `bf_sched_port` | 19,801 | 149.2 / 937.3 | 28.5 / 11.1 | clean, earlier RTL and constraints | not run |
-| `bf_edit_ctx` | 5,154 | 807.1 / 1,212.6 | 24.0 / 7.5 | clean, earlier RTL and constraints | both pass |
-| `bf_fdb_regs` | 926 | 1,075.1 / 1,369.4 | 20.9 / 9.8 | clean, earlier constraints | reset passes |
-| `bf_edit_regs` | 1,336 | 992.9 / 1,340.1 | 19.0 / 10.9 | clean, earlier constraints | reset passes |
-| `bf_buf_alloc` | 3,932 | 426.0 / 594.5 | 27.8 / 9.2 | clean, earlier RTL and constraints | reset failed, since fixed |
+| `bf_mac_tx` | `9136562` | 5,679 | 297.6 / 491.2 | 90.2 / 24.1 | both pass |
+| `bf_mac_tx_core` | `9136562` | 528 | 90.1 / 204.0 | 31.5 / 8.5 | both pass |
+| `bf_mac_rx` | `dbaf5f7` | 3,850 | 268.1 / 454.1 | 43.6 / 8.4 | both pass |
+| `bf_mac_merge_tx` | `50efb5d` | 4,305 | 91.5 / 177.0 | 42.6 / 8.4 | both pass |
+| `bf_mac_merge_rx` | `50efb5d` | 6,864 | 332.4 / 674.7 | 53.1 / 12.4 | both pass |
+| `bf_edit_ctx` | `50efb5d` | 5,563 | 529.3 / 967.4 | 29.3 / 7.8 | both pass |
+| `bf_psfp_gate_state` | `1e315cc` | 5,888 | 782.7 / 1,174.4 | 33.9 / 7.9 | reset passes |
+| `bf_time_pps` | `341e9cf` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | both pass |
+| `bf_csr_global` | `bf43eb5` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | reset passes |
+| `bf_buf_writer` | `50efb5d` | 10,432 | **-164.2 / -100.8** | 42.2 / 11.9 | not run |
+
+Five blocks have runs with earlier constraints only (half-period budgets,
+no margins): `bf_fdb_regs`, `bf_edit_regs`, `bf_buf_alloc`, `bf_frer` and
+`bf_sched_port`, the last three with earlier RTL (figures in the Synthesis
+and timing document).
 
 ## Known issues
 
 Synthesis, layout and gate level:
 - The core clock is missed after two attempts, because the last complete `make synth` failed setup at the IP key hash (-1,796.7 ps), the scheduler selection from `tick` (-1,180.7 ps), `bf_buf` free-list ready (-1,008.6 ps), two unit-to-unit ready paths of `bf_edit` and `bf_parse` (-345.2 ps), the cell high-water update (-169.5 ps), the host ready of `bf_mac` (-92.9 ps) and `bf_buf` head valid (-89.9 ps); the two runs since the fixes of these paths were stopped before their timing step, because a full run takes more hours than were left beside the tests, so the present RTL has no full-size timing.
 - `bf_psfp` has 166,572 cells against its target of 150,000 after two reductions, because the per-gate cycle time, length and next-entry compares stay in flops (the unit document names the next step).
-- The whole netlist has never been timed in one OpenSTA run, because no full run has reached that step; units are timed alone with ideal wires.
-- Hold fails before layout at the XGMII transmit outputs and core unit inputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (2.2 ps of slack at BC).
-- The reset reaches each layout block 400 ps after its pin by budget only, because no layout of the whole bridge has built the tree across the die and the whole-netlist timing of the reset ports has not run.
+- The whole netlist has never been timed in one OpenSTA run, so the reset ports are not timed from their pins and reach each layout block 400 ps after the pin by budget only, because no full run has reached its timing step and no layout of the whole bridge has built the reset tree across the die.
+- Hold fails before layout at the XGMII transmit outputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (24.1 ps of slack at BC).
 - The `bf_time` figures predate its command log, because no synthesis of the unit has run since it was added.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- `make pnr` has laid out 12 of the blocks in `syn/pnr/blocks.txt`, 6 of them with the sign-off constraints, because each takes 13 to 65 minutes here beside the tests; the blocks that this release's RTL mends touch (`bf_sched_port`, `bf_gate_engine`, `bf_fdb_learn`, `bf_buf_writer`, `bf_sched_ats`, `bf_mac_rx`, `bf_mac_merge_rx`, `bf_psfp_gate_state`) have not been laid out with their mends, because the mends had not reached the main line while layout time was left, and `make gl` over all blocks fails on the blocks without a run.
-- The far sides of the new MAC port budgets (`bf_mac_tx_fifo`, `bf_mac_core_tx`, `bf_mac_rx_fifo`, `bf_mac_core_rx` and `bf_edit_ctx`) have no layout with them yet, because of the same time limit.
-- `bf_mac_tx_fifo` (16,478 cells) was stopped after 58 minutes with 325 router violations left after the second pass, because the session ended; `bf_mac_rx_fifo` has never finished either.
-- The layout row of `bf_mac_merge_tx` fails its reset check on `out_data`, because that run predates the reset of the look-ahead's first word. The read word of `bf_cdc_fifo`, which `unit-mac_reset_outputs` also found unknown after reset, is now zero while the FIFO is empty; no layout has run with either mend (`bf_mac_merge_tx`, and `bf_cdc_fifo` in `bf_mac_rx_fifo`, `bf_mac_tx_fifo`, `bf_mac_core_rx` and `bf_mac_core_tx`).
+- `make pnr` has laid out 10 of the 42 blocks of `syn/pnr/blocks.txt` with the sign-off constraints and 5 more with earlier ones, because a block takes up to 65 minutes here beside the tests and the larger blocks run out of memory beside a CI build; `make gl` over all blocks therefore fails on the blocks without a run.
+- `bf_buf_writer` misses setup by 164.2 ps at WC (100.8 ps at BC) after two layouts, on the input `write_take` to the output `retire_valid`, because both ports have half-period budgets and the path has no budget of its own.
+- `bf_fdb_learn` has no layout, because detailed routing was stopped by the out-of-memory killer at 8.3 GB after 63 minutes with 2,932 violations left, beside a CI build.
+- `bf_gate_engine` has no layout after two attempts, because the first was stopped by the out-of-memory killer at 6.0 GB in detailed routing and the second was stopped in detailed routing to leave the machine to the CI run.
+- `bf_sched_port` has only its earlier-constraint layout of earlier RTL, because its run with the sign-off constraints was stopped by the out-of-memory killer at 5.3 GB in detailed routing.
+- `bf_mac_tx_fifo`, `bf_mac_rx_fifo`, `bf_mac_core_tx` and `bf_mac_core_rx` have no layout with the empty-FIFO read word of `bf_cdc_fifo` or the MAC port budgets, because `bf_mac_tx_fifo` (16,478 cells) needed over 58 minutes of detailed routing and still had 325 violations when stopped, and the others did not fit beside it.
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
-- The gate-level results of the layout table predate the flip-flop models that `make gl` now gives Verilator, and have not been run again, because their netlists were not at hand; with the library's flip-flop tables a unit test on a netlist could pass or fail by Verilator's evaluation order alone (Gate-level, Synthesis and timing).
+- The unit tests on the netlists of `bf_mac_rx` and `bf_time_pps` ran with the library's flip-flop tables, which can make a pass or a failure depend on Verilator's evaluation order, because those netlists were not at hand when `make gl` took its own flip-flop models.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
+- `sw/bf_regs.h` has no offsets for the FDB, buffer and parser status and control registers (`FDB_AGE_INTERVAL`, `CELLS_IN_USE`, `HIGH_WATER`, `PCP_REMAP` and others), because the header is kept by hand and nothing compares it with the register map.
 
 Test runs:
-- `.ci/run` took 63 minutes beside layouts and builds against its 30-minute aim, because the shared machine was loaded; no quiet run was timed.
-- The last complete `.ci/run` predates the mends of preemption takeover, arrival tick, gate status, learning, runts, oversize status and host counters, because its run on the final tree had not finished when the figures were written; on that tree lint, elab, formal and every unit test passed in it, and every top-level test ran from one plain build with `make top-<test>` (results in the table and the failing tests below).
+- @@CI@@
 
 Failing tests (`dv/known_failures.txt`):
-- `make top-pre_tx_enable`, because it has not run since its stop was placed 200 bytes into a first fragment and its cut check and cover were widened to every fragment on the wire from the write of 0; before that the cover could count only a cut later than the first allowed point.
+- None; the list is empty.
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, because the edit parses only the outer tag, and a receive start in the word of the previous terminate, because such a gap is below the five bytes a receiver must accept.
