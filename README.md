@@ -181,7 +181,7 @@ Limits in use:
 - A receive reset blinds its port for up to 32 receive cycles, because its FIFOs finish a reset handshake across both clocks first.
 - `CNT_DROP_TX_RESET` is exact only while frame results beat the FIFO handshake (about 48 ns against at least 102.4 ns), because it counts frames from their results; the port checker asserts the margin at every transmit reset that begins after a core reset has finished.
 - Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
-- `make model` can fail on time under load, because `cell_three_frames` needs up to 223 s of 300 s, and it leaves out the retirement of a bad one-cell frame, which only the two-frame model covers.
+- `make model` can fail on time under load, because `cell_three_frames` took 164 s of its 300 s in the run of the model document and takes longer on a loaded machine; it also leaves out the retirement of a bad one-cell frame, because only the two-frame model has that step.
 - With `RX_CAPTURE_DELAY` near its maximum the arrival tick lies up to 59 ticks after the start character, because the delay moves it, and an early cut-through check can then precede it.
 - Runts flooding many ports at once can still fill a context's staging cells, because bad one-cell frames retire only in free status-write cycles; the start refused then counts in `CNT_DROP_NO_CELL`.
 - While a change of the class split waits for the port to drain, no frame of the port is selected, because the takeover needs both contexts idle to the wire.
