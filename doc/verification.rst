@@ -186,15 +186,13 @@ A counter that a test compares itself is left out by name
        ``CNT_TX_BYTES`` of the host index, which the test compares itself
 
 Many tests also check cover conditions of their own (for example a frame cut
-on the link in each direction) and fail when one is missed. Where a test
-finished in the last run of ``make coverage`` (every target from an
-instrumented build, seed 7, on the design before the output resets of the
-``bf_psfp`` gate and meter blocks), its figure comes from that run. The other
-rows keep the figure of an earlier ``make top-<name>`` run, several of them
-from before later design changes, and the figure of ``cnt_worst_rate`` is
-from ``make top-cnt_worst_rate`` with its present stimulus. A test that
-prints no figure of its own shows "passes", and an empty cell means that no
-result of the present test is recorded here.
+on the link in each direction) and fail when one is missed. The figures come
+from the ``make coverage`` run of the present design, which runs every target
+from an instrumented build with seed 7. The figure of ``cnt_worst_rate`` is
+the exception, because its stimulus changed after that run. It comes from
+``make top-cnt_worst_rate`` with the present stimulus. A row whose test did
+not finish in the coverage run keeps an earlier figure or is left empty. A
+test that prints no figure of its own shows "passes".
 
 Forwarding and reset tests
 --------------------------
@@ -212,7 +210,7 @@ Forwarding and reset tests
    * - ``cut_through_latency``
      - Every length from 64 to 1,518 bytes from port 0 to an idle port 1,
        cut-through on both, start to start within 400 ns.
-     - 1,455 lengths measured
+     - worst 391.6 ns at 210 bytes
    * - ``line_rate``
      - All eight ports at line rate (port p to p+1) with 64, 69, 1,518 bytes
        and a mix. Every frame intact, and no egress more than 500 ns behind
@@ -341,7 +339,7 @@ Interface document.
    * - ``pipe_stream_1024``
      - 1,024 random null keys placed at full size, one frame per stream.
        ``CNT_STREAM_MATCH`` of every handle is 1.
-     - 798 in way 0, 226 in way 1, 9 moves
+     - 811 in way 0, 213 in way 1, 17 moves
    * - ``pipe_seqgen``
      - Two generating streams (tagged and untagged egress), one wrapping from
        65,526, then a new ``RTAG_ETHERTYPE`` (reset value 0xF1C1) and a
@@ -364,7 +362,7 @@ Interface document.
        on port 3 is then learnt at intervals 4, 3, 2 and 1, and a frame to it
        1,100 cycles after its end must leave port 3 alone. Every learnt
        address must age out once traffic stops.
-     -
+     - 12 addresses learnt and aged out
    * - ``err_no_cell``
      - Ports 3 and 4 hold their class 0 gates closed while ports 1, 2, 6 and 7
        fill them to 31,200 cells. Port 0 sends 72 cut-through frames of 1,476
@@ -386,26 +384,27 @@ Interface document.
        the write the old one. Then a write during a receive reset (frames from
        32 cycles after it oversize) and a core reset (only frames within 24
        cycles of its end may count as oversize).
-     - old limit seen up to 1.3 cycles before a response, new from 0.9 before
+     - old limit seen up to 2.2 cycles before a response, new from 1.0 before
    * - ``err_counter_burst``
      - 900 minimum frames into port 0 while ports 2 and 3 overload it, so
        MAC, lookup and admission count for one port at once. The host reads
        the bank throughout and no low word may go back. Every counter as the
        model, ``IRQ_STATUS`` bit 8 clear.
-     - 1,568 bank reads, 953 delivered, 854 refused
+     - 1,580 bank reads, 953 delivered, 854 refused
    * - ``err_tx_underrun``
      - Cut-through copies from a -100 ppm port to a +70 ppm port, every 13th
        length. With ``CT_START_CELLS`` 3 every copy whole. At 1 an underrun
        must show an error character and stomped FCS, and count in
        ``CNT_TX_UNDERRUN`` and not ``CNT_TX_FRAMES``.
-     - 112 frames per pass, no underrun
+     - 112 frames at ``CT_START_CELLS`` 1, no underrun
    * - ``err_rx_pause``
      - Express frames cut through while the partner preempts preemptable
        frames and holds three continuations for 6 µs, a bad preemptable
        frame, and a cut-through copy cut by a receive reset. Preemptable
        copies must be stored and forwarded, the bad one must leave no copy,
        and ``CNT_TX_UNDERRUN`` must stay 0.
-     -
+     - 18 express copies cut through, 9 preemptable fragmented, one cut by the
+       reset and stomped
    * - ``err_tx_reset_backlog``
      - 62 queued copies of 1,518 bytes to port 3, with a credit-based shaped
        class 5 and no gate list, discarded by an 800-cycle transmit reset,
@@ -430,7 +429,7 @@ Interface document.
        The express frames count in ``CNT_RX_XGMII_ERROR``, the preemptable
        ones in ``CNT_RX_ASSEMBLY_ERR``, none as oversize, and every good
        frame is delivered.
-     -
+     - passes
    * - ``err_runt_flood_port``
      - 30 broadcast runts of 19 bytes with a good FCS into port 0, each
        5 bytes after the one before, so their starts alternate between
@@ -438,12 +437,12 @@ Interface document.
        ``CNT_RX_RUNT``, and ``CNT_DROP_BAD_FRAME`` and ``CNT_DROP_NO_CELL``
        must add up to the runts sent. The good frames must be delivered and
        every cell must come back.
-     -
+     - 30 runts counted and dropped, 15 on each lane, every cell back
    * - ``err_runt_flood_host``
      - The host sends 21 direct frames of 1 to 7 bytes plus FCS back to back
        to port 3, then eight good frames. The same counts at index 8, with
        the good frames delivered and every cell back.
-     -
+     - 21 runts counted and dropped, every cell back
 
 Scheduled traffic tests
 -----------------------
@@ -558,14 +557,14 @@ Tests
    * - ``sched_priority``
      - All gates open, two ports of mixed priorities into port 4. Every
        compared start against the model.
-     - 18 of 127 starts compared
+     - 26 of 127 starts compared
    * - ``sched_uc3_gates``
      - Use case 3. Random lists of 2, 256, 3 to 31 and 33 to 254 entries
        from 64 ns intervals, cycle times equal to, above and below the sum,
        random extensions, three list changes per port with base times past
        and future. Gate states in every cycle, starts, windows, change
        times.
-     - 112 of 188 starts compared
+     - 22, 17, 35 and 29 of 47 starts on ports 4 to 7
    * - ``sched_change_in_guard``
      - A list change 2.4 µs into an open 3 µs window with 1,518-byte frames
        queued. No overrun at the change.
@@ -577,12 +576,12 @@ Tests
    * - ``sched_base_past``
      - Base times half the PHC in the past, and the example of the section
        Configuration change of the Interface document.
-     - 81 of 134 starts
+     - 35 and 48 of 67 starts
    * - ``sched_extension``, ``sched_extension_armed``
      - A 4 µs cycle with a 1 µs extension, the next base time exactly the
        extension after a cycle end on port 4 and 1 ns more on port 5. The
        armed variant gives the armed lists extensions that would flip both.
-     -
+     - 30 and 37 of 57 starts in each
    * - ``sched_overrun_trim``
      - PHC increment 3.5 ns, class 5 windows of 1,150 to 1,420 ns for six
        frames of about 1,500 bytes. Each window takes exactly one frame, and
@@ -594,16 +593,16 @@ Tests
        at 49,152. Bandwidth within 2 % of the model and at most 5 % above the
        idle slope, ``SCHED_CREDIT`` every 37 cycles within the model's range
        plus 0.2 µs of slope.
-     -
+     - classes 5 and 6 at 2.020 and 3.044 Gb/s, model 2.020 and 3.043
    * - ``sched_cqf``, ``sched_dr_step_cqf``
      - CQF on classes 6 and 7 with 8 µs windows, 100 frames, and the same
        with a step of -5 µs (review case 5). A write with equal classes
        refused.
-     - 99 of 107 and 100 of 107 starts
+     - 100 of 107 starts in each
    * - ``sched_dr_gate_trim``
      - Review case 7 with the class 0 gate closed: 160 cut-through frames
        into a maximum of 100 cells, exactly 100 leave once it opens.
-     -
+     - 100 of 160 delivered, 60 refused
    * - ``sched_guard_ct``
      - A class 5 window of 1,000 ns in a 5 µs cycle on port 4, behind
        bursts of 64 to 200-byte cut-through frames of class 0 and one more
@@ -611,25 +610,25 @@ Tests
        frame per window fits only when the copies without length have been
        corrected. Every class 5 start against the model (eight of eight),
        class 0 starts not compared.
-     -
+     - 41 class 0 copies cut through, 8 class 5 starts compared
    * - ``sched_list_staging``
      - Two drivers write lists of 12 and 9 random entries for ports 5 and
        6 at once, word by word in turn. Both administrative lists read back
        before the arm and both operational lists after it, gate states in
        every cycle against the monitor, starts under traffic of every class.
-     -
+     - 35 and 38 of 47 starts
    * - ``sched_cqf_edge``
      - CQF on classes 6 and 7 of port 4 with 2 µs windows. 82 frames of 100
        bytes start from 40 ns before to 40 ns after every opening and closing
        of gate a. Each leaves in the next window of the class that gate a
        at its arrival gives. Where gate a changes within a cycle of the
        start character, either class is allowed.
-     -
+     - 82 frames, 11 undecided, none outside its window
    * - ``sched_gate_status``
      - A list of 0x0F, 0xF0 and 0x3C for 200, 232 and 264 ns on port 3, and
        ``SCHED_GATE_STATUS`` read 400 times back to back. Every read shows an
        entry with that entry's gate states and ``hold`` clear.
-     -
+     - 400 reads, none with states of another entry or an entry not in force
 
 Review case 10 is the gate monitor in ``sched_uc3_gates``, and case 15 is
 ``pre_guard_band``.
@@ -705,41 +704,41 @@ Tests
        48 cells) and traffic flows back. Wait within the bound, every frame
        byte for byte at both hops, no stomped copy, fragment, assembly and
        frame counters equal to the monitors.
-     - 269 frames on the link, 15 cut
+     - 296 frames on the link, 15 cut
    * - ``pre_verify``
      - ``VERIFY_TIME`` 8 (3.3 µs). A partner that drops two verifies (model
        case 7), a silent one, then verify disabled and enabled again, and the
        partner verifying the bridge. Three verifies spaced by the verify
        time, no SMD-S before the respond or while failed, ``PREEMPT_EVENT``.
-     -
+     - passes
    * - ``pre_fragments``
      - 24 frames cut at random bytes, one in nine fragments, express frames
        between fragments, one frame with exactly two express frames during it
        (model case 6), addFragSize 2 on port 6.
-     - 69 continuations, 2 count wraps, smallest 196 bytes at addFragSize 2
+     - 83 and 10 continuations, 1 count wrap, smallest 196 bytes
    * - ``pre_sweep``
      - Preemptable frames of 120 to 136 bytes, and a 64-byte express frame
        ready one transmit word later in each case (347 cases). No fragment
        under 64 bytes, frames under 128 bytes never cut, every length from
        128 cut once.
-     -
+     - 347 cases, worst express wait 118.2 ns, smallest fragment 64 bytes
    * - ``pre_resets``
      - A transmit reset during a continuation, the first verify after it
        dropped (model case 8). Receive resets between fragments and inside a
        first fragment. ``CNT_RX_TRUNCATED`` one per reset,
        ``CNT_RX_SMD_ERROR`` three.
-     -
+     - 2 copies lost to the transmit reset, ``CNT_DROP_TX_RESET`` 2
    * - ``pre_guard_band``
      - Review case 15. Class 0 windows of 96 and 160 ns in an 8 µs cycle,
        hold 128 ns after each close, frames of 123 to 129 and 1,000 bytes and
        1,500-byte cut-through frames of unknown length. Every start in the
        window the guard band gives, ``SCHED_OVERRUN`` as the model.
-     -
+     - 11 starts compared, 4 cuts by hold, 45 hold edges exact
    * - ``pre_hold_release``
      - A 2 µs express window (hold, advance 300 ns) and an 8 µs preemptable
        window (release, advance 200 ns), 32 preemptable and 36 express
        frames. Express frames whole inside their window.
-     - 14 hold edges in their cycle, 2 cuts by hold
+     - 14 hold edges in their cycle, 1 cut by hold
    * - ``pre_guard_hold``
      - A 1,504-byte class 0 frame cut by hold, a 1,504-byte express frame at
        the opening, a 1,004-byte class 1 frame. The model must find the
@@ -748,12 +747,13 @@ Tests
        frame is selected when the stop behind it ends, and its start is
        compared with that end plus the selection delay and the
        selection-to-XGMII bounds.
-     - class 1 started 198.4 ns after the last terminate of the rest, latest allowed 209.6 ns
+     - rest ends at 49,138.8 ns, class 1 selected by 49,170.8 ns and started at
+       49,337.2 ns
    * - ``pre_express_guard0`` to ``3``
      - addFragSize 0 to 3, no hold. Express class 7 opens 800 ns in a 2 µs
        cycle behind 200 back-to-back preemptable frames. Every express frame
        inside its window.
-     -
+     - 24 express frames each, none outside its window
    * - ``pre_guard_hold_wire``
      - Seven rounds of a class 0 frame of 320 to 560 bytes at addFragSize 1,
        selected under hold and cut by hold in two 64 ns release windows, so
@@ -780,7 +780,7 @@ Tests
        allows, no SMD-S goes out while preemption cannot be active, verifies
        keep the spacing they were sent with, and ``CNT_TX_FRAGMENTS`` and
        ``CNT_DROP_TX_RESET`` match the wire.
-     - 714 frames matched, smallest fragment 64 bytes after each lowered size
+     - 715 frames matched, smallest fragment 64 bytes after each lowered size
    * - ``pre_tx_enable``
      - ``tx_enable`` of ports 1, 4 and 5 falls and rises three times each
        under load, port 1 about 200 bytes into the first fragment of a
@@ -801,13 +801,13 @@ Tests
        wire (100 to 300 bytes out) ``PORT_CTRL`` is written 0x003, or 0x01B
        with the partner answering the verify. Frames end in the order sent,
        none is cut, and every frame arrives whole.
-     -
+     - write with 183 frame bytes out, no frame cut
    * - ``pre_inactive_stop``
      - Twelve such frames. While frame 3 is on the wire (150 to 350 bytes
        out), 0x009, 0x001 and 0x003 are written about 1 µs apart. Frame 3 is
        cut once inside the stop and its rest goes whole before frame 4, no
        other frame is cut, and frames end in the order sent.
-     -
+     - 1 frame cut, 1 continuation
 
 Stream policing and FRER tests
 ------------------------------
@@ -861,15 +861,15 @@ wire plus 20 core cycles).
        links with a reorder depth of 15 slots and 20 % duplicates, the port 2
        link cut after 120. Held copies around the wrap. Vector recovery,
        history 16. Every number once on port 5, next generation number 140.
-     - 87 duplicates, 121 dropped on the cut path, 206 discarded, 4 copies
-       from before the wrap after ones from after it
+     - 60 and 27 duplicates, 121 dropped on the cut path, 206 discarded, 4
+       copies from before the wrap after ones from after it
    * - ``frer_wrap_dup``
      - Numbers 65,530 to 8 on two ports, 65,534 missing, history 8.
-     - 14 passed, 6 discarded, 65,534 lost
+     - 14 passed, 6 discarded, 1 lost
    * - ``frer_timeout``
      - Reset timeout of 4 units, a second copy 6 units later passed as new,
        two scan resets within the documented window, then no further reset.
-     - scan resets 68.0 and 99.0 µs after the last pass (window 39 to 446 µs)
+     - scan resets 67.9 and 99.0 µs after the last pass
    * - ``frer_vector_match``
      - The same 15 numbers into a vector and a match instance.
      - 11 and 12 passed
@@ -879,7 +879,7 @@ wire plus 20 core cycles).
    * - ``frer_latent``
      - Difference 6, both paths, one silent path, then the latent reset.
        Error count, handle, status bit and ``irq``.
-     - error after 20 frames on one path
+     - 40 passed, 20 discarded
    * - ``uc5_babbler``
      - Use case 5. A babbler (maximum SDU 400, meter 100 and 50 Mb/s with
        bursts of 3,000 and 1,500 bytes, gate open 20 of 40 µs) beside two
@@ -892,7 +892,7 @@ wire plus 20 core cycles).
      - 3 and 2 stomped oversize frames
    * - ``psfp_meter_limits``
      - Frames at and one byte above both bursts, then the coupling flag.
-     -
+     - second fill 2 green, 1 yellow, 2 red
    * - ``psfp_meter_color``
      - Color-aware meter, drop on yellow, mark all red with its latch.
      - 2 yellow dropped, 3 red
@@ -917,14 +917,14 @@ wire plus 20 core cycles).
    * - ``psfp_gate_short``
      - Two 200 ns entries, 1,518-byte frames 1.6 µs apart at phases 8 ns
        apart. Every frame judged by the state at its arrival.
-     -
+     - 72 frames at 36 phases, 36 passed and 36 dropped as the model
    * - ``psfp_gate_edge``
      - A gate open 2 µs and closed 2 µs, and 100-byte frames from 48 ns before
        to 48 ns after every opening and closing, with ``RX_CAPTURE_DELAY``
        18, 0 and 60. A capture delay d moves the arrival by d - 18 quarter
        ticks. Every decided frame passes or is dropped as the gate state at
        its arrival gives.
-     -
+     - 294 frames, 42 undecided, none against the gate state
    * - ``ats_order``
      - Two ATS streams of 100 and 50 Mb/s in one group. Every frame after
        its eligibility time, at most 2 µs after when held, in their order.
@@ -1042,7 +1042,7 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        and +150 ppm, steps of +1,000,003 and -777,777 ns and a set. Every
        timestamp within 3.2 ns. Ports that show no transmit start on lane 4
        get up to 16 more rounds with a frame length swept one byte a round.
-     - 1.912 ns worst over 229
+     - 1.950 ns worst over 229
    * - ``time_pps``
      - ``PPS_WIDTH`` 1 µs, ``PPS_PERIOD`` 5 µs, trims of +5,000 and
        -2,000 ppm and steps of +1,700 and -2,300 ns between pulses. Every
@@ -1052,13 +1052,13 @@ acceptance of its own first beat. Where these windows leave the outcome open,
      - Every receive drop reason once per port, a stream SDU drop, host
        frames, a stomped copy, then every per-port and all 1,024 handles'
        stream counters.
-     - 16,703 counters
+     - 16,767 counters
    * - ``host_backpressure``
      - ``m_axis_tready`` low while 48 timestamped frames fill every two-step
        queue of four, one port overflowing while another accepts. Levels and
        drops as model and plan, records in order of frame end (within 50 ns
        across ports), every timestamp within 3.2 ns.
-     - 56 timestamps within 1.773 ns
+     - 56 timestamps within 1.692 ns
    * - ``cnt_worst_rate``
      - The worst traffic of the ``bf_csr`` unit document (Why no event is
        lost). Ports 0 to 3 send 256 minimum frames back to back, ports 4 to 7
@@ -1086,7 +1086,7 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        rounds. ``CNT_TX_FRAMES`` and ``CNT_TX_BYTES`` of index 8 are read
        after the first round and after the rest, and must count the frame
        records received.
-     -
+     - 80 frame records of 51,340 bytes
 
 Cover points
 ------------
