@@ -66,15 +66,15 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | target | requirement | measured | make |
 |---|---|---|---|
 | cut-through, 64 to 1,518 bytes | 400 ns | 391.6 ns (210 bytes) | `top-cut_through_latency` |
-| eight ports, 64, 69, 1,518 bytes, mix | line rate | no loss, within 54.9 ns of ideal | `top-line_rate` |
+| eight ports, 64, 69, 1,518 bytes, mix | line rate | no loss, within 56.3 ns of ideal | `top-line_rate` |
 | transmit rate of one port | 10 Gb/s | 100.005 % | `unit-mac_tx` |
-| express wait, bridge pair | 178.4 ns (model 114.4 ns + 20 cycles) | 84.4 ns, frames intact | `top-uc2_preempt` |
-| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 122.7 ns over 347 cases, fragments 64 bytes or more | `top-pre_sweep` |
+| express wait, bridge pair | 178.4 ns (model 114.4 ns + 20 cycles) | 97.4 ns, frames intact | `top-uc2_preempt` |
+| express wait, every word of 120 to 136-byte frames | 178.4 ns, fragments of 64 bytes or more | 118.2 ns over 347 cases, fragments 64 bytes or more | `top-pre_sweep` |
 | express frames behind an mPacket | inside their window | all, `addFragSize` 0 to 3 | `top-pre_express_guard0` to `3` |
 | gate change at selection | one core clock | exact in 593,121 cycles, 56 list changes, 27 steps (earlier run) | `unit-sched_gate` |
 | gate states, random lists | one core clock | 3,656 changes exact, 16 at list changes | `top-sched_uc3_gates` |
 | CQF | next cycle | 100 of 100, also across a backward step | `top-sched_cqf`, `top-sched_dr_step_cqf` |
-| stream gates and CQF at a gate edge | state of the arrival cycle | stream gates: every frame within 48 ns of an edge as model at `RX_CAPTURE_DELAY` 0, 18 and 60; CQF: 82 frames within 40 ns of an edge, each in its class | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
+| stream gates and CQF at a gate edge | state of the arrival cycle | stream gates: 294 frames near an edge at `RX_CAPTURE_DELAY` 0, 18 and 60, none against the gate state; CQF: 82 frames, none outside its window | `top-psfp_gate_edge`, `top-sched_cqf_edge` |
 | `SCHED_GATE_STATUS` | entry and states of one cycle | 400 of 400 reads | `top-sched_gate_status` |
 | preemption made inactive mid-frame | no cut, class order kept | frames in order, one cut only inside a stop | `top-pre_inactive_order`, `_verify`, `_stop` |
 | CBS, two classes | idle slope | 3.044, 2.020 Gb/s (model 3.043, 2.020) | `top-sched_cbs` |
@@ -85,16 +85,16 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | babbling talker | drops as model, latency kept | as model, within tolerance | `top-uc5_babbler`, `top-uc5_babbler_ct` |
 | stream gates, 200 ns entries | judged at arrival | every frame | `top-psfp_gate_short` |
 | 32 stream gates, 160 ns entries, changes in one cycle | first cycle at or after the change time | every change, 1,024-tick view window | `unit-psfp_gates_all` |
-| timestamps, every lane | 3.2 ns | 1.912 ns over 229 | `top-time_uc6` |
+| timestamps, every lane | 3.2 ns | 1.950 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 66 of 72 whole, 1 truncated and stomped, every cell back | `top-err_no_cell` |
 | runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_port`, `top-err_runt_flood_host` |
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
-| learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | every new source found 1,100 cycles after its frame, refresh every half pass kept, all 12 entries aged out once traffic stopped | `top-pipe_age_learn` |
+| learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | 12 sources learnt within their allowance and refreshed, all aged out once traffic stopped | `top-pipe_age_learn` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
 | counters, all sources at the worst rate, top level | read back as model | 128 as model, no event lost, 113 continuation mPackets sent, at least one per port | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.5 %, 98.2 %, 19 of the 20 cover points of that run (22 now); the 20th (`c_backlog_saturated`) is hit 4 times by `unit-sched_port` in its own instrumented run (earlier run) | `coverage` |
+| line, branch coverage, cover points | 90 %, all | 98.6 %, 98.3 %, 22 of 22 (run of commit `145bbd2`, where `cnt_worst_rate` still failed and gave no data) | `coverage` |
 | deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent (earlier run; the rows rerun alone since are named in the mutant document) | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
 | cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
@@ -153,6 +153,7 @@ Synthesis, layout and gate level:
 
 Test runs:
 - @@CI@@
+- slang reports 22 errors in the top-level testbench (identifiers such as `GapBytes` imported from two packages, counter codes used before their declaration), because only Verilator builds the testbench and it accepts them.
 
 Failing tests (`dv/known_failures.txt`):
 - None; the list is empty.
