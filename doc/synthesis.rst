@@ -1632,8 +1632,8 @@ PNR_BLOCKS=<block>`` and ``PNR_CORES`` of 2 or 3 on the shared eight-core
 machine beside test builds, and the commit is the one whose RTL,
 constraints and flow configuration the run used. Slacks are in ps after
 routing, with parasitics from OpenRCX, at the slow (WC) and fast (BC)
-corner, and include the uncertainty. The result names a change of the RTL
-since the run.
+corner, and include the uncertainty. No block's RTL has changed since its
+run.
 
 .. list-table:: ``make pnr`` with the sign-off constraints
    :header-rows: 1
@@ -1752,7 +1752,7 @@ since the run.
 The worst hold paths of ``bf_mac_tx`` at the fast corner are the bits of
 ``txc`` and ``txd`` against the -200 ps minimum output delay. The block's
 clock tree puts its flops about 77 ps after the clock edge, and hold repair
-chains up to nine buffers behind each bit, 990 hold buffers in the block.
+chains up to nine buffers behind each bit.
 Its worst setup path at the slow corner runs from ``fifo_data`` to
 ``pre_ready``, and that of ``bf_mac_tx_core`` from ``fifo_active`` to
 ``ready``, both across the block within the port budgets of Flow.
@@ -1764,6 +1764,11 @@ output ``retire_valid`` through three cells (122 ps at the slow corner). Both
 ports have half-period budgets of 1,600 ps, which leave nothing for the
 gates and the clock uncertainty. Its other paths from inputs to outputs
 pass with the budgets of Flow above.
+
+The runs of ``bf_fdb_learn`` and ``bf_sched_port`` with these constraints
+were stopped in detailed routing by the out-of-memory killer (at 8.3 and
+5.3 GB) beside a CI build, and ``bf_gate_engine`` once that way (6.0 GB)
+and once to leave the machine to the CI run, so they have no row.
 
 .. list-table:: ``make pnr`` with the earlier constraints
    :header-rows: 1
