@@ -106,16 +106,10 @@ hold path) have no rows yet, because their draw was left to the next
 Results
 -------
 
-The table holds 57 rows: 56 killed, one equivalent (m03) and none waived.
-Row m34 left the table when the shared stream gate engine replaced the line
-it was planted on. Rows m53 to m58 were killed in a run of those six rows
-alone (``dv/mutants/run.sh --record m53 m54 m55 m56 m57 m58``).
-Rows m04, m07, m17, m20 and m38 were planted again on lines of the present
-design and killed in a run of those five rows alone
-(``dv/mutants/run.sh --record``); the full table runs in every ``.ci/run``.
-Rows m19 to m22 point at the lines where their text now stands in
-``bf_buf_writer`` and were killed again in a run of those four rows alone
-(``dv/mutants/run.sh m19 m20 m21 m22``).
+The table holds 57 rows: 56 killed, one equivalent (m03) and none waived,
+in the full run of ``make mutants`` inside the ``.ci/run`` of commit
+``145bbd2``. Row m34 left the table when the shared stream gate engine
+replaced the line it was planted on.
 
 ===  ======  =======  ==========  ==================  ==========  ===========================
 id   unit    kind     operator    test                result      caught by
