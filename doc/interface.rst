@@ -932,10 +932,10 @@ extension and configuration change, by the rules of the transmission gates
 same cycle extension, the same behavior after a phase step, and the same
 swap of the two lists, so after a change the administrative list holds the
 list that was operational before. An entry gives the gate state (open or
-closed), an optional IPV and an octet budget. Entry intervals must be at
-least 160 ns and the cycle time at least 160 ns. Shorter values are refused
-when written. The registers are in the Register map, section Stream
-filters.
+closed), an optional IPV and an octet budget. An entry with an interval below
+160 ns is refused when written (``TABLE_STATUS`` error), and a change armed
+with a cycle time below 160 ns is refused (``SGATE_STATUS`` bit 4). The
+registers are in the Register map, section Stream filters.
 
 The gates share one planner and one sequencer, which work for one gate at a
 time, so a gate can wait for the others. The wait never moves a change:

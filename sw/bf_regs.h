@@ -209,6 +209,26 @@ enum bf_counter {
 #define BF_TIME_TXTS_LEVEL(p)        (0x140u + 8u * (uint32_t)(p))
 #define BF_TIME_TXTS_DROPS(p)        (0x144u + 8u * (uint32_t)(p))
 
+/* Parser window. Receive context c is 2p for the express context of port p,
+   2p + 1 for its preemptable context and 16 for the host. */
+#define BF_PARSE_HWM_CLEAR           0x0000u
+#define BF_PARSE_HWM_CLEAR_GO        (1u << 0)
+#define BF_PARSE_REC_HWM(c)          (0x0100u + 4u * (uint32_t)(c))
+
+/* VLAN and MAC tables window. The aging interval is in local ticks. */
+#define BF_FDB_AGE_INTERVAL          0x0000u
+#define BF_FDB_LEARNED               0x0004u
+#define BF_FDB_MOVED                 0x0008u
+#define BF_FDB_AGED                  0x000Cu
+
+/* Buffer window, counts in cells */
+#define BF_BUF_FREE_CELLS            0x0000u
+#define BF_BUF_CELLS_IN_USE          0x0004u
+#define BF_BUF_HIGH_WATER            0x0008u
+#define BF_BUF_CELLS                 0x000Cu
+#define BF_BUF_CT_START_CELLS        0x0010u
+#define BF_BUF_CT_START_CELLS_MAX    4u
+
 /* Queues and admission window, destination d 0 to 8, class c 0 to 7.
    Class thresholds may be 0. */
 #define BF_QM_CLASS_MIN(d, c)        (0x100u * (uint32_t)(d) + 4u * (uint32_t)(c))
@@ -343,6 +363,10 @@ enum bf_counter {
 #define BF_GATE_W0_RELEASE             (2u << 8)
 #define BF_GATE_MIN_INTERVAL           64u
 #define BF_GATE_MIN_CYCLE              128u
+
+/* Egress edit window, port p 0 to 7, internal priority k 0 to 7 */
+#define BF_EDIT_PCP_REMAP(p)         (4u * (uint32_t)(p))
+#define BF_EDIT_PCP_REMAP_PCP(k, pcp) (((uint32_t)(pcp) & 7u) << (3u * (uint32_t)(k)))
 
 /* Sequence generation entry, word 0 of the shadow data */
 #define BF_FRER_GEN_W0_ENABLE        (1u << 0)

@@ -115,11 +115,11 @@ Stream gate list (``TBL_SGATE_LIST``, 17)
 The index is 32 g + 16 l + e for entry e (0 to 15) of list l of stream gate g
 (0 to 31). List 0 is the administrative list and list 1 the operational one.
 Writes to the operational list, writes to the administrative list while a
-change of the gate is pending and entries with an interval below 160 ns are
-refused with error. Reads of the operational list return the list that is
-in force. The lists are not cleared after reset, so an entry that was never
-written reads as an unknown value, and after a configuration change the
-administrative list holds the list that was operational before it.
+change of the gate is pending and entries below the shortest interval (Stream
+gates) are refused with error. Reads of the operational list return the list
+that is in force. The lists are not cleared after reset, so an entry that
+was never written reads as an unknown value, and after a configuration change
+the administrative list holds the list that was operational before it.
 
 .. list-table::
    :header-rows: 1

@@ -149,7 +149,6 @@ Synthesis, layout and gate level:
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
 - The unit tests on the netlists of `bf_mac_rx` and `bf_time_pps` ran with the library's flip-flop tables, which can make a pass or a failure depend on Verilator's evaluation order, because those netlists were not at hand when `make gl` took its own flip-flop models.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
-- `sw/bf_regs.h` has no offsets for the FDB, buffer and parser status and control registers (`FDB_AGE_INTERVAL`, `CELLS_IN_USE`, `HIGH_WATER`, `PCP_REMAP` and others), because the header is kept by hand and nothing compares it with the register map.
 
 Test runs:
 - `.ci/run` took 99 minutes against its 30-minute aim, because layouts shared the eight cores and memory; no quiet run was timed.
