@@ -218,3 +218,10 @@ to stand twice in ``bf_buf_writer``. Each was planted again in the same
 file: m04 on the receive word of a pending write, m07 on the outgoing tag
 decision of the edit context, m17 on the sequence distance of recovery,
 m20 on its own line by number, and m38 on the read bypass of the RAM tiles.
+
+Rows m19 and m21 were anchored again on the same fault when the receive
+context gave the record that a start fills and the record that retires their
+own indices (``record_push`` and ``retire_index``), so that a runt's record
+can leave as the newest. m20 and m22 kept their text at new line numbers. All
+four were killed again by ``unit-buf_path``, m19 to m21 by ``a_read_written``
+and m22 by its FAIL line.

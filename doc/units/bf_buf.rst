@@ -88,6 +88,14 @@ last, the status gets ``truncated`` and ``good`` low, and the rest of the frame
 is discarded up to its ``eop``. The same happens past ``MaxFrameLenLimit``
 bytes, which keeps every length within ``len_t``.
 
+A cell written in the context's slot frees its staging cell in that same
+cycle, and a ``sop`` or the next cell of the current frame may take it. The
+writer learns its slot one cycle ahead from the wheel (``write_slot_next``)
+and registers it. A preemptable context also needs to know whether the
+express context of its port, which has the slot first, has a cell ready
+(``slot_yield``). That input runs through ``head_valid``, ``no_cell``,
+``cell_taken`` and ``cut_short`` (Paths through a receive context).
+
 The writer registers ``rec_room``, so that no path runs from the parser's
 queue to ``head_valid`` in one cycle. A frame gets its head when ``rec_room``
 was high in the cycle before ``sop`` and no frame of the context started in
@@ -123,47 +131,69 @@ full cell waiting for its slot, a short last cell and the first cell of the
 next frame. The ``buf_path`` test runs all eight ports and the host at line
 rate with 65 to 69 byte frames.
 
-Runts break that bound. A runt of 19 bytes with a gap of 5 bytes starts
-every nine cycles, and the host can send a one-word frame every four
-cycles, both faster than the wheel writes one cell per context. A bad frame
-that ended in its first cell is never read, because its copies are
-discarded, so we do not write it at all. When its only staging cell is the
-oldest of the context, it retires without a write (``drop_ready``), with its
-status written and ``done_*`` set as for any other frame. It retires in the
-slot of its port unless the other context writes the last cell of a frame
-there, and it never takes that slot from the other context's write. It can
-also retire earlier, in any cycle in which no slot write retires a frame,
-through a round-robin pick among the contexts that hold such a frame, which
-is registered and held until taken. It stays off the cell write port and
-the link RAM, and the status write port is the only one it shares. Runts
-therefore no longer wait for the wheel, and in the ``buf_path`` runt flood
-two ports and the host send runts at once without a refused start.
+Runts would break that bound if they kept their staging cells. A runt of 19
+bytes with a gap of 5 bytes starts every nine cycles, and the host can send a
+one-word frame every four cycles, both faster than the wheel writes one cell
+per context. A bad frame that ended in its first cell is never read, because
+its copies are discarded, so we do not write it at all. It gives its staging
+cell back in the cycle of its ``eop``, and a bad one-word frame never takes
+one. A frame truncated in its first cell does the same. Its record stays,
+marked as having no cell, until its status is written, because the buffer
+stage and the readers look frames up by head among the records.
+
+A record without a cell retires without a write when it is the oldest or the
+newest record of its context. As the oldest it retires in the slot of its
+port unless the other context writes the last cell of a frame there, and the
+cell writes of its context wait until it has gone, because a last cell
+always retires the oldest record. As the newest it may retire while an older
+frame still waits for its slot, except in the context's own slot while a last
+cell is ready there. That keeps the choice of the retiring record on
+registered state, so ``write_take`` and ``drop_take`` only qualify
+``retire_valid``. A ``sop`` in the cycle of such a retirement takes the freed
+record slot. Besides the own slot, a record without a cell retires in any
+cycle in which no slot write retires a frame, through a round-robin pick
+among the contexts that hold one, which is registered and held until taken.
+It stays off the cell write port and the link RAM, and the status write port
+is the only one it shares.
+
+Take a 72-byte frame followed at the smallest gap by two runts of 4 frame
+bytes each and a 64-byte frame, on one context. Both cells of the first
+frame are ready at its ``eop``, and the second is written up to two
+revolutions later. Each runt ends in its ``sop`` word, holds no staging cell and retires
+as the newest record a few cycles later. The 64-byte frame then finds a
+staging cell and a record free.
 
 A start is still refused when runts on many contexts at once outrun the free
-status write cycles, and such a frame is counted in ``CNT_DROP_NO_CELL`` like
-any frame without a head cell. The checker states exactly this: a frame is
-dropped or cut for lack of staging room only while the context has held a
-bad one-cell frame since its staging cells last ran empty.
+status write cycles, so that the three records of a context fill up with
+records that wait to retire. Such a frame is counted in ``CNT_DROP_NO_CELL``
+like any frame without a head cell. Staging room never refuses a start or
+cuts a frame of legal input, which the checker asserts.
 
 Frame records and progress
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A context keeps a record for each frame from ``sop`` until its last cell is
-written: head, length so far, result, whether the writer owes a release, and
-the maximum SDU it was given. Because cells of an ended frame can still sit in
-staging while the next frame starts, a context can have up to three records.
-They are visible to the buffer stage and to every reader.
+written, or until it retires without a write (Staging depth): head, length so
+far, result, whether it has a staged cell, whether the writer owes a release,
+and the maximum SDU it was given. Because cells of an ended frame can still
+sit in staging while the next frame starts, a context can have up to three
+records. They are visible to the buffer stage and to every reader. A record
+without a cell may leave before an older one, so the retiring record is the
+one named by ``retire_slot`` and need not be the oldest. The stage compares
+``retire_slot``, and the readers search the records by head.
 
-The progress of the oldest record, once its first cell is written, is shown as
-``progress_head`` and ``progress_cells`` (cells written so far). Writing the
-last cell retires the record. In that same clock edge the frame status is
-written to both status RAMs at the head's address, and ``done_head``,
-``done_len`` and ``done_good`` take the frame's result. They keep it until the
-context retires its next frame, which is at least one wheel revolution later.
-At most one record retires per cycle: the context that writes a last cell
-in the write slot, or else one bad one-cell frame retired without a write
-(Staging depth). The status write takes its head and status by an AND-OR of
-the contexts, without a priority select.
+The progress of the frame whose cells are being written, once its first cell
+is written, is shown as ``progress_head`` and ``progress_cells`` (cells
+written so far). Writing the last cell retires the record and clears the
+progress. In that same clock edge the frame status is written to both status
+RAMs at the head's address, and ``done_head``, ``done_len`` and ``done_good``
+take the frame's result. They keep it until the context retires its next
+record, which can be a record without a cell a cycle later. A reader that
+misses the head in ``done_*`` then reads the status RAM, which already holds
+it. At most one record retires per cycle: the context that writes a last
+cell in the write slot, or else one record without a cell. The status write
+takes its head and status by an AND-OR of the contexts, without a priority
+select.
 
 A frame is therefore in one of three states for anyone outside the writer:
 
@@ -429,6 +459,38 @@ Timing summary
    * - frame status read by the stage or a free in g
      - data used in g + 2
 
+Paths through a receive context
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every other output of ``bf_buf_writer`` comes from its flops alone, among
+them ``retire_head``, ``retire_status``, ``retire_slot``, ``retire_owed``,
+``drop_ready``, ``write_ready`` and ``done_*``. These are the paths from an
+input to an output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - inputs
+     - outputs
+     - note
+   * - ``rx_valid``, ``rx_sop``
+     - ``no_cell``, ``cell_taken``, ``cut_short``
+     - the word of this cycle
+   * - ``rx_nbytes``
+     - ``cell_taken``
+     - through the length check
+   * - ``rx_eop``, ``rx_status``
+     - ``cut_short``
+     - a cut frame that ends good
+   * - ``write_take``, ``drop_take``
+     - ``retire_valid``
+     - qualify only, the retiring record is chosen from flops
+   * - ``slot_yield``
+     - ``head_valid``, ``no_cell``, ``cell_taken``, ``cut_short``
+     - tied low on express contexts and the host. On a preemptable context
+       it is ``write_ready`` of the express context, a few gates behind its
+       flops
+
 Resets
 ------
 
@@ -464,12 +526,14 @@ The assertions are bound from ``rtl/chk/bf_buf_binds.sv``.
        write of one link in a cycle. A list is not popped twice in a row.
    * - ``bf_buf_writer_chk``
      - No ``sop`` inside a frame, and none in the cycle after a ``sop``. A
-       frame is dropped or cut for lack of staging room only while the
-       context has held a bad one-cell frame since its staging last ran
-       empty. Only such a frame retires without a write, and never in a
-       cycle with a write of its context. No SDU event lost. Claims hit a
-       live record and never the one retiring. Cells are written only when
-       ready.
+       start with record room in the parser is refused only without a
+       pre-allocated cell, or while the three records are full and one of
+       them has no cell. No frame is cut for lack of staging room. A cell is
+       written exactly when the context counted on its slot. Only a record
+       without a cell retires without a write, and it shares a cycle with a
+       write of its context only as the newest record and never with a last
+       cell. No SDU event lost. Claims hit a live record and never the one
+       retiring. Cells are written only when ready.
    * - ``bf_buf_reader_chk``
      - Copies only go to idle readers. Exactly one decrement per copy, before
        the reader goes idle. Words hold still under backpressure. No read
@@ -536,6 +600,16 @@ with ``PASS buf_path`` and covers:
        Each run ends with a good 60-byte frame right behind its last runt.
        Every frame must get its head cell, all 180 runts must retire without
        a write, and the counters must match the model.
+   * - runt staging
+     - On the express and the preemptable context of port 0 and on the host,
+       each alone, frames are timed as on XGMII at the smallest gap (five
+       bytes from the terminate, starts on lane 0 or 4). First 40 groups of
+       a frame of 68 to 116 bytes, two runts of 1 to 8 bytes and a 60-byte
+       frame, with 200 to 400 idle cycles between groups, then 1,200 frames
+       that mix runts of 1 to 59 bytes with good frames of 60 to 91 bytes
+       (lengths without FCS). No frame is refused, every runt retires
+       without a write and is dropped as bad, every good frame is forwarded
+       whole, and ``CNT_DROP_NO_CELL`` does not move.
    * - refused runt
      - ``rec_room`` of the host context is held low for a one-word frame of
        6 bytes. The frame gets no head cell and is counted in
@@ -556,7 +630,10 @@ State in flops and cell count
 
 We listed the state that ``bf_buf`` keeps in flops, outside its four RAMs, to
 find arrays that should move into ``bf_ram_1r1w``. The bit counts come from
-the RTL and agree with the flops Yosys infers per module.
+the RTL. They agreed with the flops Yosys infers per module before each
+receive context gained the staged flag of its three records and its
+registered write slot, four bits that the two receive context rows below
+include and that have not been compared with Yosys.
 
 .. list-table::
    :header-rows: 1
@@ -573,14 +650,15 @@ the RTL and agree with the flops Yosys infers per module.
      - 114
      - 17
      - 1,938
-   * - frame records of a receive context (three of 54 bits)
-     - 162
+   * - frame records of a receive context (three of 55 bits)
+     - 165
      - 17
-     - 2,754
-   * - pre-allocated cells, progress, ``done_*``, pointers of a receive context
-     - 128
+     - 2,805
+   * - pre-allocated cells, progress, ``done_*``, pointers, write slot of a
+       receive context
+     - 129
      - 17
-     - 2,176
+     - 2,193
    * - cell buffer of a reader
      - 512
      - 17

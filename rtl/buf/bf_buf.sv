@@ -39,6 +39,7 @@ module bf_buf
 
   // Wheel
   logic [3:0] slot;
+  logic [3:0] slot_next;
   logic host_slot;
   logic spare_slot;
 
@@ -59,6 +60,8 @@ module bf_buf
   cell_t write_prev[NumCtx];
   logic [CellWordW-1:0] write_word[NumCtx];
   logic [NumCtx-1:0] write_take;
+  logic [NumCtx-1:0] write_slot_next;
+  logic [NumCtx-1:0] slot_yield;
   logic [FrameSlots-1:0] frame_valid[NumCtx];
   cell_t frame_head[NumCtx][FrameSlots];
   logic [NumCtx-1:0] progress_valid;
@@ -169,12 +172,26 @@ module bf_buf
       .clk(clk),
       .rst(rst),
       .slot(slot),
+      .slot_next(slot_next),
       .host_slot(host_slot),
       .spare_slot(spare_slot)
   );
 
-  // Receive contexts
+  // Receive contexts. Each one learns its write slot a cycle ahead and
+  // registers it. The preemptable context of a port yields the slot to a
+  // ready express context.
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_writer
+    if (ctx == HostCtx) begin : g_host
+      assign write_slot_next[ctx] = slot_next == 4'(HostSlot);
+      assign slot_yield[ctx] = 1'b0;
+    end else if (ctx % 2 == 0) begin : g_express
+      assign write_slot_next[ctx] = slot_next == 4'(ctx / 2);
+      assign slot_yield[ctx] = 1'b0;
+    end else begin : g_preemptable
+      assign write_slot_next[ctx] = slot_next == 4'(ctx / 2);
+      assign slot_yield[ctx] = write_ready[ctx-1];
+    end
+
     bf_buf_writer #(
         .CTX(ctx)
     ) u_writer (
@@ -196,6 +213,8 @@ module bf_buf
         .alloc_grant(alloc_grant[ctx]),
         .alloc_cell(alloc_cell),
         .cell_taken(cell_taken[ctx]),
+        .write_slot_next(write_slot_next[ctx]),
+        .slot_yield(slot_yield[ctx]),
         .write_ready(write_ready[ctx]),
         .write_first(write_first[ctx]),
         .write_last(write_last[ctx]),
@@ -237,10 +256,10 @@ module bf_buf
     end
   end
 
-  // Write slot, express context first. A bad one-cell frame at the front of
-  // a context retires in its slot without a write, unless the slot retires a
-  // frame of the other context. It never keeps the other context from its
-  // write, so the preemptable context loses no slot to express runts.
+  // Write slot, express context first. A record without a cell retires in
+  // its context's slot unless the slot retires a frame of the other context.
+  // It never keeps the other context from its write, so the preemptable
+  // context loses no slot to express runts.
   logic [NumCtx-1:0] slot_drop;
 
   always_comb begin
@@ -270,8 +289,8 @@ module bf_buf
 
   assign cell_we = write_take != '0;
 
-  // Between its slots, a bad one-cell frame can also retire in any cycle in
-  // which the slot retires nothing. The pick among contexts is registered and
+  // A record without a cell can also retire in any cycle in which the slot
+  // retires nothing. The pick among contexts is registered and
   // held until taken, so only the slot's own decision lies in front of the
   // status write.
   logic slot_retire;

@@ -5,18 +5,15 @@ module bf_buf_wheel
     input logic clk,
     input logic rst,
     output logic [3:0] slot,
+    output logic [3:0] slot_next,
     output logic host_slot,
     output logic spare_slot
 );
 
+  assign slot_next = rst || slot == 4'(WheelSlots - 1) ? '0 : slot + 4'd1;
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      slot <= '0;
-    end else if (slot == 4'(WheelSlots - 1)) begin
-      slot <= '0;
-    end else begin
-      slot <= slot + 4'd1;
-    end
+    slot <= slot_next;
   end
 
   assign host_slot  = slot == 4'(HostSlot);

@@ -2,11 +2,10 @@
 // staging cells, and a cell becomes ready for its wheel slot once the pointer
 // to the next cell is known (at the first word of that next cell) or it is the
 // last cell of its frame. Each frame keeps a record from sop until its last
-// cell is written, which is what the buffer stage and the egress readers ask
-// about, and the retirement of that record publishes the frame status. A bad
-// frame that fits in one cell is never written. It retires in its slot, or
-// earlier in a cycle in which the status RAM is free, so that a flood of
-// runts does not fill the staging cells.
+// cell is written, and the retirement of that record publishes the frame
+// status. A bad frame that ends in its first cell gives its staging cell back
+// at once and keeps a record without a cell, which retires without a write as
+// the oldest or the newest record, so runts never wait behind a good frame.
 module bf_buf_writer
   import bf_pkg::*;
   import bf_buf_pkg::*;
@@ -39,6 +38,8 @@ module bf_buf_writer
     output logic  cell_taken,
 
     // Cell write in the wheel slot
+    input logic write_slot_next,
+    input logic slot_yield,
     output logic write_ready,
     output logic write_first,
     output logic write_last,
@@ -47,7 +48,7 @@ module bf_buf_writer
     output logic [CellWordW-1:0] write_word,
     input logic write_take,
 
-    // Retirement of a bad one-cell frame without a cell write
+    // Retirement of a record without a cell
     output logic drop_ready,
     input  logic drop_take,
 
@@ -95,6 +96,7 @@ module bf_buf_writer
   typedef struct packed {
     logic valid;
     logic open;
+    logic staged;
     cell_t head;
     len_t len;
     logic good;
@@ -118,6 +120,9 @@ module bf_buf_writer
   logic [FrameSlotW-1:0] record_write;
   logic [FrameSlotW:0] record_count;
   logic [FrameSlotW-1:0] record_open;
+  logic [FrameSlotW-1:0] record_last;
+  logic [FrameSlotW-1:0] record_push;
+  logic [FrameSlots-1:0] record_cellless;
 
   cell_t pre_cell[2];
   logic [1:0] pre_count;
@@ -144,6 +149,17 @@ module bf_buf_writer
   logic retiring;
   logic starve_now;
   logic end_good;
+  logic own_slot;
+  logic slot_write;
+  logic stage_full;
+  logic head_cellless;
+  logic last_due;
+  logic retire_tail;
+  logic tail_pop;
+  logic started;
+  logic [FrameSlotW-1:0] retire_index;
+  logic ends_bad;
+  logic end_bad_first;
 
   function automatic logic [StageW-1:0] stage_inc(logic [StageW-1:0] index);
     return index == StageW'(StageCells - 1) ? '0 : index + 1'b1;
@@ -153,11 +169,16 @@ module bf_buf_writer
     return index == FrameSlotW'(FrameSlots - 1) ? '0 : index + 1'b1;
   endfunction
 
+  function automatic logic [FrameSlotW-1:0] slot_dec(logic [FrameSlotW-1:0] index);
+    return index == '0 ? FrameSlotW'(FrameSlots - 1) : index - 1'b1;
+  endfunction
+
   // Exports
   for (genvar slot = 0; slot < FrameSlots; slot++) begin : g_export
     assign frame_valid[slot] = record[slot].valid;
     assign frame_head[slot] = record[slot].head;
     assign claim_hit[slot] = claim_valid && claim_slot == FrameSlotW'(slot);
+    assign record_cellless[slot] = record[slot].valid && !record[slot].staged;
     assign violation[slot] = record[slot].valid && record[slot].sdu_check &&
         !record[slot].oversize && record[slot].len > record[slot].sdu_limit;
   end
@@ -178,8 +199,19 @@ module bf_buf_writer
 
   assign room_ok = record_room_q && !started_q;
 
+  // Own write slot, registered from the wheel, which is reset on the same
+  // edge. A cell written in this cycle frees its staging cell for a start or
+  // a new cell in the same cycle. The express context of the port has the
+  // slot first (slot_yield).
+  always_ff @(posedge clk) begin
+    own_slot <= write_slot_next;
+  end
+
+  assign slot_write = own_slot && write_ready && !slot_yield;
+  assign stage_full = entry_count == (StageW + 1)'(StageCells) && !slot_write;
+
   assign head = pre_cell[0];
-  assign start_ok = pre_count != '0 && entry_count != (StageW + 1)'(StageCells) &&
+  assign start_ok = pre_count != '0 && !stage_full &&
       record_count != (FrameSlotW + 1)'(FrameSlots) && room_ok;
   assign head_valid = start_ok;
   assign alloc_request = pre_count != 2'd2;
@@ -191,10 +223,10 @@ module bf_buf_writer
   assign open_violation = in_frame && violation[record_open];
   assign grown_len = {1'b0, open_len} + (LenW + 1)'(rx_nbytes);
   assign need_cell = entry[entry_current].words == WordCountW'(WordsPerCell);
-  assign cell_short = pre_count == '0 || entry_count == (StageW + 1)'(StageCells);
+  assign cell_short = pre_count == '0 || stage_full;
   assign continue_ok = !cell_short && grown_len <= (LenW + 1)'(MaxFrameLenLimit);
-  assign take_pre = (rx_valid && rx_sop && !in_frame && !discarding && start_ok) ||
-      (word && !open_violation && need_cell && continue_ok);
+  assign started = rx_valid && rx_sop && !in_frame && !discarding && start_ok;
+  assign take_pre = started || (word && !open_violation && need_cell && continue_ok);
   assign cell_taken = take_pre;
   assign no_cell = rx_valid && rx_sop && !in_frame && !discarding && !start_ok;
 
@@ -205,30 +237,48 @@ module bf_buf_writer
   assign end_good = rx_valid && !rx_sop && rx_eop && rx_good(rx_status);
   assign cut_short = end_good && (starve_now || (discarding && starved));
 
-  // Write side. The oldest staging cell is the only cell of the oldest
-  // record when it is both first and last.
-  assign drop_ready = entry[entry_read].valid && entry[entry_read].first &&
-      entry[entry_read].last && !record[record_read].open && !record[record_read].good;
-  assign write_ready = entry[entry_read].valid && !drop_ready &&
+  // A bad frame that ends in its only cell, which is the newest staging cell,
+  // gives that staging cell back in this cycle
+  assign ends_bad = rx_eop && !rx_good(rx_status);
+  assign end_bad_first = word && !open_violation && entry[entry_current].first &&
+      (need_cell ? !continue_ok : ends_bad);
+
+  // Write side. Cells wait while the oldest record has none, because a last
+  // cell retires the oldest record.
+  assign record_last = slot_dec(record_write);
+  assign head_cellless = record_cellless[record_read];
+  assign write_ready = entry[entry_read].valid && !head_cellless &&
       (entry[entry_read].last || entry[entry_read].next_known);
   assign write_first = entry[entry_read].first;
   assign write_last = entry[entry_read].last;
   assign write_addr = entry[entry_read].addr;
   assign write_prev = last_written;
   assign write_word = {entry[entry_read].next, entry_data[entry_read]};
+
+  // Records without a cell retire as the oldest or as the newest record. The
+  // newest is not offered in the own slot while a last cell is ready there,
+  // so that the retirement port is chosen from registered state and never
+  // needs write_take.
+  assign last_due = own_slot && write_ready && entry[entry_read].last;
+  assign retire_tail = !head_cellless && record_cellless[record_last] && !last_due;
+  assign drop_ready = head_cellless || retire_tail;
+  assign retire_index = retire_tail ? record_last : record_read;
   assign retiring = (write_take && entry[entry_read].last) || drop_take;
+  assign tail_pop = drop_take && retire_tail;
+  assign record_push = tail_pop ? record_last : record_write;
 
   assign retire_valid = retiring;
-  assign retire_head = record[record_read].head;
-  assign retire_slot = record_read;
-  assign retire_owed = record[record_read].owed;
+  assign retire_head = record[retire_index].head;
+  assign retire_slot = retire_index;
+  assign retire_owed = record[retire_index].owed;
   always_comb begin
     retire_status = '0;
-    retire_status.len = record[record_read].len;
-    retire_status.tail = entry[entry_read].addr;
-    retire_status.truncated = record[record_read].truncated;
-    retire_status.oversize = record[record_read].oversize || violation[record_read];
-    retire_status.good = record[record_read].good && !retire_status.oversize;
+    retire_status.len = record[retire_index].len;
+    retire_status.tail = record[retire_index].staged ? entry[entry_read].addr :
+        record[retire_index].head;
+    retire_status.truncated = record[retire_index].truncated;
+    retire_status.oversize = record[retire_index].oversize || violation[retire_index];
+    retire_status.good = record[retire_index].good && !retire_status.oversize;
   end
 
   // Pre-allocated cells. Reset hands every context two cells of its own, so a
@@ -251,7 +301,9 @@ module bf_buf_writer
     end
   end
 
-  // Staging cells and frame records
+  // Staging cells and frame records. Writes and retirements come first, so
+  // that a start or a new cell can take the staging cell or record slot that
+  // they free in the same cycle.
   always_ff @(posedge clk) begin
     if (rst) begin
       entry_read <= '0;
@@ -276,9 +328,9 @@ module bf_buf_writer
       end
     end else begin
       logic [StageW:0] entries_added;
-      logic [FrameSlotW:0] records_added;
-      entries_added = '0;
-      records_added = '0;
+      logic [StageW:0] entries_removed;
+      entries_added   = '0;
+      entries_removed = '0;
 
       // Claims from the buffer stage
       for (int slot = 0; slot < FrameSlots; slot++) begin
@@ -302,32 +354,68 @@ module bf_buf_writer
         end
       end
 
-      // Start of frame
+      // Cell write
+      if (write_take) begin
+        last_written <= entry[entry_read].addr;
+        if (entry[entry_read].first) begin
+          progress_valid <= 1'b1;
+          progress_head  <= entry[entry_read].addr;
+          progress_cells <= CellCountW'(1);
+        end else begin
+          progress_cells <= progress_cells + 1'b1;
+        end
+        if (entry[entry_read].last) begin
+          progress_valid <= 1'b0;
+        end
+        entry[entry_read].valid <= 1'b0;
+        entry_read <= stage_inc(entry_read);
+        entries_removed = entries_removed + 1'b1;
+      end
+
+      // Retirement
+      if (retiring) begin
+        done_valid <= 1'b1;
+        done_head <= record[retire_index].head;
+        done_len <= record[retire_index].len;
+        done_good <= retire_status.good;
+        record[retire_index].valid <= 1'b0;
+        if (!retire_tail) begin
+          record_read <= slot_inc(record_read);
+        end
+      end
+      if (tail_pop && !started) begin
+        record_write <= record_last;
+      end else if (started && !tail_pop) begin
+        record_write <= slot_inc(record_write);
+      end
+
+      // Start of frame. A bad one-word frame never takes a staging cell.
       if (rx_valid && rx_sop && !in_frame && !discarding) begin
         if (start_ok) begin
-          entry[entry_write].valid <= 1'b1;
-          entry[entry_write].first <= 1'b1;
-          entry[entry_write].last <= rx_eop;
-          entry[entry_write].next_known <= 1'b0;
-          entry[entry_write].words <= WordCountW'(1);
-          entry[entry_write].addr <= pre_cell[0];
-          entry_data[entry_write][63:0] <= rx_data;
-          entry_current <= entry_write;
-          entry_write <= stage_inc(entry_write);
-          entries_added = 1;
+          if (!rx_eop || rx_good(rx_status)) begin
+            entry[entry_write].valid <= 1'b1;
+            entry[entry_write].first <= 1'b1;
+            entry[entry_write].last <= rx_eop;
+            entry[entry_write].next_known <= 1'b0;
+            entry[entry_write].words <= WordCountW'(1);
+            entry[entry_write].addr <= pre_cell[0];
+            entry_data[entry_write][63:0] <= rx_data;
+            entry_current <= entry_write;
+            entry_write <= stage_inc(entry_write);
+            entries_added = 1;
+          end
 
-          record[record_write].valid <= 1'b1;
-          record[record_write].open <= !rx_eop;
-          record[record_write].head <= pre_cell[0];
-          record[record_write].len <= len_t'(rx_nbytes);
-          record[record_write].good <= rx_eop ? rx_good(rx_status) : 1'b1;
-          record[record_write].truncated <= rx_eop && rx_status.truncated;
-          record[record_write].oversize <= 1'b0;
-          record[record_write].owed <= 1'b0;
-          record[record_write].sdu_check <= 1'b0;
-          record_open <= record_write;
-          record_write <= slot_inc(record_write);
-          records_added = 1;
+          record[record_push].valid <= 1'b1;
+          record[record_push].open <= !rx_eop;
+          record[record_push].staged <= !rx_eop || rx_good(rx_status);
+          record[record_push].head <= pre_cell[0];
+          record[record_push].len <= len_t'(rx_nbytes);
+          record[record_push].good <= rx_eop ? rx_good(rx_status) : 1'b1;
+          record[record_push].truncated <= rx_eop && rx_status.truncated;
+          record[record_push].oversize <= 1'b0;
+          record[record_push].owed <= 1'b0;
+          record[record_push].sdu_check <= 1'b0;
+          record_open <= record_push;
           in_frame <= !rx_eop;
         end else begin
           discarding <= !rx_eop;
@@ -381,38 +469,21 @@ module bf_buf_writer
             in_frame <= 1'b0;
           end
         end
+
+        // Staging cell of a bad one-cell frame given back
+        if (end_bad_first) begin
+          entry[entry_current].valid <= 1'b0;
+          entry_write <= entry_current;
+          entries_removed = entries_removed + 1'b1;
+          record[record_open].staged <= 1'b0;
+        end
       end else if (rx_valid && !rx_sop && discarding && rx_eop) begin
         discarding <= 1'b0;
         starved <= 1'b0;
       end
 
-      // Cell write
-      if (write_take) begin
-        last_written <= entry[entry_read].addr;
-        if (entry[entry_read].first) begin
-          progress_valid <= 1'b1;
-          progress_head  <= entry[entry_read].addr;
-          progress_cells <= CellCountW'(1);
-        end else begin
-          progress_cells <= progress_cells + 1'b1;
-        end
-      end
-      if (write_take || drop_take) begin
-        entry[entry_read].valid <= 1'b0;
-        entry_read <= stage_inc(entry_read);
-      end
-      if (retiring) begin
-        progress_valid <= 1'b0;
-        done_valid <= 1'b1;
-        done_head <= record[record_read].head;
-        done_len <= record[record_read].len;
-        done_good <= retire_status.good;
-        record[record_read].valid <= 1'b0;
-        record_read <= slot_inc(record_read);
-      end
-
-      entry_count  <= entry_count + entries_added - (StageW + 1)'(write_take || drop_take);
-      record_count <= record_count + records_added - (FrameSlotW + 1)'(retiring);
+      entry_count  <= entry_count + entries_added - entries_removed;
+      record_count <= record_count + (FrameSlotW + 1)'(started) - (FrameSlotW + 1)'(retiring);
     end
   end
 

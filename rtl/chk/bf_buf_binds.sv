@@ -63,7 +63,9 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .record_count(record_count),
     .violation(violation),
     .retiring(retiring),
-    .record_read(record_read),
+    .record_cellless(record_cellless),
+    .retire_slot(retire_slot),
+    .retire_tail(retire_tail),
     .sdu_pending(sdu_pending),
     .sdu_ack(sdu_ack),
     .claim_valid(claim_valid),
@@ -71,6 +73,10 @@ bind bf_buf_writer bf_buf_writer_chk u_chk (
     .frame_valid(frame_valid),
     .write_take(write_take),
     .write_ready(write_ready),
+    .write_last(write_last),
+    .own_slot(own_slot),
+    .slot_yield(slot_yield),
+    .slot_write(slot_write),
     .drop_ready(drop_ready),
     .drop_take(drop_take)
 );

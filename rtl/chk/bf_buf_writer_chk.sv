@@ -20,7 +20,9 @@ module bf_buf_writer_chk
     input logic [FrameSlotW:0] record_count,
     input logic [FrameSlots-1:0] violation,
     input logic retiring,
-    input logic [FrameSlotW-1:0] record_read,
+    input logic [FrameSlots-1:0] record_cellless,
+    input logic [FrameSlotW-1:0] retire_slot,
+    input logic retire_tail,
     input logic sdu_pending,
     input logic sdu_ack,
     input logic claim_valid,
@@ -28,6 +30,10 @@ module bf_buf_writer_chk
     input logic [FrameSlots-1:0] frame_valid,
     input logic write_take,
     input logic write_ready,
+    input logic write_last,
+    input logic own_slot,
+    input logic slot_yield,
+    input logic slot_write,
     input logic drop_ready,
     input logic drop_take
 );
@@ -43,42 +49,47 @@ module bf_buf_writer_chk
   else $error("bf_buf_writer: sop in the cycle after a sop");
 
   // Frames of 64 bytes and more bring cells no faster than the wheel takes
-  // them. Only a bad one-cell frame (a runt) that waits at the front for the
-  // status write can hold the staging cells up, and its effect lasts until
-  // the staging has run empty once.
-  logic runt_since_empty;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      runt_since_empty <= 1'b0;
-    end else if (drop_ready) begin
-      runt_since_empty <= 1'b1;
-    end else if (entry_count == '0) begin
-      runt_since_empty <= 1'b0;
-    end
-  end
-
+  // them, and a bad frame that ends in its first cell holds no staging cell.
+  // A start is refused only without a cell, or while the records are full and
+  // one of them waits to retire without a cell (a flood of runts).
   a_staging_at_sop :
   assert property (@(posedge clk) disable iff (rst)
-      rx_valid && rx_sop && !in_frame && !discarding && pre_count != '0 && record_room |->
-      start_ok || runt_since_empty)
-  else $error("bf_buf_writer: frame dropped for lack of staging room without a runt before it");
+      rx_valid && rx_sop && !in_frame && !discarding && record_room |->
+      start_ok || pre_count == '0 ||
+      (32'(record_count) == FrameSlots && record_cellless != '0))
+  else $error("bf_buf_writer: frame refused with a free cell and no runt waiting in full records");
 
   a_staging_in_frame :
   assert property (@(posedge clk) disable iff (rst)
       word && !open_violation && need_cell && pre_count != '0 &&
       grown_len <= (LenW + 1)'(MaxFrameLenLimit) |->
-      entry_count != (StageW + 1)'(StageCells) || runt_since_empty)
-  else $error("bf_buf_writer: frame truncated for lack of staging room without a runt before it");
+      entry_count != (StageW + 1)'(StageCells) || slot_write)
+  else $error("bf_buf_writer: frame truncated for lack of staging room");
 
-  // A frame retires without a write only as a whole bad frame of one cell
+  // The write slot as the context sees it is the one it gets
+  a_slot_write :
+  assert property (@(posedge clk) disable iff (rst) write_take == slot_write)
+  else $error("bf_buf_writer: write %0d, counted as %0d", write_take, slot_write);
+
+  a_write_in_slot :
+  assert property (@(posedge clk) disable iff (rst) write_take |-> own_slot && !slot_yield)
+  else $error("bf_buf_writer: cell written outside the context's slot");
+
+  // Only a record without a cell retires without a write
   a_drop_ready :
   assert property (@(posedge clk) disable iff (rst) drop_take |-> drop_ready)
   else $error("bf_buf_writer: retirement without a write of a frame that needs one");
 
+  a_drop_cellless :
+  assert property (@(posedge clk) disable iff (rst) drop_take |-> record_cellless[retire_slot])
+  else $error("bf_buf_writer: record with a staged cell retired without a write");
+
+  // A write may share its cycle only with the retirement of the newest
+  // record, and never when it writes a last cell
   a_drop_not_written :
-  assert property (@(posedge clk) disable iff (rst) !(drop_take && write_take))
-  else $error("bf_buf_writer: frame written and retired without a write in one cycle");
+  assert property (@(posedge clk) disable iff (rst)
+      drop_take && write_take |-> retire_tail && !write_last)
+  else $error("bf_buf_writer: two retirements, or a write behind a record without a cell");
 
   a_counts :
   assert property (@(posedge clk) disable iff (rst)
@@ -99,7 +110,7 @@ module bf_buf_writer_chk
 
   a_claim_not_retiring :
   assert property (@(posedge clk) disable iff (rst)
-      claim_valid && retiring |-> claim_slot != record_read)
+      claim_valid && retiring |-> claim_slot != retire_slot)
   else $error("bf_buf_writer: claim of the frame that ends in the same cycle");
 
   a_take_ready :

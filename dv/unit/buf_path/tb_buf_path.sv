@@ -189,6 +189,8 @@ module tb_buf_path;
     int ct_started_early;
     int lane;
     bit length_seen;
+    bit runt;
+    int pause[];
   endclass
 
   frame_c frames[$];
@@ -241,6 +243,7 @@ module tb_buf_path;
     f.record_at_eof = !(port < TestPorts && express) || len <= 8 * HeaderWords;
     f.ct_cand = !f.record_at_eof;
     f.lane = -1;
+    f.runt = 1'b0;
     return f;
   endfunction
 
@@ -312,6 +315,7 @@ module tb_buf_path;
       logic [63:0] word;
       count = (w == words - 1) ? f.len - 8 * w : 8;
       word  = '0;
+      if (w < f.pause.size()) repeat (f.pause[w]) @(posedge clk);
       for (int k = 0; k < count; k++) word[8*k+:8] = f.data[8*w+k];
       @(posedge clk);
       rx_valid[f.ctx] <= 1'b1;
@@ -320,7 +324,8 @@ module tb_buf_path;
       rx_data[f.ctx] <= word;
       rx_nbytes[f.ctx] <= 4'(count);
       rx_status[f.ctx] <= '0;
-      rx_status[f.ctx].fcs_bad <= f.fcs_bad && w == words - 1;
+      rx_status[f.ctx].fcs_bad <= f.fcs_bad && !f.runt && w == words - 1;
+      rx_status[f.ctx].runt <= f.runt && w == words - 1;
       @(posedge clk);
       rx_valid[f.ctx] <= 1'b0;
       if (w == 0) begin
@@ -1120,6 +1125,141 @@ module tb_buf_path;
                              unwritten_retires - retires_before));
   endtask
 
+  // Frames back to back on XGMII at the smallest gap: the terminate, then
+  // five bytes to the next start, which goes on lane 0 or 4. A word is passed
+  // on once the byte after it has arrived (the last one after the
+  // terminate), at most one per receive cycle (two core cycles), and an eop
+  // and the next sop are three cycles apart at least. Lengths are frame
+  // bytes without the FCS.
+  function automatic void wire_pace(frame_c group[$]);
+    int start;
+    longint prev;
+    start = 0;
+    prev  = 0;
+    foreach (group[i]) begin
+      int words;
+      int term;
+      words = (group[i].len + 7) / 8;
+      term = start + 8 + group[i].len + 4;
+      group[i].pause = new[words];
+      for (int w = 0; w < words; w++) begin
+        int need;
+        longint at;
+        need = w == words - 1 ? term : start + 16 + 8 * w;
+        at   = 2 * longint'(need / 8) + 2;
+        if (i == 0 && w == 0) prev = at - 2;
+        if (at < prev + 2) at = prev + 2;
+        if (w == 0 && i != 0 && at < prev + 3) at = prev + 3;
+        group[i].pause[w] = int'(at - prev - 2);
+        prev = at;
+      end
+      start = (term + 5 + 3) / 4 * 4;
+    end
+  endfunction
+
+  function automatic frame_c wire_frame(int port, bit express, int len, bit runt);
+    frame_c f;
+    f = make_frame(port, express, len);
+    f.ct_cand = 1'b0;
+    f.record_at_eof = 1'b1;
+    f.runt = runt;
+    f.fcs_bad = runt;
+    f.dest = 9'b000000010;
+    f.lane = $urandom_range(0, 1);
+    return f;
+  endfunction
+
+  // Runts behind a good frame whose last cell waits for its write slot, on
+  // one store-and-forward context with every other context idle: forty
+  // groups of a two-cell frame, two runts of 1 to 8 bytes and a 60-byte
+  // frame, then 1,200 frames that mix runts of 1 to 59 bytes with good frames
+  // of 60 to 91 bytes. No frame may be refused, every runt retires without a
+  // cell write and is dropped as bad, and every good frame is forwarded.
+  localparam int RuntGroups = 40;
+  localparam int MixBursts = 40;
+  localparam int MixBurstFrames = 30;
+
+  task automatic runt_staging_run(int port, bit express);
+    frame_c group[$];
+    int first;
+    int runts;
+    int retires_before;
+    int no_cell_before;
+    first = frames.size();
+    runts = 0;
+    retires_before = unwritten_retires;
+    no_cell_before = cnt_no_cell[port];
+
+    for (int n = 0; n < RuntGroups; n++) begin
+      group.delete();
+      group.push_back(wire_frame(port, express, $urandom_range(68, 116), 1'b0));
+      group.push_back(wire_frame(port, express, $urandom_range(1, 8), 1'b1));
+      group.push_back(wire_frame(port, express, $urandom_range(1, 8), 1'b1));
+      group.push_back(wire_frame(port, express, 60, 1'b0));
+      runts += 2;
+      wire_pace(group);
+      foreach (group[i]) send_frame(group[i]);
+      idle_wait($urandom_range(200, 400));
+    end
+
+    for (int n = 0; n < MixBursts; n++) begin
+      group.delete();
+      for (int k = 0; k < MixBurstFrames; k++) begin
+        if ($urandom_range(0, 1) == 0) begin
+          group.push_back(wire_frame(port, express, $urandom_range(1, 59), 1'b1));
+          runts++;
+        end else begin
+          group.push_back(wire_frame(port, express, $urandom_range(60, 91), 1'b0));
+        end
+      end
+      wire_pace(group);
+      foreach (group[i]) send_frame(group[i]);
+      idle_wait($urandom_range(20, 200));
+    end
+    drain();
+
+    for (int i = first; i < frames.size(); i++) begin
+      frame_c f;
+      f = frames[i];
+      if (!f.head_valid) begin
+        report_error($sformatf(
+                     "runt staging: frame %0d (%0d bytes, runt %0d) on context %0d refused",
+                     f.id,
+                     f.len,
+                     f.runt,
+                     f.ctx
+                     ));
+      end else if (!f.desc_seen || !f.result_known) begin
+        report_error($sformatf("runt staging: frame %0d has no result", f.id));
+      end else if (f.result_good == f.runt || f.stored_len != f.len) begin
+        report_error($sformatf(
+                     "runt staging: frame %0d (runt %0d) stored as %0d/%0d",
+                     f.id,
+                     f.runt,
+                     f.result_good,
+                     f.stored_len
+                     ));
+      end
+    end
+    if (cnt_no_cell[port] != no_cell_before)
+      report_error($sformatf("runt staging: CNT_DROP_NO_CELL of port %0d moved", port));
+    if (unwritten_retires - retires_before != runts)
+      report_error($sformatf(
+                   "runt staging: %0d of %0d runts retired without a write",
+                   unwritten_retires - retires_before,
+                   runts
+                   ));
+    $display("runt staging, port %0d %s: %0d frames, %0d runts", port,
+             port == 8 ? "host" : express ? "express" : "preemptable", frames.size() - first,
+             runts);
+  endtask
+
+  task automatic case_runt_staging();
+    runt_staging_run(0, 1'b1);
+    runt_staging_run(0, 1'b0);
+    runt_staging_run(8, 1'b1);
+  endtask
+
   // Maximum SDU on a frame that has ended and on one that has not
   task automatic case_sdu();
     frame_c f;
@@ -1313,6 +1453,9 @@ module tb_buf_path;
     drain();
 
     case_runt_flood();
+    check_counters();
+
+    case_runt_staging();
     check_counters();
 
     // Record room taken away from the host context for one frame
