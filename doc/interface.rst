@@ -1346,6 +1346,10 @@ Bits outside the fields of a register read as 0. A write that sets one is
 refused, except in the global registers other than ``PORT_MAX_FRAME`` and in
 ``SGATE_CTRL``, ``SGATE_ADMIN_LENGTH``, ``SNAPSHOT`` and ``HIGH_WATER``,
 which ignore such bits. W1C and write-only registers ignore them as well.
+Range checks and this rule apply to the word merged from the strobed bytes
+and the current value, and a command or write-one-to-clear bit acts only
+when its byte is strobed. For example, ``CT_START_CELLS`` holding 3 still
+holds 3 after a write of 0x00000002 with ``wstrb`` 0x2.
 
 64-bit values are two registers, the low word at offset A and the high word
 at A+4. A read of A returns the low half and captures the high half in the

@@ -1009,6 +1009,39 @@ cycles after an arm or a step, the latest time at which the Interface
 document has the new change time readable. Its value before that time is
 not checked.
 
+Partial register writes
+-----------------------
+
+These unit tests write registers with partial strobes and compare every read
+with a byte merge, computed in the testbench, of the values written before.
+Refusals are predicted from the merged value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - registers
+     - cases
+   * - ``unit-psfp_gate``
+     - the admin registers, ``SGATE_CTRL``, ``SGATE_STATUS`` and
+       ``SGATE_DROPS``
+     - a partial first write of a field, 80 random writes with every strobe
+       pattern including none, changes refused on a merged cycle time of 128
+       and a merged length of 0, the change bit without byte 3, the clear
+       bits without byte 0, and a drop count write with no strobe
+   * - ``unit-buf_regs``
+     - ``CT_START_CELLS``, ``HIGH_WATER``
+     - 400 random writes with the error answer predicted, and every strobe
+       pattern of ``HIGH_WATER`` with its restarts counted
+   * - ``unit-parse_regs``
+     - ``PARSE_HWM_CLEAR``
+     - 200 writes of random data and strobes, with the marks of all 17
+       receive contexts read after each
+   * - ``unit-csr_axil``
+     - counters
+     - a clear with no strobe on either word, then one with byte 3 of the
+       high word
+
 Time, counter and host port tests
 ---------------------------------
 

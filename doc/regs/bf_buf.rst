@@ -26,7 +26,8 @@
      - 0
      - Highest value of ``CELLS_IN_USE`` since reset or the last write. A
        write of any value sets it to the current ``CELLS_IN_USE``. It follows
-       ``CELLS_IN_USE`` one cycle later.
+       ``CELLS_IN_USE`` one cycle later. The write acts when at least one
+       byte is strobed, and a write with no strobed byte changes nothing.
    * - 0x000C
      - ``CELLS``
      - RO

@@ -59,7 +59,8 @@
      - RW
      - 0
      - Frames dropped at this gate, wrapping at 2\ :sup:`32`. A write of any
-       value clears it.
+       value clears it. The write acts when at least one byte is strobed,
+       and a write with no strobed byte changes nothing.
    * - 0x1020 + 0x40 g
      - ``SGATE_OPER_BASE_LO``
      - RO

@@ -28,6 +28,9 @@ example, ``CNT_STREAM_SDU`` (36) of handle 5 is at 0xD0000 + 0x280 + 0x20 =
      - Returns the high word captured by the last low-word read, of
        whichever counter. A write of any value clears the whole counter at A.
 
+A write clears a counter when at least one of its bytes is strobed, and a
+write with no strobed byte changes nothing.
+
 The refused-copy counters of the admission stage have their own block in
 window 0xC. The counter of class k (0 to 7) at destination d (0 to 7 for the
 ports, 8 for the host) is at ``0xC1000 + 0x40 * d + 8 * k``, and its event

@@ -688,6 +688,7 @@ module bf_buf
       .reg_we(regs.we),
       .reg_addr(regs.addr[15:0]),
       .reg_wdata(regs.wdata),
+      .reg_wstrb(regs.wstrb),
       .reg_ack(regs.ack),
       .reg_rdata(regs.rdata),
       .reg_err(regs.err),

@@ -13,6 +13,7 @@ module bf_buf_regs
     input logic reg_we,
     input logic [15:0] reg_addr,
     input logic [RegDataW-1:0] reg_wdata,
+    input logic [3:0] reg_wstrb,
     output logic reg_ack,
     output logic [RegDataW-1:0] reg_rdata,
     output logic reg_err,
@@ -51,6 +52,17 @@ module bf_buf_regs
   logic pick_valid;
   logic [1:0] added[Sources];
   logic [15:0] offset;
+  logic [RegDataW-1:0] ct_start_current;
+  logic [RegDataW-1:0] ct_start_merged;
+
+  // Partial writes keep the bytes not strobed
+  assign ct_start_current = RegDataW'(ct_start_cells);
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      ct_start_merged[8*b+:8] = reg_wstrb[b] ? reg_wdata[8*b+:8] : ct_start_current[8*b+:8];
+    end
+  end
 
   // Registers
   always_ff @(posedge clk) begin
@@ -76,7 +88,7 @@ module bf_buf_regs
           end
           AddrHighWater: begin
             reg_rdata <= RegDataW'(cells_high_water);
-            high_water_clear <= reg_we;
+            high_water_clear <= reg_we && reg_wstrb != '0;
           end
           AddrCells: begin
             reg_rdata <= RegDataW'(CELLS);
@@ -85,10 +97,10 @@ module bf_buf_regs
           AddrCtStart: begin
             reg_rdata <= RegDataW'(ct_start_cells);
             if (reg_we) begin
-              if (reg_wdata == '0 || reg_wdata > RegDataW'(CtStartMax)) begin
+              if (ct_start_merged == '0 || ct_start_merged > RegDataW'(CtStartMax)) begin
                 reg_err <= 1'b1;
               end else begin
-                ct_start_cells <= reg_wdata[2:0];
+                ct_start_cells <= ct_start_merged[2:0];
               end
             end
           end

@@ -216,6 +216,10 @@ module bf_csr
           end else if (count_ok && count_high && !eng_we) begin
             eng_err   <= 1'b0;
             eng_state <= ENG_RESPOND;
+          end else if (count_ok && eng_we && eng_wstrb == '0) begin
+            // A clear without a strobed byte changes nothing
+            eng_err   <= 1'b0;
+            eng_state <= ENG_RESPOND;
           end else if (count_ok) begin
             eng_state <= ENG_COUNT_ISSUE;
           end else begin

@@ -190,6 +190,7 @@ module bf_parse
       .we   (regs.we),
       .addr (regs.addr),
       .wdata(regs.wdata),
+      .wstrb(regs.wstrb),
       .ack  (regs.ack),
       .rdata(regs.rdata),
       .err  (regs.err),
@@ -197,11 +198,10 @@ module bf_parse
   );
 
   // Every context ends its frames with an eop, so the receive state is not
-  // needed here, and the only writable register is a command without strobes.
+  // needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumCtx-1:0] unused_active;
   port_state_t unused_state[NumPorts];
-  logic [3:0] unused_wstrb;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_unused
@@ -209,6 +209,5 @@ module bf_parse
   end
 
   assign unused_state = pstate.state;
-  assign unused_wstrb = regs.wstrb;
 
 endmodule

@@ -8,10 +8,12 @@ module bf_parse_regs
     input  logic                rst,
     input  logic                req,
     input  logic                we,
-    // The window is decoded by bf_csr and only bit 0 of a write is a command
+    // The window is decoded by bf_csr and only bit 0 of a write is a command,
+    // which acts with its byte strobed
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [RegAddrW-1:0] addr,
     input  logic [RegDataW-1:0] wdata,
+    input  logic [         3:0] wstrb,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                ack,
     output logic [RegDataW-1:0] rdata,
@@ -32,7 +34,7 @@ module bf_parse_regs
   assign hwm_ctx = offset[6:2];
   assign hwm_hit = offset[15:7] == AddrHwmBase[15:7] && offset[1:0] == 2'b00 &&
       hwm_ctx < 5'(NumCtx);
-  assign clear = req && !ack && we && offset == AddrHwmClear && wdata[0];
+  assign clear = req && !ack && we && offset == AddrHwmClear && wstrb[0] && wdata[0];
 
   // Record queue high-water marks
   always_ff @(posedge clk) begin

@@ -382,6 +382,7 @@ module bf_psfp
       .reg_write(regs.we),
       .reg_addr(regs.addr[15:0]),
       .reg_wdata(regs.wdata),
+      .reg_wstrb(regs.wstrb),
       .reg_error(gate_reg_error),
       .reg_answer(gate_reg_rdata),
       .irq(irq_gate)

@@ -1,10 +1,11 @@
 // Base time, cycle time, extension and length of the stream gates, kept in
 // RAMs instead of per-gate registers. The administrative values are one RAM
 // row per gate, written by the host field by field through a read in the
-// cycle of the request and the merged write in the next. An arm copies the
-// row with the PHC of the arm into the parameter row of the list that is not
-// in force, and a change in force only flips the bank bit of the gate. The
-// parameter rows have one copy for the sequencer and one for host reads.
+// cycle of the request and the write of the field, merged with its strobes,
+// in the next. An arm copies the row with the PHC of the arm into the
+// parameter row of the list that is not in force, and a change in force only
+// flips the bank bit of the gate. The parameter rows have one copy for the
+// sequencer and one for host reads.
 module bf_psfp_gate_parameters
   import bf_pkg::*;
 #(
@@ -19,6 +20,7 @@ module bf_psfp_gate_parameters
     input  logic [   $clog2(GATES)-1:0] reg_gate,
     input  logic [                 5:0] reg_offset,
     input  logic [                31:0] reg_wdata,
+    input  logic [                 3:0] reg_wstrb,
     // Length and cycle time of every administrative list within their limits
     output logic [           GATES-1:0] admin_ok,
     // Arm, in the cycle of the request
@@ -95,6 +97,9 @@ module bf_psfp_gate_parameters
   logic [GateW-1:0] request_gate;
   logic [5:0] request_offset;
   logic [31:0] request_wdata;
+  logic [3:0] request_wstrb;
+  logic [31:0] field_old;
+  logic [31:0] field_new;
   logic request_arm;
   logic request_bank;
   logic request_running;
@@ -116,13 +121,15 @@ module bf_psfp_gate_parameters
       request_arm <= arm;
       if (reg_valid && reg_write) begin
         written[reg_gate] <= written[reg_gate] | field_of(reg_offset);
-        if (reg_offset == 6'h10) begin
-          admin_cycle_ok[reg_gate] <= reg_wdata >= CycleMin;
-        end
-        if (reg_offset == 6'h18) begin
-          admin_length_ok[reg_gate] <= reg_wdata[LengthW-1:0] != '0 &&
-              reg_wdata[LengthW-1:0] <= LengthW'(ENTRIES);
-        end
+      end
+
+      // Checked on the merged field, in time for the next request
+      if (request && request_write && request_field[2]) begin
+        admin_cycle_ok[request_gate] <= admin_merged.cycle >= CycleMin;
+      end
+      if (request && request_write && request_field[4]) begin
+        admin_length_ok[request_gate] <= admin_merged.length != '0 &&
+            admin_merged.length <= LengthW'(ENTRIES);
       end
     end
   end
@@ -134,6 +141,7 @@ module bf_psfp_gate_parameters
     request_gate <= reg_gate;
     request_offset <= reg_offset;
     request_wdata <= reg_wdata;
+    request_wstrb <= reg_wstrb;
     request_bank <= !oper_bank[reg_gate];
     request_running <= running[reg_gate];
     request_phc <= phc_ns;
@@ -164,13 +172,27 @@ module bf_psfp_gate_parameters
     if (!request_written[4]) admin_row.length = '0;
   end
 
+  // Partial writes keep the bytes not strobed
+  always_comb begin
+    unique case (request_offset)
+      6'h08:   field_old = admin_row.base[31:0];
+      6'h0C:   field_old = admin_row.base[63:32];
+      6'h10:   field_old = admin_row.cycle;
+      6'h14:   field_old = admin_row.extension;
+      default: field_old = 32'(admin_row.length);
+    endcase
+    for (int b = 0; b < 4; b++) begin
+      field_new[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] : field_old[8*b+:8];
+    end
+  end
+
   always_comb begin
     admin_merged = admin_row;
-    if (request_field[0]) admin_merged.base[31:0] = request_wdata;
-    if (request_field[1]) admin_merged.base[63:32] = request_wdata;
-    if (request_field[2]) admin_merged.cycle = request_wdata;
-    if (request_field[3]) admin_merged.extension = request_wdata;
-    if (request_field[4]) admin_merged.length = request_wdata[LengthW-1:0];
+    if (request_field[0]) admin_merged.base[31:0] = field_new;
+    if (request_field[1]) admin_merged.base[63:32] = field_new;
+    if (request_field[2]) admin_merged.cycle = field_new;
+    if (request_field[3]) admin_merged.extension = field_new;
+    if (request_field[4]) admin_merged.length = field_new[LengthW-1:0];
   end
 
   // Arm: the row of the list not in force takes the administrative values

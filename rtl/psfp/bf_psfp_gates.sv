@@ -42,6 +42,7 @@ module bf_psfp_gates
     input  logic                      reg_write,
     input  logic  [             15:0] reg_addr,
     input  logic  [             31:0] reg_wdata,
+    input  logic  [              3:0] reg_wstrb,
     output logic                      reg_error,
     output logic  [             31:0] reg_answer,
     output logic                      irq
@@ -187,6 +188,7 @@ module bf_psfp_gates
       .reg_gate     (reg_gate),
       .reg_offset   (reg_offset),
       .reg_wdata    (reg_wdata),
+      .reg_wstrb    (reg_wstrb),
       .admin_ok     (admin_ok),
       .arm          (arm),
       .phc_ns       (phc_ns),
@@ -628,7 +630,7 @@ module bf_psfp_gates
   assign reg_in_range = reg_addr[15:12] == 4'h1 && reg_addr[11:6] < 6'(GATES) &&
       reg_offset <= 6'h34 && reg_offset[1:0] == 2'b00;
   assign arm_request  = reg_valid && reg_write && reg_in_range && reg_offset == 6'h00 &&
-      reg_wdata[31];
+      reg_wstrb[3] && reg_wdata[31];
   assign arm_ok       = !pending[reg_gate] && admin_ok[reg_gate];
   assign arm          = arm_request && arm_ok;
   assign arm_gate     = reg_gate;
@@ -660,20 +662,21 @@ module bf_psfp_gates
       // Register writes, after the check so that a clear wins
       if (reg_valid && reg_write && reg_in_range) begin
         unique case (reg_offset)
+          // Only the strobed bytes change
           6'h00: begin
-            control[reg_gate] <= '{
-                enable: reg_wdata[0],
-                invalid_enable: reg_wdata[1],
-                octets_enable: reg_wdata[2],
-                admin_open: reg_wdata[8]
-            };
+            if (reg_wstrb[0]) begin
+              control[reg_gate].enable <= reg_wdata[0];
+              control[reg_gate].invalid_enable <= reg_wdata[1];
+              control[reg_gate].octets_enable <= reg_wdata[2];
+            end
+            if (reg_wstrb[1]) control[reg_gate].admin_open <= reg_wdata[8];
           end
           6'h04: begin
-            if (reg_wdata[1]) invalid_latch[reg_gate] <= 1'b0;
-            if (reg_wdata[2]) octets_latch[reg_gate] <= 1'b0;
-            if (reg_wdata[4]) config_error[reg_gate] <= 1'b0;
+            if (reg_wstrb[0] && reg_wdata[1]) invalid_latch[reg_gate] <= 1'b0;
+            if (reg_wstrb[0] && reg_wdata[2]) octets_latch[reg_gate] <= 1'b0;
+            if (reg_wstrb[0] && reg_wdata[4]) config_error[reg_gate] <= 1'b0;
           end
-          6'h1C:   drops[reg_gate] <= '0;
+          6'h1C:   if (reg_wstrb != '0) drops[reg_gate] <= '0;
           default: ;
         endcase
       end

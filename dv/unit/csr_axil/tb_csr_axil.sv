@@ -924,6 +924,14 @@ module tb_csr_axil;
     write_expect(count_addr(36, 77) + 20'h4, 32'h0, 4'h1, Okay);
     count_model[count_key(36, 77)] = 0;
     check_all_counters();
+
+    // A clear needs a strobed byte, and any byte will do
+    write_expect(count_addr(PairCode, PairIndex), 32'hFFFF_FFFF, 4'h0, Okay);
+    write_expect(count_addr(PairCode, PairIndex) + 20'h4, 32'hFFFF_FFFF, 4'h0, Okay);
+    check_all_counters();
+    write_expect(count_addr(PairCode, PairIndex) + 20'h4, 32'h0, 4'h8, Okay);
+    count_model[count_key(PairCode, PairIndex)] = 0;
+    check_all_counters();
     all_sources(SRC_HOT);
     repeat (500) @(negedge clk);
     all_sources(SRC_IDLE);

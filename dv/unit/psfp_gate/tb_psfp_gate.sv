@@ -17,6 +17,8 @@ module tb_psfp_gate;
   localparam longint Latency = 7;
   localparam longint WatchdogCycles = 800000;
   localparam longint Guard = 40;
+  // Shortest admin cycle time that a change accepts
+  localparam longint MinCycle = 160;
 
   logic clk = 1'b0;
   logic rst;
@@ -314,13 +316,14 @@ module tb_psfp_gate;
   endfunction
 
   task automatic reg_access(logic write, logic [15:0] offset, logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic error);
+                            output logic [31:0] rdata, output logic error,
+                            input logic [3:0] strobe = 4'hF);
     @(negedge clk);
     regs.req   = 1'b1;
     regs.we    = write;
     regs.addr  = {4'h5, offset};
     regs.wdata = wdata;
-    regs.wstrb = 4'hF;
+    regs.wstrb = strobe;
     @(negedge clk);
     while (!regs.ack) @(negedge clk);
     rdata = regs.rdata;
@@ -340,6 +343,125 @@ module tb_psfp_gate;
   function automatic logic [15:0] gate_reg(int g, int offset);
     return 16'(32'h1000 + 32'h40 * g + offset);
   endfunction
+
+  // Byte merge of a partial write
+  function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
+  task automatic strobe_write(int g, int offset, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] rdata;
+    logic error;
+    reg_access(1'b1, gate_reg(g, offset), data, rdata, error, strobe);
+    if (error)
+      fail($sformatf("gate %0d offset 0x%02h: write with strobes %h refused", g, offset, strobe));
+  endtask
+
+  task automatic expect_gate_reg(int g, int offset, logic [31:0] mask, logic [31:0] want,
+                                 string what);
+    logic [31:0] rdata;
+    logic error;
+    reg_access(1'b0, gate_reg(g, offset), '0, rdata, error);
+    if (error || (rdata & mask) !== want)
+      fail($sformatf("gate %0d %s: read 0x%08h, expected 0x%08h under mask 0x%08h", g, what,
+                     rdata, want, mask));
+  endtask
+
+  // Partial writes to the registers of a disabled gate whose admin base,
+  // cycle and extension were never written and whose length is 0. Every
+  // expected value is the byte merge of what was written before.
+  task automatic strobe_cases(int g);
+    int offsets[5] = '{'h08, 'h0C, 'h10, 'h14, 'h18};
+    logic [31:0] widths[5] = '{'1, '1, '1, '1, 32'h1F};
+    logic [31:0] admin[5] = '{default: '0};
+    logic [31:0] control;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    bit admin_ok;
+    int k;
+
+    // A field never written merges with zero
+    strobe_write(g, 'h14, 32'hDEAD_BEEF, 4'h6);
+    admin[3] = merge_bytes(admin[3], 32'hDEAD_BEEF, 4'h6);
+    expect_gate_reg(g, 'h14, '1, admin[3], "extension after its first, partial write");
+
+    // One byte of the cycle time, and the upper half of the base
+    strobe_write(g, 'h10, 32'h0001_2345, 4'hF);
+    admin[2] = 32'h0001_2345;
+    strobe_write(g, 'h10, 32'hAABB_CC99, 4'h1);
+    admin[2] = merge_bytes(admin[2], 32'hAABB_CC99, 4'h1);
+    expect_gate_reg(g, 'h10, '1, admin[2], "cycle after a write of byte 0");
+    strobe_write(g, 'h08, 32'h1122_3344, 4'hF);
+    admin[0] = 32'h1122_3344;
+    strobe_write(g, 'h08, 32'hFFEE_0000, 4'hC);
+    admin[0] = merge_bytes(admin[0], 32'hFFEE_0000, 4'hC);
+    expect_gate_reg(g, 'h08, '1, admin[0], "base low after a write of bytes 3 and 2");
+
+    // Random fields, values and strobes, no strobe at all included
+    for (int n = 0; n < 80; n++) begin
+      k = $urandom_range(0, 4);
+      data = $urandom;
+      strobe = 4'($urandom_range(0, 15));
+      strobe_write(g, offsets[k], data, strobe);
+      admin[k] = merge_bytes(admin[k], data, strobe) & widths[k];
+      expect_gate_reg(g, offsets[k], '1, admin[k],
+                      $sformatf("offset 0x%02h after a write with strobes %h", offsets[k], strobe));
+    end
+    for (int f = 0; f < 5; f++)
+      expect_gate_reg(g, offsets[f], '1, admin[f], $sformatf("offset 0x%02h at the end", offsets[f]));
+
+    // The change checks see the merged cycle time: 384 with byte 1 cleared
+    // is 128, below the minimum, although the word written is far above it
+    strobe_write(g, 'h10, 32'h0000_0180, 4'hF);
+    strobe_write(g, 'h18, 32'd4, 4'hF);
+    strobe_write(g, 'h10, 32'hFFFF_0000, 4'h2);
+    admin[2] = merge_bytes(32'h0000_0180, 32'hFFFF_0000, 4'h2);
+    admin[4] = 32'd4;
+    admin_ok = admin[2] >= 32'(MinCycle) && admin[4] >= 1 && admin[4] <= 16;
+    if (admin_ok) fail("strobe case does not break the cycle time");
+    strobe_write(g, 'h00, 32'h8000_0000, 4'hF);
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h10, "status after a change with a merged cycle of 128");
+    strobe_write(g, 'h04, 32'h10, 4'hF);
+
+    // And the merged length: 0 with byte 1 written keeps byte 0 at 0
+    strobe_write(g, 'h10, 32'h0000_0180, 4'hF);
+    strobe_write(g, 'h18, 32'd0, 4'hF);
+    strobe_write(g, 'h18, 32'h0000_0004, 4'h2);
+    admin[2] = 32'h0000_0180;
+    admin[4] = merge_bytes(32'd0, 32'h0000_0004, 4'h2) & widths[4];
+    admin_ok = admin[2] >= 32'(MinCycle) && admin[4] >= 1 && admin[4] <= 16;
+    if (admin_ok) fail("strobe case does not break the length");
+    strobe_write(g, 'h00, 32'h8000_0000, 4'hF);
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h10, "status after a change with a merged length of 0");
+    strobe_write(g, 'h04, 32'h10, 4'hF);
+
+    // Control: the enables in byte 0, the admin state in byte 1 and the
+    // change command in byte 3
+    strobe_write(g, 'h00, 32'h0000_0106, 4'hF);
+    control = 32'h0000_0106;
+    strobe_write(g, 'h00, 32'h8000_0001, 4'h1);
+    control = merge_bytes(control, 32'h8000_0001, 4'h1) & 32'h0000_0107;
+    expect_gate_reg(g, 'h00, '1, control, "control after a write of byte 0");
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h00, "status after a change bit that was not strobed");
+    strobe_write(g, 'h00, 32'h8000_0000, 4'h8);
+    expect_gate_reg(g, 'h00, '1, control, "control after a write of byte 3");
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h10, "status after a change in byte 3 alone");
+
+    // The clear bits act only with byte 0 strobed
+    strobe_write(g, 'h04, 32'h0000_0016, 4'hE);
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h10, "status after a clear without byte 0");
+    strobe_write(g, 'h04, 32'hFFFF_FF10, 4'h1);
+    expect_gate_reg(g, 'h04, 32'h1E, 32'h00, "status after a clear in byte 0");
+
+    // Back to the disabled gate with length 0
+    strobe_write(g, 'h00, 32'h0, 4'hF);
+    strobe_write(g, 'h18, 32'h0, 4'hF);
+    expect_gate_reg(g, 'h00, '1, 32'h0, "control at the end of the strobe cases");
+    expect_gate_reg(g, 'h04, 32'h1F, 32'h1, "status at the end of the strobe cases");
+  endtask
 
   function automatic logic [MgmtDataW-1:0] pack_entry(entry_m e);
     logic [MgmtDataW-1:0] data;
@@ -610,6 +732,9 @@ module tb_psfp_gate;
     reg_write(gate_reg(5, 'h04), 32'h10);
     reg_write(gate_reg(5, 'h00), 32'h0);
 
+    // Partial writes to gate 5, which stays disabled
+    strobe_cases(5);
+
     while (phc_of(cycle) < gates[0].base + 100) random_frame();
 
     // Operational lists read back
@@ -768,6 +893,20 @@ module tb_psfp_gate;
       reg_access(1'b0, gate_reg(g, 'h1C), '0, rdata, error);
       if (error || rdata != 32'(gates[g].drops))
         fail($sformatf("gate %0d counted %0d drops, expected %0d", g, rdata, gates[g].drops));
+    end
+    // A write with no byte strobed leaves a drop count, and one with any
+    // byte strobed clears it
+    begin
+      int busiest;
+      busiest = 0;
+      for (int g = 1; g < AllGates; g++) if (gates[g].drops > gates[busiest].drops) busiest = g;
+      if (gates[busiest].drops == 0) fail("no gate dropped a frame");
+      reg_access(1'b1, gate_reg(busiest, 'h1C), 32'hFFFF_FFFF, rdata, error, 4'h0);
+      if (error) fail("drop count write without strobes refused");
+      expect_gate_reg(busiest, 'h1C, '1, 32'(gates[busiest].drops), "drops after a write without strobes");
+      strobe_write(busiest, 'h1C, 32'h0000_0000, 4'h4);
+      gates[busiest].drops = 0;
+      expect_gate_reg(busiest, 'h1C, '1, 32'(gates[busiest].drops), "drops after a write of byte 2");
     end
     reg_write(gate_reg(0, 'h1C), 32'd0);
     reg_access(1'b0, gate_reg(0, 'h1C), '0, rdata, error);

@@ -85,6 +85,7 @@ module tb_psfp_gates_all;
   logic reg_write;
   logic [15:0] reg_addr;
   logic [31:0] reg_wdata;
+  logic [3:0] reg_wstrb;
   logic reg_error;
   logic [31:0] reg_rdata;
   logic irq;
@@ -116,6 +117,7 @@ module tb_psfp_gates_all;
       .reg_write      (reg_write),
       .reg_addr       (reg_addr),
       .reg_wdata      (reg_wdata),
+      .reg_wstrb      (reg_wstrb),
       .reg_error      (reg_error),
       .reg_answer     (reg_rdata),
       .irq            (irq)
@@ -276,6 +278,7 @@ module tb_psfp_gates_all;
     reg_write = 1'b0;
     reg_addr = '0;
     reg_wdata = '0;
+    reg_wstrb = 4'hF;
     probe_tick = tick_t'($urandom);
   endfunction
 

@@ -360,6 +360,7 @@ module tb_psfp_reset_outputs;
         .reg_write      (1'b0),
         .reg_addr       ('0),
         .reg_wdata      ('0),
+        .reg_wstrb      ('0),
         .reg_error      (gates_reg_error[c]),
         .reg_answer     (gates_reg_answer[c]),
         .irq            (gates_irq[c])
