@@ -1041,6 +1041,10 @@ Refusals are predicted from the merged value.
      - counters
      - a clear with no strobe on either word, then one with byte 3 of the
        high word
+   * - ``unit-sched_gcl_staging``
+     - ``SCHED_GCL_CONTROL``
+     - every strobe pattern without byte 0 while a change is pending, with
+       bit 0 set in the data, answered without an error and without an arm
 
 Time, counter and host port tests
 ---------------------------------

@@ -85,6 +85,7 @@ module bf_sched_regs
   logic list_word;
   logic [31:0] merged;
   logic [31:0] current;
+  logic command;
 
   assign request = regs.req && !regs.ack && !read_wait && !access;
   assign request_offset = regs.addr[15:0];
@@ -115,9 +116,11 @@ module bf_sched_regs
     end
   end
 
+  // The control register reads status, so its bytes not strobed merge as 0
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] : current[8*b+:8];
+      merged[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] :
+          (command ? 8'd0 : current[8*b+:8]);
     end
   end
 
@@ -151,6 +154,7 @@ module bf_sched_regs
   always_comb begin
     hit = 1'b0;
     writable = 1'b0;
+    command = 1'b0;
     write_ok = 1'b0;
     capture = 1'b0;
     capture_value = '0;
@@ -174,6 +178,7 @@ module bf_sched_regs
         end
         OffControl: begin
           current = {28'd0, status.step_hold, status.running, status.time_valid, status.pending};
+          command = 1'b1;
           writable = 1'b1;
           write_ok = merged[31:1] == '0 && (!merged[0] || (!status.pending &&
               cfg_now.admin_cycle >= 32'(MinCycleTime) && cfg_now.admin_length != '0 &&

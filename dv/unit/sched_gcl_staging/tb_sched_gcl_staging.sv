@@ -96,13 +96,13 @@ module tb_sched_gcl_staging;
   end
 
   task automatic reg_access(input logic write, input logic [15:0] offset, input logic [31:0] data,
-                            output logic [31:0] rdata);
+                            output logic [31:0] rdata, input logic [3:0] strobe = 4'hF);
     @(negedge clk);
     regs.req = 1'b1;
     regs.we = write;
     regs.addr = SchedBase | 20'(offset);
     regs.wdata = data;
-    regs.wstrb = 4'hF;
+    regs.wstrb = strobe;
     for (int k = 0; k < 100 && !regs.ack; k++) @(negedge clk);
     if (!regs.ack) fail($sformatf("no answer at 0x%04h", offset));
     if (regs.err)
@@ -275,6 +275,22 @@ module tb_sched_gcl_staging;
     if (rdata !== 32'h0000_2000) fail($sformatf("port 5 change time low word 0x%08h", rdata));
     reg_access(1'b0, 16'h0238, '0, rdata);
     if (rdata !== 32'h0000_0003) fail($sformatf("port 2 change time high word 0x%08h", rdata));
+
+    // Control writes while the change of port 2 is pending. The register
+    // reads status, so the word written merges with 0: bit 0 set in an
+    // unstrobed byte is no arm, and the status bits it reads are not written.
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      logic [31:0] data;
+      logic [31:0] merged;
+      data = 32'h0000_0001;
+      for (int b = 0; b < 4; b++) merged[8*b+:8] = strobe[b] ? data[8*b+:8] : 8'd0;
+      // A strobed arm while pending is refused
+      if (merged[0]) continue;
+      reg_access(1'b1, 16'h0204, data, rdata, 4'(strobe));
+      reg_access(1'b0, 16'h0204, '0, rdata);
+      if (rdata[1:0] != 2'b11)
+        fail($sformatf("port 2 control reads 0x%08h after a write with strobes %h", rdata, strobe));
+    end
     reg_access(1'b0, 16'h0538, '0, rdata);
     if (rdata !== 32'h0000_0007) fail($sformatf("port 5 change time high word 0x%08h", rdata));
 
