@@ -1041,6 +1041,10 @@ Refusals are predicted from the merged value.
      - counters
      - a clear with no strobe on either word, then one with byte 3 of the
        high word
+   * - ``unit-time_phc``
+     - ``STEP_HI``, ``SET_NS_HI``, ``INC_NS``
+     - writes with no strobe, which must leave the PHC as the model has it,
+       and a ``STEP_HI`` write of bytes 3 to 1 that steps by the merged word
    * - ``unit-sched_gcl_staging``
      - ``SCHED_GCL_CONTROL``
      - every strobe pattern without byte 0 while a change is pending, with

@@ -146,3 +146,7 @@
      - R
      - 0
      - transmit timestamps of port p dropped because its two-step queue was full (wraps)
+
+A write to ``INC_NS``, ``STEP_HI``, ``SET_NS_HI`` or ``PPS_TARGET_HI`` acts
+with the word merged from its strobed bytes when at least one byte is
+strobed, and a write with no strobed byte changes nothing.

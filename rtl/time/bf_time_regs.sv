@@ -234,7 +234,7 @@ module bf_time_regs
       step_write       <= 1'b0;
       set_write        <= 1'b0;
       pps_target_write <= 1'b0;
-      if (access && regs.we && write_ok) begin
+      if (access && regs.we && write_ok && regs.wstrb != '0) begin
         if (latency_hit) begin
           if (latency_tx) begin
             tx_latency[latency_port] <= merged;

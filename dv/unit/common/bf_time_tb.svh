@@ -42,12 +42,12 @@ end
 // Register access, returns the cycle in which ack was seen
 task automatic reg_access(input logic we, input logic [15:0] offset, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic err,
-                          output longint unsigned ack_cycle);
+                          output longint unsigned ack_cycle, input logic [3:0] strobe = 4'hF);
   regs.req   <= 1'b1;
   regs.we    <= we;
   regs.addr  <= {4'(WIN_TIME), offset};
   regs.wdata <= wdata;
-  regs.wstrb <= 4'hF;
+  regs.wstrb <= strobe;
   do begin
     @(posedge clk);
   end while (!regs.ack);

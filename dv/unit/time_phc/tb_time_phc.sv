@@ -180,6 +180,32 @@ module tb_time_phc;
     end
     repeat (40) @(posedge clk);
 
+    // Command writes with no strobed byte change nothing, and a partial
+    // write of STEP_HI steps by the word merged with the high word before
+    begin
+      logic [31:0] rdata;
+      logic err;
+      logic [31:0] high;
+      longint unsigned ack_cycle;
+      write_step(64'd1000);
+      reg_write(RegStepLow, 32'd5000, ignored);
+      reg_access(1'b1, RegStepHigh, 32'hFFFF_FFFF, rdata, err, ignored, 4'h0);
+      if (err) fail("STEP_HI write without strobes refused");
+      reg_access(1'b1, RegSetHigh, 32'h0000_1234, rdata, err, ignored, 4'h0);
+      if (err) fail("SET_NS_HI write without strobes refused");
+      reg_access(1'b1, RegIncNs, 32'd7, rdata, err, ignored, 4'h0);
+      if (err) fail("INC_NS write without strobes refused");
+      repeat (20) @(posedge clk);
+      check_reads();
+      reg_access(1'b1, RegStepHigh, 32'hFFFF_FFFF, rdata, err, ack_cycle, 4'hE);
+      if (err) fail("STEP_HI write of bytes 3 to 1 refused");
+      // Byte merge onto the high word 0 of the step of 1,000
+      for (int b = 0; b < 4; b++) high[8*b+:8] = (4'hE >> b) & 1 ? 8'hFF : 8'h00;
+      model.write_step(ack_cycle, {high, 32'd5000});
+      repeat (20) @(posedge clk);
+      check_reads();
+    end
+
     // Core reset with a step in the PHC pipeline, then a PHC read and a step
     // requested in the first cycle after the reset
     reg_write(RegStepLow, 32'd777, ignored);
