@@ -182,8 +182,8 @@ entry of the same port. Each port has its own staging register, so entries
 of different ports may be written interleaved, for example by two drivers
 that program two ports at once. Within one port the two words of an entry
 must not be split by a word 0 write to another entry of that port. A word 0
-write with operation 3, a word 1 write below 64 and every write to an
-operational list are refused. Reads
+write with operation 3, a word 1 write below 64, a write of either word
+with partial strobes and every write to an operational list are refused. Reads
 return the stored entry and may take a few cycles. The lists are RAMs and
 are not reset, so an entry that was never written reads as an unknown
 value.

@@ -164,9 +164,10 @@ module bf_sched_regs
       writable = !list_oper;
       if (!list_word) begin
         current  = {22'd0, staged_word[port]};
-        write_ok = !status.pending && merged[31:10] == '0 && merged[9:8] != 2'd3;
+        write_ok = !status.pending && request_wstrb == 4'hF && merged[31:10] == '0 &&
+            merged[9:8] != 2'd3;
       end else begin
-        write_ok = !status.pending && merged >= 32'(MinInterval);
+        write_ok = !status.pending && request_wstrb == 4'hF && merged >= 32'(MinInterval);
       end
     end else if (in_port_block) begin
       hit = 1'b1;

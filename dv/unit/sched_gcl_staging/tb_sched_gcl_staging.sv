@@ -111,6 +111,21 @@ module tb_sched_gcl_staging;
     rdata = regs.rdata;
   endtask
 
+  task automatic reg_refused(input logic [15:0] offset, input logic [31:0] data,
+                             input logic [3:0] strobe);
+    @(negedge clk);
+    regs.req = 1'b1;
+    regs.we = 1'b1;
+    regs.addr = SchedBase | 20'(offset);
+    regs.wdata = data;
+    regs.wstrb = strobe;
+    for (int k = 0; k < 100 && !regs.ack; k++) @(negedge clk);
+    if (!regs.ack) fail($sformatf("no answer at 0x%04h", offset));
+    if (!regs.err)
+      fail($sformatf("write at 0x%04h with strobes %h accepted", offset, strobe));
+    regs.req = 1'b0;
+  endtask
+
   function automatic logic [15:0] entry_offset(input int port, input int entry, input int word);
     return 16'h8000 + 16'(port * 'h1000) + 16'(8 * entry) + 16'(4 * word);
   endfunction
@@ -187,6 +202,19 @@ module tb_sched_gcl_staging;
     if (rdata !== 32'h0000_02A5) fail($sformatf("port 5 entry 7 word 0 reads 0x%08h", rdata));
     reg_access(1'b0, entry_offset(2, 3, 1), '0, rdata);
     if (rdata !== 32'd1_000) fail($sformatf("port 2 entry 3 word 1 reads %0d", rdata));
+
+    // List words refuse partial writes, and the staged word 0 stays
+    for (int strobe = 0; strobe < 15; strobe++) begin
+      reg_refused(entry_offset(2, 3, 0), 32'h0000_02FF, 4'(strobe));
+      reg_refused(entry_offset(2, 3, 1), 32'd5_000, 4'(strobe));
+    end
+    reg_access(1'b0, entry_offset(2, 3, 0), '0, rdata);
+    if (rdata !== 32'h0000_015A) fail($sformatf("port 2 entry 3 word 0 reads 0x%08h", rdata));
+    reg_access(1'b0, entry_offset(2, 3, 1), '0, rdata);
+    if (rdata !== 32'd1_000) fail($sformatf("port 2 entry 3 word 1 reads %0d", rdata));
+    reg_access(1'b1, entry_offset(2, 4, 1), 32'd1_500, rdata);
+    reg_access(1'b0, entry_offset(2, 4, 0), '0, rdata);
+    if (rdata !== 32'h0000_015A) fail($sformatf("port 2 entry 4 word 0 reads 0x%08h", rdata));
 
     // Every port writes its own entries as word 0, word 1 pairs, sometimes
     // with an extra word 0 to another entry first, and the ports take turns
