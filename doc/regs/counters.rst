@@ -82,9 +82,7 @@ copies to the host).
    * - 6
      - ``CNT_RX_TRUNCATED``
      - frames cut short by a receive reset, and frames received good but
-       truncated for want of a buffer cell (Forwarding) or, in a flood of
-       runts on several ports or the host at once, for want of room in
-       their receive context
+       truncated for want of a buffer cell (Forwarding)
    * - 7
      - ``CNT_TX_FRAMES``
      - frames whose terminate character reached XGMII, stomped ones included
@@ -126,9 +124,10 @@ copies to the host).
      - frames dropped during the initialization sweep
    * - 18
      - ``CNT_DROP_NO_CELL``
-     - frames dropped whole because no buffer cell was free at their start,
-       or because the record queue of their receive context was full (a
-       flood of runts)
+     - frames dropped whole at their start because no buffer cell was free,
+       or because the parser's record queue or the three frame records of
+       their receive context were full (a flood of runts on several ports or
+       the host at once)
    * - 22
      - ``CNT_HOST_DROP``
      - reserved, reads 0

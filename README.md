@@ -184,5 +184,5 @@ Limits in use:
 - Transmit underrun is tested at unit level only, because every frame whose receive side can pause is stored and forwarded.
 - `make model` can fail on time under load, because `cell_three_frames` took 164 s of its 300 s in the run of the model document and takes longer on a loaded machine; it also leaves out the retirement of a bad one-cell frame, because only the two-frame model has that step.
 - With `RX_CAPTURE_DELAY` near its maximum the arrival tick lies up to 59 ticks after the start character, because the delay moves it, and an early cut-through check can then precede it.
-- Runts flooding many ports at once can still fill a context's staging cells, because bad one-cell frames retire only in free status-write cycles; the start refused then counts in `CNT_DROP_NO_CELL`.
+- Runts flooding many ports at once can still fill the three frame records of a receive context, because a runt's record retires only in its port's slot or in a cycle free of status writes; the start refused then counts in `CNT_DROP_NO_CELL`.
 - While a change of the class split waits for the port to drain, no frame of the port is selected, because the takeover needs both contexts idle to the wire.
