@@ -1059,6 +1059,19 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        drops as model and plan, records in order of frame end (within 50 ns
        across ports), every timestamp within 3.2 ns.
      - 56 timestamps within 1.692 ns
+   * - ``csr_wstrb``
+     - Every read-write register of every register window whose read
+       returns a stored value, at a port, gate and index drawn from the
+       seed. Each is written a legal value with full strobes, then a random
+       word and a random field value with twelve strobe patterns (among them
+       0x1, 0x2, 0x4, 0x8, 0xC, 0x3 and 0x0). The response and the read-back
+       must match the testbench's byte merge, with the register's own range,
+       field and whole-word rules applied to the merged value. The command
+       and clear bits of ``SNAPSHOT``, ``PARSE_HWM_CLEAR``, ``SGATE_CTRL``,
+       ``SGATE_STATUS``, ``SCHED_GCL_CONTROL`` and both ``IRQ_STATUS``
+       registers must not act unless their byte is strobed, and
+       ``HIGH_WATER`` restarts on every write that strobes a byte.
+     - 59 registers
    * - ``cnt_worst_rate``
      - The worst traffic of the ``bf_csr`` unit document (Why no event is
        lost). Ports 0 to 3 send 256 minimum frames back to back, ports 4 to 7

@@ -11,6 +11,7 @@ TIME_TESTS :=
 PREEMPT_TESTS :=
 ERROR_TESTS :=
 COUNTER_TESTS :=
+CONFIG_TESTS :=
 -include dv/tests/review.mk
 -include dv/tests/pipeline.mk
 -include dv/tests/sched.mk
@@ -19,8 +20,9 @@ COUNTER_TESTS :=
 -include dv/tests/preempt.mk
 -include dv/tests/error.mk
 -include dv/tests/counter.mk
+-include dv/tests/config.mk
 TOP_TESTS += $(REVIEW_TESTS) $(PIPELINE_TESTS) $(SCHED_TESTS) $(STREAM_TESTS) $(TIME_TESTS) $(PREEMPT_TESTS) \
-             $(ERROR_TESTS) $(COUNTER_TESTS)
+             $(ERROR_TESTS) $(COUNTER_TESTS) $(CONFIG_TESTS)
 
 # An instrumented build (COVERAGE=1) has its own folder, so that switching
 # does not rebuild the other

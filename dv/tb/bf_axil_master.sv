@@ -50,13 +50,13 @@ module bf_axil_master (
 
   task automatic access (input bit write, input bit [19:0] address, input bit [31:0] data,
                          input bit no_delay, output bit [31:0] read_data,
-                         output bit [1:0] response);
+                         output bit [1:0] response, input bit [3:0] strobe = 4'hF);
     request_t request;
     request.id = next_id++;
     request.write = write;
     request.address = address;
     request.data = data;
-    request.strobe = 4'hF;
+    request.strobe = strobe;
     request.no_delay = no_delay;
     requests.push_back(request);
     while (!results.exists(request.id)) @(posedge clk);
@@ -68,6 +68,12 @@ module bf_axil_master (
   task automatic write(input bit [19:0] address, input bit [31:0] data, output bit [1:0] response);
     bit [31:0] unused;
     access (1, address, data, 0, unused, response);
+  endtask
+
+  task automatic write_strobed(input bit [19:0] address, input bit [31:0] data, input bit [3:0] strobe,
+                               output bit [1:0] response);
+    bit [31:0] unused;
+    access (1, address, data, 0, unused, response, strobe);
   endtask
 
   task automatic read(input bit [19:0] address, output bit [31:0] data, output bit [1:0] response);

@@ -582,3 +582,656 @@ endtask
 
 `BF_TEST(pre_port_config)
 `BF_TEST(pre_tx_enable)
+
+// Partial write strobes in every register window
+
+typedef enum int {
+  WstrbPlain,
+  WstrbCqf,
+  WstrbIdleSlope
+} wstrb_rule_e;
+
+typedef enum int {
+  AnswerOkay,
+  AnswerErr,
+  AnswerEither
+} wstrb_answer_e;
+
+// One read-write register as its table gives it. Bits outside fields are
+// refused unless ignore_outside is set, and a field value outside low to
+// high is refused, where range_open says that the table leaves open whether
+// the write or the later command refuses it. held_bits stay 0 in every
+// value the test writes.
+typedef struct {
+  string name;
+  bit [19:0] address;
+  bit [31:0] fields;
+  bit ignore_outside;
+  bit whole_word;
+  longint low;
+  longint high;
+  bit range_open;
+  wstrb_rule_e rule;
+  int index;
+  bit [31:0] held_bits;
+  bit has_low_word;
+  bit [19:0] low_word;
+} wstrb_reg_t;
+
+localparam bit [1:0] RespOkay = 2'b00;
+localparam bit [1:0] RespSlverr = 2'b10;
+localparam int WstrbSlopeLimit = 49_152;
+localparam int ParseContexts = 17;
+// GCL_ENTRIES of the top-level build
+localparam int WstrbListEntries = 256;
+
+localparam bit [19:0] RegSnapshot = 20'h2_0008;
+localparam bit [19:0] RegSnapNsLow = 20'h2_0010;
+localparam bit [19:0] RegSnapNsHigh = 20'h2_0014;
+localparam bit [19:0] RegSnapFrac = 20'h2_0018;
+localparam bit [19:0] RegParseHwmClear = 20'h3_0000;
+localparam bit [19:0] RegParseRecHwm = 20'h3_0100;
+localparam bit [19:0] RegSgateWindow = 20'h5_1000;
+localparam bit [19:0] RegSchedPort = 20'h9_0000;
+
+wstrb_reg_t wstrb_registers[$];
+bit [31:0] wstrb_slopes[8];
+string wstrb_failed[$];
+int wstrb_writes = 0;
+
+function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
+  return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+endfunction
+
+function automatic void wstrb_add(string name, bit [19:0] address, bit [31:0] fields, bit ignore_outside = 0,
+                                  longint low = 0, longint high = -1);
+  wstrb_reg_t register;
+  register.name = name;
+  register.address = address;
+  register.fields = fields;
+  register.ignore_outside = ignore_outside;
+  register.whole_word = 0;
+  register.low = low;
+  register.high = high < 0 ? longint'(fields) : high;
+  register.range_open = 0;
+  register.rule = WstrbPlain;
+  register.index = 0;
+  register.held_bits = 0;
+  register.has_low_word = 0;
+  register.low_word = 0;
+  wstrb_registers.push_back(register);
+endfunction
+
+function automatic void wstrb_last_low_word(bit [19:0] address);
+  wstrb_registers[wstrb_registers.size()-1].has_low_word = 1;
+  wstrb_registers[wstrb_registers.size()-1].low_word = address;
+endfunction
+
+// Outcome of one write from the register's table. after is the value the
+// register holds if the write is accepted.
+function automatic wstrb_answer_e wstrb_outcome(wstrb_reg_t register, bit [31:0] stored, bit [31:0] data,
+                                                bit [3:0] strobe, output bit [31:0] after);
+  bit [31:0] merged = (stored & ~strobe_mask(strobe)) | (data & strobe_mask(strobe));
+  bit [31:0] value = merged & register.fields;
+  longint field_value = longint'(value);
+  after = value;
+  if (register.whole_word && strobe != 4'hF) return AnswerErr;
+  if (!register.ignore_outside && (merged & ~register.fields) != 0) return AnswerErr;
+  if (register.rule == WstrbCqf && value[0] && value[6:4] == value[10:8]) return AnswerErr;
+  if (register.rule == WstrbIdleSlope) begin
+    longint sum = field_value;
+    foreach (wstrb_slopes[c]) if (c != register.index) sum += longint'(wstrb_slopes[c]);
+    if (sum > WstrbSlopeLimit) return AnswerErr;
+  end
+  if (field_value < register.low || field_value > register.high) begin
+    return register.range_open ? AnswerEither : AnswerErr;
+  end
+  return AnswerOkay;
+endfunction
+
+function automatic bit [31:0] wstrb_legal(wstrb_reg_t register);
+  longint high = register.high;
+  longint span;
+  bit [31:0] value;
+  if (register.rule == WstrbIdleSlope) begin
+    high = WstrbSlopeLimit;
+    foreach (wstrb_slopes[c]) if (c != register.index) high -= longint'(wstrb_slopes[c]);
+  end
+  span = high - register.low + 1;
+  value = 32'(register.low + longint'({$urandom, $urandom} % 64'(span)));
+  if (register.rule == WstrbCqf && value[0] && value[6:4] == value[10:8]) value[10:8] = value[6:4] + 3'd1;
+  if (register.ignore_outside) value |= $urandom & ~register.fields;
+  return value & ~register.held_bits;
+endfunction
+
+function automatic string wstrb_answer_name(bit [1:0] response);
+  return response == RespOkay ? "OKAY" : response == RespSlverr ? "SLVERR" : $sformatf("response %0d", response);
+endfunction
+
+// The time window returns a captured high word after a read of its low
+// word, so a high word is read right after its own low word
+task automatic wstrb_read(wstrb_reg_t register, output bit [31:0] value);
+  bit [31:0] unused;
+  bit [1:0] response;
+  if (register.has_low_word) begin
+    u_axil.read(register.low_word, unused, response);
+    if (response != RespOkay) tb_error($sformatf("csr_wstrb: read of %05h answered %0d", register.low_word, response));
+  end
+  u_axil.read(register.address, value, response);
+  if (response != RespOkay) tb_error($sformatf("csr_wstrb: read of %s answered %0d", register.name, response));
+endtask
+
+function automatic void wstrb_fail(string name, string message);
+  bit listed = 0;
+  foreach (wstrb_failed[i]) if (wstrb_failed[i] == name) listed = 1;
+  if (!listed) wstrb_failed.push_back(name);
+  tb_note({"csr_wstrb: MISMATCH ", message});
+  tb_error({"csr_wstrb: ", message});
+endfunction
+
+// One write and the read after it. stored follows the table, and good is
+// cleared when the register answered otherwise.
+task automatic wstrb_check(wstrb_reg_t register, ref bit [31:0] stored, input bit [31:0] data,
+                           bit [3:0] strobe, output bit good);
+  bit [31:0] after;
+  bit [31:0] seen;
+  bit [1:0] response;
+  bit [31:0] unused;
+  wstrb_answer_e answer = wstrb_outcome(register, stored, data, strobe, after);
+  u_axil.access(1, register.address, data, 0, unused, response, strobe);
+  wstrb_writes++;
+  wstrb_read(register, seen);
+  case (answer)
+    AnswerOkay: good = response == RespOkay && seen == after;
+    AnswerErr: good = response == RespSlverr && seen == stored;
+    default: good = (response == RespOkay && seen == after) || (response == RespSlverr && seen == stored);
+  endcase
+  if (!good) begin
+    string expected;
+    case (answer)
+      AnswerOkay: expected = $sformatf("OKAY and %08h", after);
+      AnswerErr: expected = $sformatf("SLVERR and %08h", stored);
+      default: expected = $sformatf("OKAY and %08h or SLVERR and %08h", after, stored);
+    endcase
+    wstrb_fail(register.name, $sformatf("%s (%05h) holding %08h, write of %08h with wstrb %h answered %s and reads %08h, expected %s",
+                                        register.name, register.address, stored, data, strobe,
+                                        wstrb_answer_name(response), seen, expected));
+    return;
+  end
+  if (answer == AnswerOkay || (answer == AnswerEither && response == RespOkay)) stored = after;
+  if (answer == AnswerEither) begin
+    tb_note($sformatf("csr_wstrb: %s took %08h with wstrb %h as %s, which its table leaves open", register.name,
+                      data, strobe, wstrb_answer_name(response)));
+  end
+endtask
+
+// A legal value with full strobes, then each strobe pattern with a random
+// word and with a random field value, and the value found first written back
+localparam bit [3:0] WstrbPatterns[12] = '{4'h1, 4'h2, 4'h4, 4'h8, 4'hC, 4'h3, 4'h0, 4'h6, 4'h9, 4'hE, 4'h7,
+                                           4'hF};
+
+// A reset value outside the range of the table (SGATE_ADMIN_LENGTH) may be
+// refused when written back
+task automatic restore_register(wstrb_reg_t register, bit [31:0] value);
+  bit [31:0] unused;
+  bit [1:0] response;
+  u_axil.access(1, register.address, value & ~register.held_bits, 0, unused, response);
+  if (response != RespOkay && !register.range_open) begin
+    tb_error($sformatf("csr_wstrb: writing back %08h to %s answered %0d", value, register.name, response));
+  end
+endtask
+
+task automatic wstrb_register(wstrb_reg_t register);
+  bit [31:0] found;
+  bit [31:0] stored;
+  bit good;
+  wstrb_read(register, found);
+  stored = found;
+  wstrb_check(register, stored, wstrb_legal(register), 4'hF, good);
+  foreach (WstrbPatterns[k]) begin
+    for (int variant = 0; variant < 2; variant++) begin
+      bit [31:0] data;
+      data = (variant == 0 ? $urandom : $urandom & register.fields) & ~register.held_bits;
+      wstrb_check(register, stored, data, WstrbPatterns[k], good);
+
+      // Start again from a known value after a mismatch
+      if (!good) begin
+        wstrb_read(register, stored);
+        wstrb_check(register, stored, wstrb_legal(register), 4'hF, good);
+      end
+    end
+  end
+  restore_register(register, found);
+  if (register.rule == WstrbIdleSlope) wstrb_slopes[register.index] = found;
+endtask
+
+// The three cases of the rule as first found
+task automatic wstrb_case(wstrb_reg_t register, bit [31:0] first, bit [31:0] data, bit [3:0] strobe,
+                          bit [31:0] expected);
+  bit [31:0] stored;
+  bit [31:0] after;
+  bit [31:0] found;
+  bit good;
+  void'(wstrb_outcome(register, first, data, strobe, after));
+  if (after != expected) begin
+    tb_error($sformatf("csr_wstrb: the testbench merge of %08h into %08h with wstrb %h gives %08h, not %08h",
+                       data, first, strobe, after, expected));
+  end
+  wstrb_read(register, found);
+  stored = found;
+  wstrb_check(register, stored, first, 4'hF, good);
+  wstrb_check(register, stored, data, strobe, good);
+  tb_note($sformatf("csr_wstrb: case %s = %08h, then %08h with wstrb %h, expected %08h, %s", register.name, first,
+                    data, strobe, expected, good ? "passed" : "failed"));
+  restore_register(register, found);
+endtask
+
+// Register list, with the gates, ports and indices drawn from the seed
+function automatic void wstrb_build_list(int port, int gate, int time_port, int table_word, int destination,
+                                int class_index, int sched_port, int slope_class, int edit_port);
+  bit [19:0] global_port = 20'(PortStride * port);
+  bit [19:0] sgate = RegSgateWindow + 20'('h40 * gate);
+  bit [19:0] sched = RegSchedPort + 20'('h100 * sched_port);
+  bit [19:0] queue = 20'h8_0000 + 20'('h100 * destination);
+  wstrb_registers.delete();
+
+  // Global window
+  wstrb_add("SCRATCH", 20'h0_0008, 32'hFFFF_FFFF, 1);
+  wstrb_add("RTAG_ETHERTYPE", 20'h0_000C, 32'h0000_FFFF, 1);
+  wstrb_add("HOST_PVID", 20'h0_0014, 32'h0000_0FFF, 1);
+  wstrb_add("IRQ_MASK", 20'h0_0024, 32'h0000_01FF, 1);
+  wstrb_add($sformatf("TABLE_DATA[%0d]", table_word), RegTableData + 20'(4 * table_word), 32'hFFFF_FFFF, 1);
+  wstrb_add("TABLE_CMD", RegTableCmd, 32'h011F_FFFF, 1);
+  wstrb_registers[wstrb_registers.size()-1].whole_word = 1;
+  wstrb_registers[wstrb_registers.size()-1].held_bits = 32'h8000_0000;
+  wstrb_add($sformatf("PORT_CTRL[%0d]", port), RegPortCtrl + global_port, 32'h0000_077F, 1);
+  wstrb_registers[wstrb_registers.size()-1].held_bits = 32'h0000_0018;
+  wstrb_add($sformatf("PORT_MAX_FRAME[%0d]", port), RegPortMaxFrame + global_port, 32'h0000_0FFF, 0, 64, 2000);
+  wstrb_add($sformatf("PORT_EXPRESS[%0d]", port), RegPortExpress + global_port, 32'h0000_00FF, 1);
+  wstrb_add($sformatf("PORT_VLAN[%0d]", port), RegPortVlan + global_port, 32'h0007_0FFF, 1);
+
+  // MAC
+  wstrb_add("VERIFY_TIME", 20'h1_0804, 32'h000F_FFFF, 0, 1);
+  wstrb_registers[wstrb_registers.size()-1].whole_word = 1;
+
+  // Time
+  wstrb_add("INC_FRAC", 20'h2_0020, 32'hFFFF_FFFF);
+  wstrb_add("INC_NS", 20'h2_0024, 32'h0000_000F);
+  wstrb_add("STEP_LO", 20'h2_0028, 32'hFFFF_FFFF);
+  wstrb_add("STEP_HI", 20'h2_002C, 32'hFFFF_FFFF);
+  wstrb_last_low_word(20'h2_0028);
+  wstrb_add("SET_FRAC", 20'h2_0030, 32'hFFFF_FFFF);
+  wstrb_add("SET_NS_LO", 20'h2_0034, 32'hFFFF_FFFF);
+  wstrb_add("SET_NS_HI", 20'h2_0038, 32'hFFFF_FFFF);
+  wstrb_last_low_word(20'h2_0034);
+  wstrb_add("RX_CAPTURE_DELAY", 20'h2_0040, 32'h0000_00FF);
+  wstrb_add("TX_CAPTURE_DELAY", 20'h2_0044, 32'h0000_00FF);
+  wstrb_add("PPS_WIDTH", 20'h2_0064, 32'hFFFF_FFFF);
+  wstrb_add("PPS_PERIOD", 20'h2_0068, 32'hFFFF_FFFF);
+  wstrb_add("PPS_CONTROL", 20'h2_0060, 32'h0000_0001);
+  wstrb_add("time IRQ_MASK", 20'h2_0084, 32'h0000_0007);
+  wstrb_add($sformatf("RX_LATENCY[%0d]", time_port), 20'h2_0100 + 20'(8 * time_port), 32'hFFFF_FFFF);
+  wstrb_add($sformatf("TX_LATENCY[%0d]", time_port), 20'h2_0104 + 20'(8 * time_port), 32'hFFFF_FFFF);
+
+  // VLAN and MAC tables
+  wstrb_add("FDB_AGE_INTERVAL", 20'h4_0000, 32'hFFFF_FFFF);
+
+  // Stream gates. The change bit of SGATE_CTRL has its own check.
+  wstrb_add($sformatf("SGATE_CTRL[%0d]", gate), sgate, 32'h0000_0107, 1);
+  wstrb_registers[wstrb_registers.size()-1].held_bits = 32'h8000_0000;
+  wstrb_add($sformatf("SGATE_ADMIN_BASE_LO[%0d]", gate), sgate + 20'h08, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SGATE_ADMIN_BASE_HI[%0d]", gate), sgate + 20'h0C, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SGATE_ADMIN_CYCLE[%0d]", gate), sgate + 20'h10, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SGATE_ADMIN_EXTENSION[%0d]", gate), sgate + 20'h14, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SGATE_ADMIN_LENGTH[%0d]", gate), sgate + 20'h18, 32'h0000_001F, 1, 1, 16);
+  wstrb_registers[wstrb_registers.size()-1].range_open = 1;
+
+  // FRER
+  wstrb_add("FRER_HISTORY_LENGTH", 20'h6_0004, 32'h0000_003F, 0, 1, 32);
+  wstrb_add("FRER_RESET_TIMEOUT", 20'h6_0008, 32'h0007_FFFF);
+  wstrb_add("FRER_SCAN_INTERVAL", 20'h6_000C, 32'h0000_FFFF, 0, 16);
+  wstrb_add("FRER_LATENT_TEST_PERIOD", 20'h6_0010, 32'h00FF_FFFF);
+  wstrb_add("FRER_LATENT_RESET_PERIOD", 20'h6_0014, 32'h00FF_FFFF);
+  wstrb_add("FRER_LATENT_PATHS", 20'h6_0018, 32'h0000_000F, 0, 1, 8);
+  wstrb_add("FRER_LATENT_DIFFERENCE", 20'h6_001C, 32'h0000_7FFF);
+  wstrb_add("FRER_IRQ_MASK", 20'h6_0024, 32'h0000_0001);
+
+  // Buffer
+  wstrb_add("CT_START_CELLS", RegCtStartCells, 32'h0000_0007, 0, 1, 4);
+
+  // Queues and admission
+  wstrb_add($sformatf("QM_CLASS_MIN[%0d][%0d]", destination, class_index), queue + 20'(4 * class_index),
+            32'h0000_FFFF);
+  wstrb_add($sformatf("QM_CLASS_MAX[%0d][%0d]", destination, class_index), queue + 20'h20 + 20'(4 * class_index),
+            32'h0000_FFFF);
+  wstrb_add($sformatf("QM_PORT_MAX[%0d]", destination), queue + 20'h40, 32'h0000_FFFF);
+  wstrb_add("QM_SHARED_SIZE", 20'h8_0900, 32'h0000_FFFF);
+
+  // Scheduler
+  wstrb_add($sformatf("SCHED_CLASS_MAP[%0d]", sched_port), sched, 32'h00FF_FFFF);
+  wstrb_add($sformatf("SCHED_ADMIN_BASE_LO[%0d]", sched_port), sched + 20'h08, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SCHED_ADMIN_BASE_HI[%0d]", sched_port), sched + 20'h0C, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SCHED_ADMIN_CYCLE[%0d]", sched_port), sched + 20'h10, 32'hFFFF_FFFF, 0, 128);
+  wstrb_add($sformatf("SCHED_ADMIN_EXTENSION[%0d]", sched_port), sched + 20'h14, 32'hFFFF_FFFF);
+  wstrb_add($sformatf("SCHED_ADMIN_LENGTH[%0d]", sched_port), sched + 20'h18, 32'h0000_01FF, 0, 1,
+            WstrbListEntries);
+  wstrb_add($sformatf("SCHED_HOLD_ADVANCE[%0d]", sched_port), sched + 20'h40, 32'h0000_FFFF);
+  wstrb_add($sformatf("SCHED_RELEASE_ADVANCE[%0d]", sched_port), sched + 20'h44, 32'h0000_FFFF);
+  wstrb_add($sformatf("SCHED_CQF[%0d]", sched_port), sched + 20'h48, 32'h0000_0771);
+  wstrb_registers[wstrb_registers.size()-1].rule = WstrbCqf;
+  wstrb_add($sformatf("SCHED_IDLE_SLOPE[%0d][%0d]", sched_port, slope_class), sched + 20'h60 + 20'(4 * slope_class),
+            32'h0001_FFFF);
+  wstrb_registers[wstrb_registers.size()-1].rule = WstrbIdleSlope;
+  wstrb_registers[wstrb_registers.size()-1].index = slope_class;
+  wstrb_add("SCHED_SR_CLASS_A_INTERVAL", 20'h9_0800, 32'hFFFF_FFFF);
+  wstrb_add("SCHED_SR_CLASS_B_INTERVAL", 20'h9_0804, 32'hFFFF_FFFF);
+
+  // Egress edit
+  wstrb_add($sformatf("PCP_REMAP[%0d]", edit_port), RegPcpRemap + 20'(4 * edit_port), 32'h00FF_FFFF);
+endfunction
+
+function automatic wstrb_reg_t wstrb_find(string name);
+  foreach (wstrb_registers[i]) if (wstrb_registers[i].name == name) return wstrb_registers[i];
+  tb_error($sformatf("csr_wstrb: no register %s in the list", name));
+  return wstrb_registers[0];
+endfunction
+
+task automatic wstrb_read_hwm(ref bit [31:0] marks[ParseContexts]);
+  for (int c = 0; c < ParseContexts; c++) reg_read(RegParseRecHwm + 20'(4 * c), marks[c]);
+endtask
+
+// PARSE_HWM_CLEAR and HIGH_WATER after a frame has raised both marks. The
+// clear acts only when byte 0 with bit 0 is strobed. HIGH_WATER takes any
+// write, so every strobe pattern but 0x0 restarts it.
+task automatic wstrb_marks();
+  bf_frame templates[$];
+  bit [3:0] patterns[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE, 4'hF, 4'h1, 4'h3, 4'hC, 4'h9};
+  load_frames("len64.pcap", templates);
+  foreach (patterns[k]) begin
+    bit [31:0] previous[ParseContexts];
+    bit [31:0] marks[ParseContexts];
+    bit [31:0] high_water;
+    bit [31:0] in_use;
+    bit [31:0] unused;
+    bit [1:0] response;
+    bit raised = 0;
+    bit [3:0] strobe = patterns[k];
+    bit [31:0] clear_data = strobe == 4'hF ? 32'hFFFF_FFFE : 32'hFFFF_FFFF;
+
+    send(0, frame_from(templates[0], 48'hFFFF_FFFF_FFFF, station(0)));
+    wait_sent_and_received();
+    repeat (50) @(posedge clk_core);
+    wstrb_read_hwm(previous);
+    foreach (previous[c]) raised |= previous[c] != 0;
+    reg_read(RegHighWater, high_water);
+    if (!raised) tb_error("csr_wstrb: no PARSE_REC_HWM above 0 after a frame, so the clear cannot be seen");
+    if (high_water == 0) tb_error("csr_wstrb: HIGH_WATER is 0 after a frame, so its restart cannot be seen");
+
+    // Parser high-water clear
+    u_axil.access(1, RegParseHwmClear, clear_data, 0, unused, response, strobe);
+    if (response != RespOkay) begin
+      wstrb_fail("PARSE_HWM_CLEAR", $sformatf("PARSE_HWM_CLEAR write of %08h with wstrb %h answered %s", clear_data,
+                                                 strobe, wstrb_answer_name(response)));
+    end
+    repeat (10) @(posedge clk_core);
+    wstrb_read_hwm(marks);
+    foreach (marks[c]) begin
+      bit [31:0] expected = strobe[0] && clear_data[0] ? 32'd0 : previous[c];
+      if (marks[c] != expected) begin
+        wstrb_fail("PARSE_HWM_CLEAR", $sformatf("PARSE_REC_HWM[%0d] reads %0d after a write of %08h with wstrb %h to PARSE_HWM_CLEAR, expected %0d",
+                                                c, marks[c], clear_data, strobe, expected));
+      end
+    end
+    reg_read(RegParseHwmClear, unused);
+    if (unused != 0) wstrb_fail("PARSE_HWM_CLEAR", $sformatf("PARSE_HWM_CLEAR reads %08h", unused));
+
+    // Cell high water, with the buffer idle
+    u_axil.access(1, RegHighWater, $urandom, 0, unused, response, strobe);
+    repeat (4) @(posedge clk_core);
+    reg_read(RegCellsInUse, in_use);
+    reg_read(RegHighWater, high_water);
+    if (in_use != 0) tb_error($sformatf("csr_wstrb: CELLS_IN_USE is %0d with no frame in flight", in_use));
+    if (strobe == 4'h0) begin
+      tb_note($sformatf("csr_wstrb: HIGH_WATER after a write with wstrb 0 answered %s and reads %0d, which its table leaves open",
+                        wstrb_answer_name(response), high_water));
+    end else if (response != RespOkay || high_water != in_use) begin
+      wstrb_fail("HIGH_WATER", $sformatf("HIGH_WATER write with wstrb %h answered %s and reads %0d, expected OKAY and CELLS_IN_USE (%0d)",
+                                         strobe, wstrb_answer_name(response), high_water, in_use));
+    end
+  end
+  tb_note($sformatf("csr_wstrb: PARSE_HWM_CLEAR and HIGH_WATER checked after %0d frames", patterns.size()));
+endtask
+
+// Bit 31 of SGATE_CTRL asks for a configuration change, which the cycle
+// time below 160 ns refuses, so an executed command shows as bit 4 of
+// SGATE_STATUS without leaving a change pending. Writing 1 to bit 4 clears
+// it again.
+localparam int SgateSettleCycles = 2000;
+
+task automatic wstrb_sgate_status(int gate, string what, bit expected);
+  bit [31:0] status;
+  repeat (SgateSettleCycles) @(posedge clk_core);
+  reg_read(RegSgateWindow + 20'('h40 * gate) + 20'h04, status);
+  if (status[4] != expected || status[3]) begin
+    wstrb_fail($sformatf("SGATE_STATUS[%0d]", gate), $sformatf("SGATE_STATUS[%0d] reads %08h after %s, expected bit 4 %0d and no change pending",
+                                                            gate, status, what, expected));
+  end
+endtask
+
+// Each write starts from bit 4 of SGATE_STATUS as the check needs, set by
+// a full-word change command or cleared by a full-word clear
+task automatic wstrb_sgate_prepare(int gate, bit error_set);
+  bit [19:0] sgate = RegSgateWindow + 20'('h40 * gate);
+  if (error_set) reg_write(sgate, 32'h8000_0000);
+  else reg_write(sgate + 20'h04, 32'h0000_0016);
+  wstrb_sgate_status(gate, error_set ? "a change with wstrb F" : "a clear with wstrb F", error_set);
+endtask
+
+task automatic wstrb_sgate_commands(int gate);
+  bit [19:0] sgate = RegSgateWindow + 20'('h40 * gate);
+  bit [3:0] unstrobed_change[$] = '{4'h0, 4'h1, 4'h2, 4'h4, 4'h3, 4'h7};
+  bit [3:0] unstrobed_clear[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE};
+  bit [31:0] unused;
+  bit [1:0] response;
+  reg_write(sgate + 20'h10, 32'd100);
+  reg_write(sgate + 20'h18, 32'd1);
+
+  // Change bit not strobed, then strobed
+  foreach (unstrobed_change[k]) begin
+    wstrb_sgate_prepare(gate, 0);
+    u_axil.access(1, sgate, 32'h8000_0000, 0, unused, response, unstrobed_change[k]);
+    if (response != RespOkay) begin
+      wstrb_fail($sformatf("SGATE_CTRL[%0d]", gate), $sformatf("SGATE_CTRL[%0d] write of 80000000 with wstrb %h answered %s",
+                                                            gate, unstrobed_change[k], wstrb_answer_name(response)));
+    end
+    wstrb_sgate_status(gate, $sformatf("a write of 80000000 to SGATE_CTRL with wstrb %h", unstrobed_change[k]), 0);
+  end
+  wstrb_sgate_prepare(gate, 0);
+  u_axil.access(1, sgate, 32'h8000_0000, 0, unused, response, 4'h8);
+  wstrb_sgate_status(gate, "a write of 80000000 to SGATE_CTRL with wstrb 8", 1);
+
+  // Clear bit not strobed, or written as 0, then strobed
+  foreach (unstrobed_clear[k]) begin
+    wstrb_sgate_prepare(gate, 1);
+    u_axil.access(1, sgate + 20'h04, 32'hFFFF_FFFF, 0, unused, response, unstrobed_clear[k]);
+    wstrb_sgate_status(gate, $sformatf("a write of FFFFFFFF with wstrb %h", unstrobed_clear[k]), 1);
+  end
+  wstrb_sgate_prepare(gate, 1);
+  u_axil.access(1, sgate + 20'h04, 32'hFFFF_FFEF, 0, unused, response, 4'hF);
+  wstrb_sgate_status(gate, "a write of FFFFFFEF with wstrb F", 1);
+  wstrb_sgate_prepare(gate, 1);
+  u_axil.access(1, sgate + 20'h04, 32'h0000_0010, 0, unused, response, 4'h1);
+  wstrb_sgate_status(gate, "a write of 00000010 with wstrb 1", 0);
+  reg_write(sgate + 20'h10, 32'd0);
+  tb_note($sformatf("csr_wstrb: SGATE_CTRL[%0d] change bit and SGATE_STATUS[%0d] clear checked with %0d and %0d strobe patterns",
+                    gate, gate, unstrobed_change.size() + 1, unstrobed_clear.size() + 2));
+
+  // The gate's source has dropped, so bit 4 of IRQ_STATUS now waits for its clear
+  wstrb_clear_bit("IRQ_STATUS", RegIrqStatus, 4);
+endtask
+
+// A write-one-to-clear bit in byte 0 that is set and whose source has
+// dropped stays set until a write strobes byte 0
+task automatic wstrb_clear_bit(string name, bit [19:0] address, int position);
+  bit [3:0] unstrobed[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE};
+  bit [31:0] value;
+  bit [31:0] unused;
+  bit [1:0] response;
+  reg_read(address, value);
+  if (!value[position]) begin
+    wstrb_fail(name, $sformatf("%s reads %08h, bit %0d is not set, so its clear cannot be seen", name, value,
+                               position));
+    return;
+  end
+  foreach (unstrobed[k]) begin
+    u_axil.access(1, address, 32'hFFFF_FFFF, 0, unused, response, unstrobed[k]);
+    repeat (4) @(posedge clk_core);
+    reg_read(address, value);
+    if (response != RespOkay || !value[position]) begin
+      wstrb_fail(name, $sformatf("%s write of FFFFFFFF with wstrb %h answered %s and reads %08h, expected OKAY and bit %0d kept",
+                                 name, unstrobed[k], wstrb_answer_name(response), value, position));
+    end
+  end
+  u_axil.access(1, address, 32'(1) << position, 0, unused, response, 4'h1);
+  repeat (4) @(posedge clk_core);
+  reg_read(address, value);
+  if (response != RespOkay || value[position]) begin
+    wstrb_fail(name, $sformatf("%s write of %08h with wstrb 1 answered %s and reads %08h, expected OKAY and bit %0d clear",
+                               name, 32'(1) << position, wstrb_answer_name(response), value, position));
+  end
+  tb_note($sformatf("csr_wstrb: %s bit %0d checked with %0d writes that leave byte 0 out and one that strobes it",
+                    name, position, unstrobed.size()));
+endtask
+
+// One PPS edge sets bit 1 of the time IRQ_STATUS. The period of 1 s keeps
+// a second edge out of the test.
+localparam bit [19:0] RegPhcLow = 20'h2_0000;
+localparam bit [19:0] RegPhcHigh = 20'h2_0004;
+localparam bit [19:0] RegTimeIrqStatus = 20'h2_0080;
+localparam longint PpsLeadNs = 5000;
+
+task automatic wstrb_pps_clear();
+  bit [63:0] now;
+  bit [63:0] target;
+  reg_read(RegPhcLow, now[31:0]);
+  reg_read(RegPhcHigh, now[63:32]);
+  target = now + 64'(PpsLeadNs);
+  reg_write(20'h2_0064, 32'd100);
+  reg_write(20'h2_0068, 32'd1_000_000_000);
+  reg_write(20'h2_0070, target[31:0]);
+  reg_write(20'h2_0074, target[63:32]);
+  reg_write(20'h2_0060, 32'd1);
+  repeat (int'(2 * PpsLeadNs * 1000 / CorePeriodPs)) @(posedge clk_core);
+  wstrb_clear_bit("time IRQ_STATUS", RegTimeIrqStatus, 1);
+  reg_write(20'h2_0060, 32'd0);
+endtask
+
+task automatic wstrb_read_snapshot(output bit [95:0] snapshot);
+  reg_read(RegSnapNsLow, snapshot[31:0]);
+  reg_read(RegSnapNsHigh, snapshot[63:32]);
+  reg_read(RegSnapFrac, snapshot[95:64]);
+endtask
+
+// SNAPSHOT copies the PHC only when bit 0 is written as 1 with byte 0
+// strobed. The PHC runs between the writes, so a copy always shows.
+task automatic wstrb_snapshot();
+  bit [3:0] patterns[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE, 4'hF, 4'h1};
+  bit [31:0] data[$] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+                         32'hFFFF_FFFE, 32'h0000_0001};
+  bit [95:0] previous;
+  bit [95:0] after;
+  bit [31:0] value;
+  bit [1:0] response;
+  reg_write(RegSnapshot, 32'd1);
+  foreach (patterns[k]) begin
+    bit acts = patterns[k][0] && data[k][0];
+    wstrb_read_snapshot(previous);
+    repeat (20) @(posedge clk_core);
+    u_axil.access(1, RegSnapshot, data[k], 0, value, response, patterns[k]);
+    repeat (20) @(posedge clk_core);
+    wstrb_read_snapshot(after);
+    if (response != RespOkay || (after != previous) != acts) begin
+      wstrb_fail("SNAPSHOT", $sformatf("SNAPSHOT write of %08h with wstrb %h answered %s and %s the snapshot (%h to %h)",
+                                       data[k], patterns[k], wstrb_answer_name(response),
+                                       after != previous ? "changed" : "kept", previous, after));
+    end
+  end
+  reg_read(RegSnapshot, value);
+  if (value != 0) wstrb_fail("SNAPSHOT", $sformatf("SNAPSHOT reads %08h", value));
+  tb_note($sformatf("csr_wstrb: SNAPSHOT checked with %0d strobe patterns", patterns.size()));
+endtask
+
+// Arming bit of SCHED_GCL_CONTROL with byte 0 not strobed. This runs last,
+// because an armed change would refuse the port's administrative writes.
+task automatic wstrb_gcl_control(int port);
+  bit [19:0] control = RegSchedPort + 20'('h100 * port) + 20'h04;
+  bit [3:0] patterns[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE};
+  bit [31:0] value;
+  bit [1:0] response;
+  foreach (patterns[k]) begin
+    u_axil.access(1, control, 32'h0000_0001, 0, value, response, patterns[k]);
+    repeat (10) @(posedge clk_core);
+    reg_read(control, value);
+    if (response != RespOkay || value[0]) begin
+      wstrb_fail($sformatf("SCHED_GCL_CONTROL[%0d]", port), $sformatf("SCHED_GCL_CONTROL[%0d] write of 00000001 with wstrb %h answered %s and reads %08h, expected OKAY and no change pending",
+                                                                  port, patterns[k], wstrb_answer_name(response), value));
+    end
+  end
+  tb_note($sformatf("csr_wstrb: SCHED_GCL_CONTROL[%0d] arming bit checked with %0d strobe patterns", port,
+                    patterns.size()));
+endtask
+
+task automatic test_csr_wstrb();
+  int port = $urandom_range(NumPorts - 1);
+  int gate = $urandom_range(31);
+  int time_port = $urandom_range(NumPorts - 1);
+  int table_word = $urandom_range(11);
+  int destination = $urandom_range(8);
+  int class_index = $urandom_range(7);
+  int sched_port = $urandom_range(NumPorts - 1);
+  int slope_class = $urandom_range(7);
+  int edit_port = $urandom_range(NumPorts - 1);
+  int case_gate = $urandom_range(31);
+  watchdog_cycles = 3_000_000;
+  setup_basic();
+  tb_note($sformatf("csr_wstrb: port %0d, gate %0d and %0d, time port %0d, TABLE_DATA[%0d], destination %0d class %0d, scheduler port %0d class %0d, edit port %0d",
+                    port, gate, case_gate, time_port, table_word, destination, class_index, sched_port,
+                    slope_class, edit_port));
+
+  // Marks raised by a frame
+  wstrb_marks();
+
+  // Idle slopes of the scheduler port, from reset
+  for (int c = 0; c < 8; c++) begin
+    reg_read(RegSchedPort + 20'('h100 * sched_port) + 20'h60 + 20'(4 * c), wstrb_slopes[c]);
+    check_count($sformatf("csr_wstrb: SCHED_IDLE_SLOPE[%0d][%0d] after reset", sched_port, c),
+                int'(wstrb_slopes[c]), 0);
+  end
+
+  // Cases of the rule
+  wstrb_build_list(port, case_gate, time_port, table_word, destination, class_index, sched_port, slope_class,
+                   edit_port);
+  wstrb_case(wstrb_find($sformatf("SGATE_ADMIN_CYCLE[%0d]", case_gate)), 32'h0001_2345, 32'hAABB_CC99, 4'h1,
+             32'h0001_2399);
+  wstrb_case(wstrb_find($sformatf("SGATE_ADMIN_BASE_LO[%0d]", case_gate)), 32'h1122_3344, 32'hFFEE_0000, 4'hC,
+             32'hFFEE_3344);
+  wstrb_case(wstrb_find("CT_START_CELLS"), 32'd3, 32'h0000_0002, 4'h2, 32'd3);
+
+  // Every register of the list
+  wstrb_build_list(port, gate, time_port, table_word, destination, class_index, sched_port, slope_class,
+                   edit_port);
+  foreach (wstrb_registers[i]) wstrb_register(wstrb_registers[i]);
+
+  // Command and clear bits
+  wstrb_snapshot();
+  wstrb_pps_clear();
+  wstrb_sgate_commands(gate);
+  wstrb_gcl_control(sched_port);
+
+  tb_note($sformatf("csr_wstrb: %0d registers, %0d checked writes, %0d registers failing", wstrb_registers.size(),
+                    wstrb_writes, wstrb_failed.size()));
+  foreach (wstrb_failed[i]) tb_note($sformatf("csr_wstrb: failing register %s", wstrb_failed[i]));
+  check_end_counters();
+endtask
+
+`BF_TEST(csr_wstrb)
