@@ -638,6 +638,7 @@ wstrb_reg_t wstrb_registers[$];
 bit [31:0] wstrb_slopes[8];
 string wstrb_failed[$];
 int wstrb_writes = 0;
+int wstrb_refusals = 0;
 
 function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
   return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
@@ -740,6 +741,7 @@ task automatic wstrb_check(wstrb_reg_t register, ref bit [31:0] stored, input bi
   wstrb_answer_e answer = wstrb_outcome(register, stored, data, strobe, after);
   u_axil.access(1, register.address, data, 0, unused, response, strobe);
   wstrb_writes++;
+  wstrb_refusals += answer == AnswerErr;
   wstrb_read(register, seen);
   case (answer)
     AnswerOkay: good = response == RespOkay && seen == after;
@@ -1228,8 +1230,8 @@ task automatic test_csr_wstrb();
   wstrb_sgate_commands(gate);
   wstrb_gcl_control(sched_port);
 
-  tb_note($sformatf("csr_wstrb: %0d registers, %0d checked writes, %0d registers failing", wstrb_registers.size(),
-                    wstrb_writes, wstrb_failed.size()));
+  tb_note($sformatf("csr_wstrb: %0d registers, %0d checked writes (%0d to be refused), %0d registers failing",
+                    wstrb_registers.size(), wstrb_writes, wstrb_refusals, wstrb_failed.size()));
   foreach (wstrb_failed[i]) tb_note($sformatf("csr_wstrb: failing register %s", wstrb_failed[i]));
   check_end_counters();
 endtask
