@@ -932,10 +932,10 @@ extension and configuration change, by the rules of the transmission gates
 same cycle extension, the same behavior after a phase step, and the same
 swap of the two lists, so after a change the administrative list holds the
 list that was operational before. An entry gives the gate state (open or
-closed), an optional IPV and an octet budget. Entry intervals must be at
-least 160 ns and the cycle time at least 160 ns. Shorter values are refused
-when written. The registers are in the Register map, section Stream
-filters.
+closed), an optional IPV and an octet budget. An entry with an interval below
+160 ns is refused when written (``TABLE_STATUS`` error), and a change armed
+with a cycle time below 160 ns is refused (``SGATE_STATUS`` bit 4). The
+registers are in the Register map, section Stream filters.
 
 The gates share one planner and one sequencer, which work for one gate at a
 time, so a gate can wait for the others. The wait never moves a change:
@@ -1346,6 +1346,10 @@ Bits outside the fields of a register read as 0. A write that sets one is
 refused, except in the global registers other than ``PORT_MAX_FRAME`` and in
 ``SGATE_CTRL``, ``SGATE_ADMIN_LENGTH``, ``SNAPSHOT`` and ``HIGH_WATER``,
 which ignore such bits. W1C and write-only registers ignore them as well.
+Range checks and this rule apply to the word merged from the strobed bytes
+and the current value, and a command or write-one-to-clear bit acts only
+when its byte is strobed. For example, ``CT_START_CELLS`` holding 3 still
+holds 3 after a write of 0x00000002 with ``wstrb`` 0x2.
 
 64-bit values are two registers, the low word at offset A and the high word
 at A+4. A read of A returns the low half and captures the high half in the
