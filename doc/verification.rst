@@ -1111,7 +1111,8 @@ acceptance of its own first beat. Where these windows leave the outcome open,
        and clear bits of ``SNAPSHOT``, ``PARSE_HWM_CLEAR``, ``SGATE_CTRL``,
        ``SGATE_STATUS``, ``SCHED_GCL_CONTROL`` and both ``IRQ_STATUS``
        registers must not act unless their byte is strobed, and
-       ``HIGH_WATER`` restarts on every write that strobes a byte.
+       ``HIGH_WATER`` restarts on every write that strobes a byte and keeps
+       its value on a write that strobes none.
      - 59 registers
    * - ``cnt_worst_rate``
      - The worst traffic of the ``bf_csr`` unit document (Why no event is

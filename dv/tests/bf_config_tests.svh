@@ -943,8 +943,8 @@ task automatic wstrb_read_hwm(ref bit [31:0] marks[ParseContexts]);
 endtask
 
 // PARSE_HWM_CLEAR and HIGH_WATER after a frame has raised both marks. The
-// clear acts only when byte 0 with bit 0 is strobed. HIGH_WATER takes any
-// write, so every strobe pattern but 0x0 restarts it.
+// clear acts only when byte 0 with bit 0 is strobed. HIGH_WATER restarts on
+// a write of any value that strobes at least one byte.
 task automatic wstrb_marks();
   bf_frame templates[$];
   bit [3:0] patterns[$] = '{4'h0, 4'h2, 4'h4, 4'h8, 4'hE, 4'hF, 4'h1, 4'h3, 4'hC, 4'h9};
@@ -953,6 +953,7 @@ task automatic wstrb_marks();
     bit [31:0] previous[ParseContexts];
     bit [31:0] marks[ParseContexts];
     bit [31:0] high_water;
+    bit [31:0] raised_water;
     bit [31:0] in_use;
     bit [31:0] unused;
     bit [1:0] response;
@@ -966,6 +967,7 @@ task automatic wstrb_marks();
     wstrb_read_hwm(previous);
     foreach (previous[c]) raised |= previous[c] != 0;
     reg_read(RegHighWater, high_water);
+    raised_water = high_water;
     if (!raised) tb_error("csr_wstrb: no PARSE_REC_HWM above 0 after a frame, so the clear cannot be seen");
     if (high_water == 0) tb_error("csr_wstrb: HIGH_WATER is 0 after a frame, so its restart cannot be seen");
 
@@ -994,8 +996,10 @@ task automatic wstrb_marks();
     reg_read(RegHighWater, high_water);
     if (in_use != 0) tb_error($sformatf("csr_wstrb: CELLS_IN_USE is %0d with no frame in flight", in_use));
     if (strobe == 4'h0) begin
-      tb_note($sformatf("csr_wstrb: HIGH_WATER after a write with wstrb 0 answered %s and reads %0d, which its table leaves open",
-                        wstrb_answer_name(response), high_water));
+      if (response != RespOkay || high_water != raised_water) begin
+        wstrb_fail("HIGH_WATER", $sformatf("HIGH_WATER write with wstrb 0 answered %s and reads %0d, expected OKAY and %0d kept",
+                                           wstrb_answer_name(response), high_water, raised_water));
+      end
     end else if (response != RespOkay || high_water != in_use) begin
       wstrb_fail("HIGH_WATER", $sformatf("HIGH_WATER write with wstrb %h answered %s and reads %0d, expected OKAY and CELLS_IN_USE (%0d)",
                                          strobe, wstrb_answer_name(response), high_water, in_use));

@@ -156,7 +156,7 @@ Test runs:
 - slang reports 22 errors in the top-level testbench (identifiers such as `GapBytes` imported from two packages, counter codes used before their declaration), because only Verilator builds the testbench and it accepts them.
 
 Failing tests (`dv/known_failures.txt`):
-- `csr_wstrb` fails, because partial write strobes are not applied in the stream gate registers, `CT_START_CELLS` and `PARSE_HWM_CLEAR`: unstrobed bytes are written, `CT_START_CELLS` checks its range on the written word rather than the merged value, and the configuration change bit of `SGATE_CTRL`, the clear bits of `SGATE_STATUS` and the clear bit of `PARSE_HWM_CLEAR` act when their byte is not strobed.
+- None; the list is empty.
 
 Not built (unit documents):
 - Inner VLAN tag edits in `bf_edit`, because the edit parses only the outer tag, and a receive start in the word of the previous terminate, because such a gap is below the five bytes a receiver must accept.
