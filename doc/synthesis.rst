@@ -1218,6 +1218,22 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
        follows ``rx_nbytes`` through the length check. ``bf_buf`` adds the
        flags of every context (about 300 ps) before ``bf_buf_alloc``, whose
        ``cells_taken`` input keeps half a period
+   * - ``bf_buf_writer``
+     - ``write_ready``, ``write_last``, ``drop_ready`` (outputs)
+     - 2,550 ps
+     - the slot logic of ``bf_buf`` turns them into ``write_take`` and
+       ``drop_take`` in the same cycle and the writer answers with
+       ``retire_valid``, so one path crosses the block boundary three times
+       and the writer gets 650 ps here for its staging pointer, whose flops
+       also select every bit of the cell word
+   * - ``bf_buf_writer``
+     - ``write_take``, ``drop_take`` (inputs)
+     - 1,000 ps, 1,350 ps
+     - the other side of the budget above, with 350 ps for the slot and
+       pair decode in front of ``write_take`` (about four gate levels) and
+       700 ps in front of ``drop_take``, which also waits for the slot's own
+       retirement (about ten levels), so that ``retire_valid`` keeps half a
+       period for the status write and the buffer stage
    * - ``bf_gate_engine``
      - ``arm`` (input)
      - 400 ps
