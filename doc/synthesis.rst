@@ -1219,7 +1219,7 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
        flags of every context (about 300 ps) before ``bf_buf_alloc``, whose
        ``cells_taken`` input keeps half a period
    * - ``bf_buf_writer``
-     - ``write_ready``, ``write_last``, ``drop_ready`` (outputs)
+     - ``write_ready``, ``write_last`` (outputs)
      - 2,550 ps
      - the slot logic of ``bf_buf`` turns them into ``write_take`` and
        ``drop_take`` in the same cycle and the writer answers with
@@ -1227,13 +1227,31 @@ part of the path. The budgets are listed in ``syn/constraints.sdc``
        and the writer gets 650 ps here for its staging pointer, whose flops
        also select every bit of the cell word
    * - ``bf_buf_writer``
+     - ``drop_ready`` (output)
+     - 2,450 ps
+     - as above, but ``drop_ready`` also waits for the writer's own last
+       cell in its slot and reaches ``drop_take`` through fewer gates (the
+       slot's drop and its pick, about seven levels)
+   * - ``bf_buf_writer``
      - ``write_take``, ``drop_take`` (inputs)
      - 1,000 ps, 1,350 ps
-     - the other side of the budget above, with 350 ps for the slot and
+     - the other side of the budgets above, with 350 ps for the slot and
        pair decode in front of ``write_take`` (about four gate levels) and
        700 ps in front of ``drop_take``, which also waits for the slot's own
        retirement (about ten levels), so that ``retire_valid`` keeps half a
        period for the status write and the buffer stage
+   * - ``bf_buf_writer``
+     - ``slot_yield`` (input)
+     - 700 ps
+     - the ``write_ready`` of the port's express writer (650 ps above) and
+       50 ps of wire, which leaves the preemptable writer 550 ps from there
+       to ``cell_taken``
+   * - ``bf_buf_writer``
+     - ``write_slot_next`` (input)
+     - 2,000 ps
+     - the next slot of the wheel is forced to 0 by ``rst`` (1,400 ps at the
+       unit) and then compared with the context's own slot, and the writer
+       only registers it
    * - ``bf_gate_engine``
      - ``arm`` (input)
      - 400 ps

@@ -197,9 +197,11 @@ if {$top} {
     bf_buf_writer   output cell_taken    1900
     bf_buf_writer   output write_ready   2550
     bf_buf_writer   output write_last    2550
-    bf_buf_writer   output drop_ready    2550
+    bf_buf_writer   output drop_ready    2450
     bf_buf_writer   input  write_take    1000
     bf_buf_writer   input  drop_take     1350
+    bf_buf_writer   input  slot_yield    700
+    bf_buf_writer   input  write_slot_next 2000
 
     bf_csr_global   input  access        600
     bf_csr_global   input  access_we     600
