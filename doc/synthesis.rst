@@ -1753,15 +1753,15 @@ run.
      - 0
      - PASS
    * - ``bf_buf_writer``
-     - ``50efb5d``
-     - 10,432
-     - -164.2
-     - -100.8
-     - 42.2
-     - 11.9
+     - ``372e731``
+     - 10,645
+     - 50.6
+     - 133.5
+     - 48.1
+     - 13.3
      - 0
      - 0
-     - FAIL, setup from ``write_take`` to ``retire_valid``
+     - PASS
    * - ``bf_time_pps``
      - ``341e9cf``
      - 2,017
