@@ -649,9 +649,191 @@ task automatic test_err_runt_flood_host();
   check_end_counters();
 endtask
 
+// Runts among good frames at the smallest gap, with nothing else loading
+// the bridge. A runt here must be dropped as a bad frame and never refused
+// for want of a cell or record room, because no flood is offered.
+localparam int GroupCount = 40;
+localparam int GroupRuntsEach = 2;
+localparam int MixFrames = 300;
+localparam int MixHostFrames = 200;
+localparam int MixPreemptFrames = 200;
+localparam int MixPreemptPort = 5;
+
+function automatic bf_frame runt_frame(bit [47:0] destination, bit [47:0] source, int frame_bytes, int marker);
+  bf_frame frame = build_frame(destination, source, 64, -1, 0, 16'h8100, marker);
+  frame.data = frame.data[0:frame_bytes-1];
+  frame.append_fcs();
+  return frame;
+endfunction
+
+function automatic int other_port(int port);
+  return (port + 1 + $urandom_range(NumPorts - 2)) % NumPorts;
+endfunction
+
+task automatic runts_not_refused(string what, int index, int runts);
+  runt_counts(what, index, runts);
+  expect_counter($sformatf("%s: CNT_DROP_NO_CELL", what), CounterDropNoCell, index, 0);
+endtask
+
+task automatic check_lanes(string what, int port, int first_logged);
+  int lanes[2] = '{0, 0};
+  for (int i = first_logged; i < sent_log[port].size(); i++) lanes[sent_log[port][i].start_lane / 4]++;
+  tb_note($sformatf("%s: starts on lane 0 %0d, on lane 4 %0d", what, lanes[0], lanes[1]));
+  if (lanes[0] == 0 || lanes[1] == 0) tb_error($sformatf("%s: cover: starts did not use both lanes", what));
+endtask
+
+task automatic test_err_runt_group();
+  int port;
+  int runts = 0;
+  int good = 0;
+  int marker = 1;
+  int first_result;
+  int first_logged;
+  watchdog_cycles = 1_000_000;
+  setup_basic();
+  learn_stations();
+  port = $urandom_range(NumPorts - 1);
+  tb_note($sformatf("err_runt_group: port %0d", port));
+  first_result = scoreboard.results.size();
+  first_logged = sent_log[port].size();
+
+  for (int g = 0; g < GroupCount; g++) begin
+    bf_frame frame;
+
+    // Two-cell frame after idle
+    frame = build_frame(station(other_port(port)), station(port), $urandom_range(72, 120), -1, 0, 16'h8100,
+                        marker++);
+    frame.idle_before = 8 * $urandom_range(200, 400);
+    frame.gap_after = RuntGap;
+    send(port, frame);
+    good++;
+
+    // Runts with a good FCS
+    for (int r = 0; r < GroupRuntsEach; r++) begin
+      frame = runt_frame(station(other_port(port)), station(port), $urandom_range(1, 8), marker++);
+      frame.gap_after = RuntGap;
+      send(port, frame);
+      runts++;
+    end
+
+    // Minimum frame
+    frame = build_frame(station(other_port(port)), station(port), 64, -1, 0, 16'h8100, marker++);
+    frame.gap_after = RuntGap;
+    send(port, frame);
+    good++;
+  end
+  wait_sent_and_received();
+  check_lanes("err_runt_group", port, first_logged);
+  check_count("err_runt_group: good frames delivered", scoreboard.results.size() - first_result, good);
+  expect_cells_back("err_runt_group");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runts_not_refused("err_runt_group", port, runts);
+  check_end_counters();
+endtask
+
+// The same mix on a port, on the host stream and on the preemptable context
+// of a port with a merge sublayer partner
+task automatic test_err_runt_mix();
+  int port;
+  int runts;
+  int good;
+  int marker = 1;
+  int first_result;
+  int first_logged;
+  watchdog_cycles = 2_000_000;
+  axis_source_gap_percent = 0;
+  foreach (mm_enable[l]) mm_clear(l);
+  mm_enable[MixPreemptPort] = 1;
+  setup_basic();
+  learn_stations();
+  mm_verify_time_ps[MixPreemptPort] = 5_000_000.0;
+  mm_verify_request[MixPreemptPort] = 1;
+  for (int i = 0; i < 400 && mm_verify_status[MixPreemptPort] != 2; i++) repeat (64) @(posedge clk_core);
+  check_count("partner's verification of port 5 (2 is succeeded)", mm_verify_status[MixPreemptPort], 2);
+
+  // Express frames on one port
+  port = $urandom_range(NumPorts - 2);
+  if (port >= MixPreemptPort) port++;
+  tb_note($sformatf("err_runt_mix: port %0d", port));
+  runts = 0;
+  good = 0;
+  first_result = scoreboard.results.size();
+  first_logged = sent_log[port].size();
+  for (int i = 0; i < MixFrames; i++) begin
+    bf_frame frame;
+    if ($urandom_range(1)) begin
+      frame = runt_frame(station(other_port(port)), station(port), $urandom_range(1, 59), marker++);
+      runts++;
+    end else begin
+      frame = build_frame(station(other_port(port)), station(port), $urandom_range(64, 95), -1, 0, 16'h8100,
+                          marker++);
+      good++;
+    end
+    frame.gap_after = RuntGap;
+    send(port, frame);
+  end
+  wait_sent_and_received();
+  check_lanes("err_runt_mix", port, first_logged);
+  check_count("err_runt_mix: good frames delivered from the port", scoreboard.results.size() - first_result, good);
+  expect_cells_back("err_runt_mix port");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runts_not_refused("err_runt_mix port", port, runts);
+
+  // Host stream, back to back
+  runts = 0;
+  good = 0;
+  first_result = scoreboard.results.size();
+  for (int i = 0; i < MixHostFrames; i++) begin
+    int egress = $urandom_range(NumPorts - 1);
+    bf_frame frame;
+    if ($urandom_range(1)) begin
+      frame = runt_frame(station(egress), station(9, 0), $urandom_range(1, 59), marker++);
+      runts++;
+    end else begin
+      frame = build_frame(station(egress), station(9, 0), $urandom_range(64, 95), -1, 0, 16'h8100, marker++);
+      good++;
+    end
+    host_send_modeled(frame, 1, 8'(1 << egress));
+  end
+  wait_sent_and_received();
+  check_count("err_runt_mix: good host frames delivered", scoreboard.results.size() - first_result, good);
+  expect_cells_back("err_runt_mix host");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runts_not_refused("err_runt_mix host", HostPort, runts);
+
+  // Preemptable frames from the partner
+  runts = 0;
+  good = 0;
+  first_result = scoreboard.results.size();
+  for (int i = 0; i < MixPreemptFrames; i++) begin
+    bf_frame frame;
+    if ($urandom_range(1)) begin
+      frame = runt_frame(station(other_port(MixPreemptPort)), station(MixPreemptPort), $urandom_range(1, 59),
+                         marker++);
+      runts++;
+    end else begin
+      frame = build_frame(station(other_port(MixPreemptPort)), station(MixPreemptPort), $urandom_range(64, 95),
+                          -1, 0, 16'h8100, marker++);
+      good++;
+    end
+    frame.preemptable = 1;
+    frame.gap_after = RuntGap;
+    send(MixPreemptPort, frame);
+  end
+  wait_sent_and_received();
+  check_count("err_runt_mix: good preemptable frames delivered", scoreboard.results.size() - first_result, good);
+  expect_cells_back("err_runt_mix preemptable");
+  repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
+  runts_not_refused("err_runt_mix preemptable", MixPreemptPort, runts);
+  finish_partners(8'(1 << MixPreemptPort));
+  check_end_counters();
+endtask
+
 `BF_TEST(err_rx_pause)
 `BF_TEST(err_tx_reset_backlog)
 `BF_TEST(err_tx_reset_selected)
 `BF_TEST(err_oversize_xgmii)
 `BF_TEST(err_runt_flood_port)
 `BF_TEST(err_runt_flood_host)
+`BF_TEST(err_runt_group)
+`BF_TEST(err_runt_mix)
