@@ -799,7 +799,10 @@ task automatic test_err_runt_mix();
   check_count("err_runt_mix: good host frames delivered", scoreboard.results.size() - first_result, good);
   expect_cells_back("err_runt_mix host");
   repeat (int'(CounterSettlePs / CorePeriodPs)) @(posedge clk_core);
-  runts_not_refused("err_runt_mix host", HostPort, runts);
+  // A host runt takes two beats, so back-to-back host runts offer a record
+  // every two core cycles, the whole pipeline rate. That is a flood, and a
+  // refused start is allowed here as in err_runt_flood_host.
+  runt_counts("err_runt_mix host", HostPort, runts);
 
   // Preemptable frames from the partner
   runts = 0;
