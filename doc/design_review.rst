@@ -533,3 +533,25 @@ top level.
        one given under Frame preemption, Transmit. ``top-pre_guard_hold_wire``
        is retimed so that its cuts fall after the crossing.
      - ``top-pre_guard_hold_wire``
+   * - 55
+     - A two-cell frame, two runts and a 64-byte frame at the smallest gap on
+       one port. The runts keep their staging cells behind the first frame's
+       last cell, which waits up to a turn of the wheel for its slot, and
+       the 64-byte frame is refused with a free cell.
+     - high
+     - A bad frame that ends in its first cell gives its staging cell back
+       at once, and its record retires without a write as the oldest or the
+       newest record. A writer counts the cell written in its own slot as
+       free in that cycle.
+     - ``unit-buf_path`` (runt staging on express, preemptable and host
+       contexts), ``top-err_runt_group``, ``top-err_runt_mix``
+   * - 56
+     - A partial write to a stream gate, buffer or parser register, or to a
+       scheduler list word, changes bytes that were not strobed, and range
+       checks see the raw word.
+     - medium
+     - Every window merges the strobes before its checks, command and clear
+       bits act only with their byte strobed, and the list words refuse
+       partial writes.
+     - ``unit-psfp_gate``, ``unit-buf_regs``, ``unit-parse_regs``,
+       ``unit-sched_gcl_staging``, ``top-csr_wstrb``

@@ -708,7 +708,10 @@ runs:
    input other than a clock or a reset is held at 0, and each reset is
    released 0.4 ns after the 16th rising edge of its clock. From then on
    every output of the block must be known at every falling edge of its
-   clock for 256 cycles. Cells have zero delay, because Icarus ignores their
+   clock for 256 cycles, except a data output of ``dv/gl/data_outputs.txt``
+   while its valid output there is known and 0. The staging words and
+   frame records of ``bf_buf_writer`` are such data, and they are not reset
+   because every use of them waits for its valid. Cells have zero delay, because Icarus ignores their
    specify blocks, which is why outputs are sampled at the falling edge. A
    macro write with an unknown enable or address makes every line it could
    reach unknown.
@@ -1793,11 +1796,10 @@ Its worst setup path at the slow corner runs from ``fifo_data`` to
 ``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
 11.2 ps to spare at the fast corner.
 
-``bf_buf_writer`` fails on one path, from the input ``write_take`` to the
-output ``retire_valid`` through three cells (122 ps at the slow corner). Both
-ports have half-period budgets of 1,600 ps, which leave nothing for the
-gates and the clock uncertainty. Its other paths from inputs to outputs
-pass with the budgets of Flow above.
+The worst setup path of ``bf_buf_writer`` at the slow corner runs from
+``drop_take`` to ``retire_valid`` (156.5 ps in the block, with a hold
+buffer), within the port budgets of Flow. ``slot_yield`` to ``cell_taken``
+has 145.8 ps of slack.
 
 The runs of ``bf_fdb_learn`` and ``bf_sched_port`` with these constraints
 were stopped in detailed routing by the out-of-memory killer (at 8.3 and

@@ -42,6 +42,7 @@ def main():
     parser.add_argument("--block", required=True)
     parser.add_argument("--clock", default="core", help="core, xgmii or write:read")
     parser.add_argument("--output", required=True)
+    parser.add_argument("--data-outputs", help="table of data outputs and their valid outputs")
     args = parser.parse_args()
 
     ports = block_ports(args.netlist, args.block)
@@ -61,6 +62,26 @@ def main():
     for direction, name, _ in ports:
         if direction == "inout":
             sys.exit(f"{args.block} has an inout port {name}")
+
+    # A data output may stay unknown while its valid output is known and 0
+    valid_of = {}
+    if args.data_outputs:
+        outputs = {name for direction, name, _ in ports if direction == "output"}
+        with open(args.data_outputs) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split()
+                if not fields or fields[0] != args.block:
+                    continue
+                if len(fields) != 3:
+                    sys.exit(f"{args.data_outputs}: bad row {line.strip()}")
+                _, data, valid = fields
+                for name in (data, valid):
+                    if name not in outputs:
+                        sys.exit(f"{args.data_outputs}: {name} is no output of {args.block}")
+                valid_of[data] = valid
+        for data, valid in valid_of.items():
+            if valid in valid_of:
+                sys.exit(f"{args.data_outputs}: {valid}, the valid output of {data}, is a data output")
 
     # Every reset is released after its own clock, other inputs stay 0
     def clock_of(name):
@@ -122,7 +143,10 @@ def main():
         for name in outputs:
             label = name.lstrip("\\")
             index = [port for _, port, _ in ports].index(name)
-            out.append(f"      if ($isunknown({ident(name)})) begin")
+            if name in valid_of:
+                out.append(f"      if (({ident(valid_of[name])}!== '0) && $isunknown({ident(name)})) begin")
+            else:
+                out.append(f"      if ($isunknown({ident(name)})) begin")
             out.append(f"        if (!reported[{index}]) $display(\"FAIL gl {args.block} reset: {label} "
                        "is %b at %0.1f ns\", " + f"{ident(name)}, $realtime);")
             out.append(f"        reported[{index}] = 1'b1;")

@@ -87,9 +87,10 @@ for block in $blocks; do
   # Reset from unknown state, in Icarus
   # Every flop and macro line starts unknown, the inputs other than the
   # clocks and resets are held at 0, and every output must be known from the
-  # first falling clock edge after reset on
+  # first falling clock edge after reset on, except that a data output of
+  # data_outputs.txt may stay unknown while its valid output is known and 0
   "$PYTHON" "$here/reset_bench.py" --netlist "$netlist" --block "$block" --clock "$clock" \
-    --output "$work/tb_gl_reset.sv" > "$work/bench.log" 2>&1 ||
+    --output "$work/tb_gl_reset.sv" --data-outputs "$here/data_outputs.txt" > "$work/bench.log" 2>&1 ||
     { echo "FAIL gl $block: no reset testbench (see $work/bench.log)"; status=1; continue; }
   if ! (ulimit -v $((GL_MEMORY_GB * 1048576)) &&
     "$IVERILOG" -g2012 -o "$work/reset.vvp" -s tb_gl_reset "${cell_models[@]}" "$netlist" \
