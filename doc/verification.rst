@@ -443,6 +443,23 @@ Interface document.
        to port 3, then eight good frames. The same counts at index 8, with
        the good frames delivered and every cell back.
      - 21 runts counted and dropped, every cell back
+   * - ``err_runt_group``
+     - A store-and-forward port drawn from the seed takes 40 groups, each
+       after 200 to 400 idle cycles, at the 5-byte gap: a good frame of 72
+       to 120 bytes, two runts of 1 to 8 frame bytes with a good FCS and a
+       64-byte frame. Every good frame must be delivered as the model has
+       it, every runt must count in ``CNT_RX_RUNT`` and
+       ``CNT_DROP_BAD_FRAME``, ``CNT_DROP_NO_CELL`` must stay 0 and every
+       cell must come back.
+     - 80 runts counted, none refused, 136 frames as model
+   * - ``err_runt_mix``
+     - Runts of 1 to 59 frame bytes among good frames of 64 to 95 bytes:
+       300 at the 5-byte gap on a port drawn from the seed, 200 preemptable
+       ones from a merge sublayer partner on port 5, and 200 back to back
+       from the host. The same checks, except that a host runt may also be
+       refused (``CNT_DROP_NO_CELL``), because back-to-back host runts are a
+       flood at the pipeline's rate.
+     - none refused on any of the three, frames as model
 
 Scheduled traffic tests
 -----------------------
@@ -1049,6 +1066,10 @@ Refusals are predicted from the merged value.
      - ``SCHED_GCL_CONTROL``
      - every strobe pattern without byte 0 while a change is pending, with
        bit 0 set in the data, answered without an error and without an arm
+   * - ``unit-sched_gcl_staging``
+     - gate control list words 0 and 1
+     - every partial strobe pattern on both words, each refused with the
+       entry and the staged word 0 unchanged
 
 Time, counter and host port tests
 ---------------------------------
