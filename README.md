@@ -88,6 +88,8 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | timestamps, every lane | 3.2 ns | 1.950 ns over 229 | `top-time_uc6` |
 | out of cells mid-frame | no cell leaked | 66 of 72 whole, 1 truncated and stomped, every cell back | `top-err_no_cell` |
 | runt floods, port and host | counted, no stop | counted as model, every cell back | `unit-buf_path`, `top-err_runt_flood_port`, `top-err_runt_flood_host` |
+| runts behind a waiting cell, at the 5-byte gap | dropped and counted, good frames forwarded | 40 groups and 700 mixed frames on a port, a preemptable partner and the host: none refused, frames as model | `top-err_runt_group`, `top-err_runt_mix` |
+| partial register writes | only strobed bytes change | 59 registers, 1,481 writes as model, 300 of them refused as model | `top-csr_wstrb` |
 | host transmit counters | frame records | as model | `top-cnt_host_tx` |
 | learning beside aging, `FDB_AGE_INTERVAL` 1 to 4 | learnt and refreshed at every interval | 12 sources learnt within their allowance and refreshed, all aged out once traffic stopped | `top-pipe_age_learn` |
 | counter events, every bank at its worst rate | none lost | none lost in 2 cases, host wait at most 54 cycles | `unit-csr_counters` |
@@ -110,8 +112,8 @@ Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`) with the
 sign-off constraints of the Synthesis and timing document, slack in ps after
 routing, and the reset check from X and unit test on the routed netlist
 (`make gl GL_BLOCKS=<block>`). Every row has no router DRC violation and no
-unrouted net, and only `bf_buf_writer` has negative slack. The commit is
-that of the run, and no block's RTL has changed since.
+unrouted net, and none has negative slack. The commit is that of the run,
+and no block's RTL has changed since.
 
 | block | commit | cells | setup WC / BC | hold WC / BC | gate level |
 |---|---|---|---|---|---|
@@ -124,7 +126,7 @@ that of the run, and no block's RTL has changed since.
 | `bf_psfp_gate_state` | `1e315cc` | 5,888 | 782.7 / 1,174.4 | 33.9 / 7.9 | reset passes |
 | `bf_time_pps` | `341e9cf` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | both pass |
 | `bf_csr_global` | `bf43eb5` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | reset passes |
-| `bf_buf_writer` | `50efb5d` | 10,432 | **-164.2 / -100.8** | 42.2 / 11.9 | not run |
+| `bf_buf_writer` | `372e731` | 10,645 | 50.6 / 133.5 | 48.1 / 13.3 | both pass |
 
 Five blocks have runs with earlier constraints only (half-period budgets,
 no margins): `bf_fdb_regs`, `bf_edit_regs`, `bf_buf_alloc`, `bf_frer` and
@@ -141,7 +143,7 @@ Synthesis, layout and gate level:
 - The `bf_time` figures predate its command log, because no synthesis of the unit has run since it was added.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
 - `make pnr` has laid out 10 of the 42 blocks of `syn/pnr/blocks.txt` with the sign-off constraints and 5 more with earlier ones, because a block takes up to 65 minutes here beside the tests and the larger blocks run out of memory beside a CI build; `make gl` over all blocks therefore fails on the blocks without a run.
-- `bf_buf_writer` misses setup by 164.2 ps at WC (100.8 ps at BC) after two layouts, on the input `write_take` to the output `retire_valid`, because both ports have half-period budgets and the path has no budget of its own.
+- The port budgets of `bf_buf_stage` leave no time between its `retire_valid` input and its `claim_valid` output (about 220 ps of logic), and the `bf_buf` side of the `drop_take` budget of `bf_buf_writer` has about 140 ps to spare before wires, because only the writer side of these paths has been laid out.
 - `bf_fdb_learn` has no layout, because detailed routing was stopped by the out-of-memory killer at 8.3 GB after 63 minutes with 2,932 violations left, beside a CI build.
 - `bf_gate_engine` has no layout after two attempts, because the first was stopped by the out-of-memory killer at 6.0 GB in detailed routing and the second was stopped in detailed routing to leave the machine to the CI run.
 - `bf_sched_port` has only its earlier-constraint layout of earlier RTL, because its run with the sign-off constraints was stopped by the out-of-memory killer at 5.3 GB in detailed routing.
@@ -185,4 +187,5 @@ Limits in use:
 - `make model` can fail on time under load, because `cell_three_frames` took 164 s of its 300 s in the run of the model document and takes longer on a loaded machine; it also leaves out the retirement of a bad one-cell frame, because only the two-frame model has that step.
 - With `RX_CAPTURE_DELAY` near its maximum the arrival tick lies up to 59 ticks after the start character, because the delay moves it, and an early cut-through check can then precede it.
 - Runts flooding many ports at once can still fill the three frame records of a receive context, because a runt's record retires only in its port's slot or in a cycle free of status writes; the start refused then counts in `CNT_DROP_NO_CELL`.
+- A good frame's cell can wait one more turn of the write wheel (32 ns) behind a runt's record at the front of its receive context, because the last cell of a frame retires the oldest record.
 - While a change of the class split waits for the port to drain, no frame of the port is selected, because the takeover needs both contexts idle to the wire.
