@@ -166,7 +166,7 @@ Not built (unit documents):
 
 Open in the Interface document:
 - Admin writes to a stream gate while its change is pending, and the class of a host copy whose IPV a stream gate sets, because no rule states them; the tests accept either reading.
-- Which bytes a partial write of `PPS_TARGET_LO` keeps (the held word or the current target), and whether an `SGATE_ADMIN_LENGTH` outside 1 to 16 is refused at the write or at the arm, because the register tables do not say; `top-csr_wstrb` accepts either.
+- Which bytes a partial write of `PPS_TARGET_LO` keeps (the held word or the current target), and whether an `SGATE_ADMIN_LENGTH` outside 1 to 16 is refused at the write or at the arm, because the register tables do not say; `top-csr_wstrb` leaves the first out and accepts either answer to the second.
 
 Limits in use:
 - Cut-through has about 5 ns of margin (391.6 ns measured, up to 394.8 ns estimated at another clock phase), because starts fall on lane boundaries.
