@@ -108,7 +108,7 @@ Results
 
 The table holds 57 rows: 56 killed, one equivalent (m03) and none waived,
 in the full run of ``make mutants`` inside the ``.ci/run`` of commit
-``145bbd2``. Row m34 left the table when the shared stream gate engine
+``016ba5c``. Row m34 left the table when the shared stream gate engine
 replaced the line it was planted on.
 
 ===  ======  =======  ==========  ==================  ==========  ===========================
