@@ -96,13 +96,13 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | counters, all sources at the worst rate, top level | read back as model | 128 as model, no event lost, 113 continuation mPackets sent, at least one per port | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.8 %, 98.6 %, 22 of 22 (run of commit `016ba5c`) | `coverage` |
+| line, branch coverage, cover points | 90 %, all | 98.8 %, 98.6 %, 22 of 22 (run of commit `bb17c24`) | `coverage` |
 | deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
 | cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
 | slack WC, setup / hold (ps), earlier design | not negative | core -1,796.7 / -17.4, rx 1,558.4 / 73.8, tx 1,064.5 / -112.2 | `synth` |
 | slack BC, setup / hold (ps), earlier design | not negative | core -557.5 / -33.4, rx 1,581.3 / 36.7, tx 1,581.3 / -156.8 | `synth` |
-| CI, clean clone, empty HOME | 30 min | 38 min on 8 cores; PASS, 147 of 147 tests (commit `016ba5c`) | `.ci/run` |
+| CI, clean clone, empty HOME | 30 min | 32 min on 8 cores; PASS, 147 of 147 tests (commit `bb17c24`) | `.ci/run` |
 
 The earlier design is the one with a gate list engine per stream gate and
 before the path fixes named in the known issues, and its three rows are the
@@ -153,7 +153,7 @@ Synthesis, layout and gate level:
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
 
 Test runs:
-- `.ci/run` took 38 minutes against its 30-minute aim, because the instrumented unit and top-level tests, the mutants and the proofs together take longer than that on eight cores; no phase was timed alone.
+- `.ci/run` took 32 minutes against its 30-minute aim, because the instrumented unit and top-level tests, the mutants and the proofs together take longer than that on eight cores; no phase was timed alone.
 - slang reports 22 errors in the top-level testbench (identifiers such as `GapBytes` imported from two packages, counter codes used before their declaration), because only Verilator builds the testbench and it accepts them.
 
 Failing tests (`dv/known_failures.txt`):
