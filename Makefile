@@ -159,15 +159,16 @@ gl-bridge:
 	@GL_NETLIST=$(abspath $(BUILD)/synth-small/results/asap7/bf_bridge/base/1_2_yosys.v) \
 	  GL_DIR=$(abspath $(BUILD)/gl-bridge) bash dv/gl/bridge.sh
 
-# Synthesis and timing. PNR_BLOCKS picks blocks of syn/pnr/blocks.txt (all by
-# default), each laid out with PNR_CORES threads into build/pnr/<block>.
+# Layout of the reduced blocks. PNR_BLOCKS picks blocks of syn/pnr/blocks.txt (all by
+# default), PNR_JOBS at once with PNR_CORES threads each, into build/pnr/<block>.
 # The flow runs outside CI and needs FLOW_HOME.
 PNR_BLOCKS ?=
-PNR_CORES  ?= 3
+PNR_CORES  ?= 2
+PNR_JOBS   ?= 3
 
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
-	@PNR_DIR=$(abspath $(BUILD)/pnr) PNR_BLOCKS="$(PNR_BLOCKS)" PNR_CORES=$(PNR_CORES) \
+	@PNR_DIR=$(abspath $(BUILD)/pnr) PNR_BLOCKS="$(PNR_BLOCKS)" PNR_CORES=$(PNR_CORES) PNR_JOBS=$(PNR_JOBS) \
 	  PNR_PARAMS="$(subst =, ,$(SMALL_G))" YOSYS=$(YOSYS) PYTHON=$(PYTHON) bash syn/pnr/run.sh
 
 formal: vlib

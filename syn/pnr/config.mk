@@ -39,3 +39,11 @@ endif
 ifeq ($(DESIGN_NAME),bf_mac_tx)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# The flop arrays of the transmit FIFO and the learning table of bf_fdb
+# route their read muxes through few tracks, and at the common utilization
+# detailed routing did not converge
+ifneq ($(filter bf_mac_tx_fifo bf_fdb_learn,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.45
+endif
