@@ -10,7 +10,7 @@ JOBS      ?= $(shell nproc)
 TOP      := bf_bridge
 RTL_F    := rtl/bf_bridge.f
 # Reduced build used by lint and by synthesis trials
-SMALL_G  := CELLS=1024 QUEUE_ENTRIES=256 STREAMS=64 MAC_BUCKETS=64 VLANS=64 \
+SMALL_G  := CELLS=1024 QUEUE_ENTRIES=64 STREAMS=64 MAC_BUCKETS=64 VLANS=64 \
             SID_WAY_DEPTH=64 GCL_ENTRIES=16 STREAM_GATES=2
 SMALL_VG := $(addprefix -G,$(SMALL_G))
 SMALL_SG := $(addprefix -G ,$(SMALL_G))

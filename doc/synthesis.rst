@@ -905,6 +905,14 @@ slices one slice, each block under 40,000 cells. The blocks are listed in
 gets its own flow folder ``build/pnr/<block>``. Like ``make synth`` it needs
 ``FLOW_HOME`` and is not part of CI.
 
+The reduced build has 1,024 cells, 64 queue entries per slice, 64 streams,
+MAC buckets, VLANs and stream identification ways, 16 gate list entries and
+two stream gates (``SMALL_G`` in the Makefile). The queue entries were 256
+until the queue slices were laid out. At 256 a slice keeps its next links,
+free list and trim counts in 5,632 flops below the 4,096 bits from which an
+array becomes register file tiles, and the host slice came to 59,528 cells
+after synthesis. At 64 entries the same lists are 1,408 flops.
+
 Flow
 ~~~~
 
