@@ -911,7 +911,7 @@ two stream gates (``SMALL_G`` in the Makefile). The queue entries were 256
 until the queue slices were laid out. At 256 a slice keeps its next links,
 free list and trim counts in 5,632 flops below the 4,096 bits from which an
 array becomes register file tiles, and the host slice came to 59,528 cells
-after synthesis. At 64 entries the same lists are 1,408 flops.
+after synthesis. At 64 entries the same lists are 1,152 flops.
 
 Flow
 ~~~~
