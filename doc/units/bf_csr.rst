@@ -145,6 +145,18 @@ forwarding code from a unit that does not own it (only the unit tests send
 one) takes the queue path and gets the bank in a cycle whose scanned register
 is zero.
 
+The merge registers and the scan pointer of one port index form the module
+``bf_csr_cnt_merge``, placed once per index as ``g_merge[i].u_merge`` in
+``bf_csr_counters``. The queues, the request matrix, the arbiters and the
+host operation stay in ``bf_csr_counters``. The module takes the events as
+they arrive and, as its only control input, the hold of its bank (sweep or
+host operation). It gives the scanned register and its code, which depend on
+its own registers only. The bank decides the send from that value and the
+hold in the same way as the module does, so no combinational path runs
+through the module. The module picks an event by owner, code and index
+alone. That is the same choice as in ``bf_csr_counters``, because an owner's
+event of a merge code and a legal index never goes to a queue.
+
 A bank takes, in this order, its sweep, a host read or clear, the scanned
 register (forwarding banks) and the queue head picked by a round-robin
 arbiter. The host operation is held in a register. On a wire or per-stream
@@ -256,6 +268,7 @@ access at most every 7 cycles, so a visit comes at most 26 cycles after the
 one before, and at most 90 cycles after reset (a 64-cycle sweep). Each
 owner sends at most one event of 16-bit amount per cycle, so a register
 holds at most 90 x 2 x 65,535 (about 11.8 million), below 2\ :sup:`24`.
+The checker ``bf_csr_cnt_merge_chk`` fails when a merge register wraps.
 Nothing is dropped, however fast the owners report. In practice the owners
 merge their own events first: ``bf_qm`` keeps its refused copies per
 destination and class and sends each of its 81 registers in turn, one every

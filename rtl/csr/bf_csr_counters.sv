@@ -30,7 +30,6 @@ module bf_csr_counters
   localparam int FwdAddrW = $clog2(CntFwdEntries);
   localparam int SrcW = $clog2(NumCntSrc);
   localparam int WaitW = $clog2(CntHostWaitLimit + 1);
-  localparam logic [CntSlotW-1:0] LastSlot = CntSlotW'(CntMergeSlots - 1);
 
   // Source queues
   logic       [NumCntSrc-1:0]                queue_push;
@@ -52,13 +51,6 @@ module bf_csr_counters
   logic       [ CntLanes-1:0]                lane_accept;
   logic       [ CntLanes-1:0]                lane_result_valid;
   logic       [ CntLanes-1:0][         63:0] lane_result_value;
-
-  // Merge registers and their scan
-  logic [CntPortIndices-1:0][CntMergeSlots-1:0][CntMergeW-1:0] merge_value;
-  logic [CntPortIndices-1:0][CntMergeSlots-1:0][CntMergeW-1:0] merge_add;
-  logic [CntPortIndices-1:0][CntMergeSlots-1:0]                merge_taken;
-  logic [CntPortIndices-1:0][     CntSlotW-1:0]                scan_slot;
-  logic [CntPortIndices-1:0]                                   scan_send;
 
   // Sweep
   logic       [ CntAddrW-1:0]                sweep_addr;
@@ -143,35 +135,23 @@ module bf_csr_counters
     end
   end
 
-  // Merge registers
-  // Each register adds the amounts of its owners in the cycle, two for codes
-  // 6, 14 and 17, and restarts from them when the scan sends it.
-  always_comb begin
-    for (int i = 0; i < CntPortIndices; i++) begin
-      for (int j = 0; j < CntMergeSlots; j++) begin
-        merge_add[i][j] = '0;
-        for (int s = 0; s < NumCntSrc; s++) begin
-          if (cnt_owns(s, CntMergeCode[j]) && event_valid[s] && event_merged[s] &&
-              event_data[s].counter == CntMergeCode[j] &&
-              event_data[s].index == StreamW'(i)) begin
-            merge_add[i][j] = merge_add[i][j] + CntMergeW'(event_data[s].amount);
-          end
-        end
-        merge_taken[i][j] = scan_send[i] && scan_slot[i] == CntSlotW'(j);
-      end
-    end
-  end
+  // Merge registers per port index
+  logic [CntPortIndices-1:0]                scan_hold;
+  logic [CntPortIndices-1:0][CntMergeW-1:0] scan_amount;
+  logic [CntPortIndices-1:0][          5:0] scan_code;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      merge_value <= '0;
-    end else begin
-      for (int i = 0; i < CntPortIndices; i++) begin
-        for (int j = 0; j < CntMergeSlots; j++) begin
-          merge_value[i][j] <= (merge_taken[i][j] ? '0 : merge_value[i][j]) + merge_add[i][j];
-        end
-      end
-    end
+  for (genvar i = 0; i < CntPortIndices; i++) begin : g_merge
+    bf_csr_cnt_merge #(
+        .INDEX(i)
+    ) u_merge (
+        .clk        (clk),
+        .rst        (rst),
+        .event_valid(event_valid),
+        .event_data (event_data),
+        .scan_hold  (scan_hold[i]),
+        .head_amount(scan_amount[i]),
+        .head_code  (scan_code[i])
+    );
   end
 
   // Host operation. On a wire or per-stream bank it waits while a head asks
@@ -268,19 +248,14 @@ module bf_csr_counters
     if (Forwarding) begin : g_scan
       localparam int Index = l - CntFwdLane;
 
-      assign merge_head = merge_value[Index][scan_slot[Index]];
-      assign merge_code = CntMergeCode[scan_slot[Index]];
+      assign merge_head = scan_amount[Index];
+      assign merge_code = scan_code[Index];
       assign lane_host[l] = host_asks && (host_ask_lane == CntLaneW'(l)) && !lane_sweeping[l];
-      assign scan_send[Index] = !lane_sweeping[l] && !lane_host[l] && merge_head != '0;
-      assign merge_busy = scan_send[Index];
+      assign scan_hold[Index] = lane_sweeping[l] || lane_host[l];
 
-      always_ff @(posedge clk) begin
-        if (rst) begin
-          scan_slot[Index] <= '0;
-        end else if (!lane_sweeping[l] && !lane_host[l]) begin
-          scan_slot[Index] <= (scan_slot[Index] == LastSlot) ? '0 : scan_slot[Index] + 1'b1;
-        end
-      end
+      // The send is decided here and again in the merge module, from the
+      // same head and hold, so that no path runs from the hold through it.
+      assign merge_busy = !scan_hold[Index] && merge_head != '0;
     end else begin : g_queue
       assign merge_head = '0;
       assign merge_code = '0;
