@@ -49,9 +49,10 @@ partitions, one Yosys process each:
    Every partition module is defined exactly once, since a black box is not
    written, and the netlist keeps the hierarchy of the partitions.
 6. Every unit is taken on its own with its child partitions. OpenROAD
-   builds its buffer trees (``syn/repair.tcl``, see Electrical repair
-   below), and OpenSTA times the repaired netlist at the slow (``WC``) and
-   the fast (``BC``) corner in separate runs. ``syn/timing.tcl`` writes the
+   builds its buffer trees and inserts its hold buffers at both corners
+   (``syn/repair.tcl``, see Electrical repair below), and OpenSTA times the
+   repaired netlist at the slow (``WC``) and the fast (``BC``) corner in
+   separate runs. ``syn/timing.tcl`` writes the
    slacks, the total negative slack of each clock and the worst paths of
    each run. Units go largest first, ``SYNTH_TIMING_JOBS`` (2) at once, and
    each holds 1 GB plus 6 KB per cell of ``SYNTH_TIMING_GB`` (12) until it
@@ -118,14 +119,44 @@ driven by a single gate, whatever its load. A write mask of the status RAM
 tiles in ``bf_buf`` drove 8,195 pins this way, and its slew and delay fell
 far outside the library tables, with a slack of -3,219,920 ps. Before timing
 we therefore run ``repair_design -pre_placement`` of OpenROAD on every unit
-at the slow corner, with the platform's don't-use cells. It builds buffer
-trees for slew, capacitance and fanout, as the flow does after global
-placement, but it sizes no gate for setup and runs no ``repair_timing``, so
-every path keeps the logic depth that synthesis gave it. Nothing is placed
+at the slow and the fast corner, with the platform's don't-use cells. It
+builds buffer trees for slew, capacitance and fanout, as the flow does after
+global placement, but it sizes no gate for setup, so every path keeps the
+logic depth that synthesis gave it. Nothing is placed
 yet, so the nets have no wire load and the trees are sized for pin loads.
 The slacks are those of a netlist with ideal wires, and wire delay after
-placement comes on top. The logic levels of a path in the report leave out
-the inserted buffers, whose instances are named ``gain<n>``.
+placement comes on top. The resizer leaves the net of a port alone, and
+an input of ``bf_psfp`` (``beat_in.beat``, bits 384 to 390) reaches the read
+address of dozens of register file tiles, which left it at nearly three
+times the slew limit. Every unit input therefore first gets a buffer of its
+own (``buffer_ports -inputs``, as the flow inserts them before global
+placement), named ``input<n>``. It adds about 25 ps at the slow corner to
+every path from a unit input.
+
+The same step then repairs hold with ``repair_timing -hold``, with the slow
+and the fast library loaded as the two corners, the hold uncertainty of the
+SDC and the same don't-use cells. Without it the whole netlist failed hold
+wherever a flop drives a top-level output straight: at ``xgmii_txd`` and
+``xgmii_txc`` against their -200 ps minimum output delay, and at the core
+outputs against -100 ps, because with ideal clocks only the flop's own
+clock-to-output delay counts. The repair only inserts buffers (named
+``hold<n>``), never one that would make a setup slack negative, so it sizes
+no gate and hides no logic depth. The resizer's limit on inserted buffers
+is raised from 20 % to 60 % of a unit's instances, as in layout. The logic
+levels of a path in the report leave out the buffers of both repairs.
+
+Hold is repaired against the constraints of the unit run, so a unit input
+(minimum delay 0) gets buffers in front of every flop or register file pin
+that it would reach too early. Inside the bridge such an input is driven by
+a flop of another unit, so these buffers are more than the whole netlist
+needs. A unit port that is wired straight to a top-level pin takes that
+pin's delays instead, as a layout block port does: ``syn/synth.sh`` finds
+these ports with ``syn/pnr/top_pins.py`` in the elaborated design and hands
+them to the SDC, leaving out the XGMII ports of ``bf_mac``, which the SDC
+already constrains on their own clocks. The unit timing of step 6 uses the
+same delays. ``make pnr`` synthesizes its blocks from the RTL again, so no
+buffer of this step reaches a layout, and the layout flow repairs hold
+after CTS with the real clock tree.
 
 Every flop has a synchronous reset, so a reset reaches the flops through
 their data pins like any other signal, and the netlist holds no flop with an

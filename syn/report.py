@@ -15,7 +15,8 @@ CROSSINGS = re.compile(r"^crossings (\d+) (\d+) (\d+)$")
 TNS = re.compile(r"^tns (WC|BC) (setup|hold) (\S+) (-?[\d.]+) (\d+)$")
 VIA = re.compile(r"^via (\d+) (\S+)$")
 PATH = re.compile(r"^path (WC|BC) (setup|hold) (-?[\d.]+) (\d+) (\S+) (\S+) (\S+)$")
-REPAIR = re.compile(r"^(\S+) repair (\d+) (\d+) (\d+) (\d+) (\d+)$")
+HOLD_AT = re.compile(r"^hold_at (WC|BC) (macros|outputs) (-?[\d.]+|none)$")
+REPAIR = re.compile(r"^(\S+) repair (\d+) (\d+) (\d+) (\d+) (\d+) (\d+) (\d+) ([01])$")
 WHOLE_SIZE = re.compile(r"^instances (\d+)$")
 WHOLE_MEMORY = re.compile(r"^memory (WC|BC) ([\d.]+|unknown) (\d+) (\d+) (\S+)$")
 CATEGORIES = {"wires", "wire", "bits", "public", "ports", "port", "memories", "memory",
@@ -84,6 +85,8 @@ def whole_timing(folder):
     print(f"whole netlist, {instances} instances, one OpenSTA run per corner:")
     problems = []
     rows = []
+    hold_at = {}
+    timed = []
     for corner in ("WC", "BC"):
         if corner not in memory:
             problems.append(f"whole-netlist timing at {corner} did not run")
@@ -101,6 +104,7 @@ def whole_timing(folder):
             continue
         slacks = {}
         totals = {}
+        timed.append(corner)
         for line in lines[:-1]:
             match = SLACK.match(line)
             if match:
@@ -109,6 +113,10 @@ def whole_timing(folder):
             match = TNS.match(line)
             if match:
                 totals[match.groups()[:3]] = (float(match.group(4)), int(match.group(5)))
+                continue
+            match = HOLD_AT.match(line)
+            if match:
+                hold_at[match.groups()[:2]] = match.group(3)
                 continue
             if not (CROSSINGS.match(line) or PATH.match(line) or VIA.match(line)):
                 fail(f"unparsed line in {folder}/bf_bridge_{corner}.rpt: {line}")
@@ -127,12 +135,25 @@ def whole_timing(folder):
               f"{'failing':>8}")
         for (corner, check, clock), slack, total, failing in rows:
             print(f"{corner:<6} {check:<6} {clock:<17} {slack:>14} {total:>12.1f} {failing:>8}")
+        print()
+        print_hold_at(hold_at, timed)
     print()
     for problem in problems:
         print(f"whole netlist: {problem}")
     if problems:
         return f"{len(problems)} problems in the whole-netlist timing"
     return None
+
+
+def print_hold_at(hold_at, corners=("WC", "BC")):
+    """Worst hold slack at the register file inputs and at the outputs."""
+    for corner in corners:
+        for name, what in (("macros", "register file inputs"), ("outputs", "outputs")):
+            value = hold_at.get((corner, name))
+            if value is None:
+                fail(f"no hold slack at the {what} at {corner}")
+            shown = value if value == "none" else f"{float(value):.1f} ps"
+            print(f"{corner} hold at the {what}: {shown}")
 
 
 def print_unit(unit, parts, local, instances, flops, cells, macros, area):
@@ -240,7 +261,7 @@ def main():
         print(f"macros {kind}: {macros[kind]}")
     print()
 
-    # Buffers of the electrical repair, and the violations it left
+    # Buffers of the electrical and hold repair, and the violations they left
     unit_names = [line.split()[0] for line in read(args.units) if line.strip()]
     repaired = {}
     for source in args.repair:
@@ -255,15 +276,23 @@ def main():
         for corner in ("WC", "BC"):
             if not any(source.endswith(f"/{unit}_{corner}.rpt") for source in args.timing):
                 fail(f"no timing report for {unit} at {corner}")
-    print("repair buffers per unit, and the slew, capacitance and fanout violations left:")
-    print(f"{'unit':<22} {'instances':>10} {'buffers':>8} {'slew':>5} {'cap':>5} {'fanout':>6}")
+    print("repair buffers per unit, and the slew, capacitance, fanout and hold violations left:")
+    print(f"{'unit':<22} {'instances':>10} {'buffers':>8} {'hold':>7} {'slew':>5} {'cap':>5} "
+          f"{'fanout':>6} {'hold left':>9}")
     left = 0
+    hold_left = 0
+    stopped = []
     for unit in unit_names:
-        before, after, slew, cap, fanout = repaired[unit]
+        before, trees, after, slew, cap, fanout, hold, halted = repaired[unit]
         left += slew + cap + fanout
-        print(f"{unit:<22} {before:>10} {after - before:>8} {slew:>5} {cap:>5} {fanout:>6}")
+        hold_left += hold
+        if halted:
+            stopped.append(unit)
+        print(f"{unit:<22} {before:>10} {trees - before:>8} {after - trees:>7} {slew:>5} {cap:>5} "
+              f"{fanout:>6} {hold:>9}{'  stopped' if halted else ''}")
     print(f"{'total':<22} {sum(entry[0] for entry in repaired.values()):>10} "
-          f"{sum(entry[1] - entry[0] for entry in repaired.values()):>8}")
+          f"{sum(entry[1] - entry[0] for entry in repaired.values()):>8} "
+          f"{sum(entry[2] - entry[1] for entry in repaired.values()):>7}")
     print()
 
     # Slack per clock and the worst paths, over the timing runs of all units
@@ -271,6 +300,7 @@ def main():
     totals = {}
     paths = []
     crossings = {}
+    hold_at = {}
     for source in args.timing:
         lines = read(source)
         if not lines or lines[-1] != "end":
@@ -306,6 +336,15 @@ def main():
             if match and path is not None:
                 path[-1].append(match.group(2))
                 continue
+            match = HOLD_AT.match(line)
+            if match:
+                key, value = match.groups()[:2], match.group(3)
+                if value != "none" and (hold_at.get(key, "none") == "none" or
+                                        float(value) < float(hold_at[key])):
+                    hold_at[key] = value
+                else:
+                    hold_at.setdefault(key, value)
+                continue
             fail(f"unparsed line in {source}: {line}")
         if found is None or not worst:
             fail(f"no crossing count or no slack in {source}")
@@ -335,6 +374,9 @@ def main():
         shown = "none" if value is None else f"{value:.1f}"
         print(f"{corner:<6} {check:<6} {clock:<17} {shown:>14} {total:>12.1f} {failing:>8}")
     print()
+    print("units:")
+    print_hold_at(hold_at)
+    print()
     for corner, check in (("WC", "setup"), ("BC", "hold")):
         selected = sorted((path for path in paths if path[:2] == [corner, check]),
                           key=lambda path: float(path[2]))[:20]
@@ -355,6 +397,10 @@ def main():
         fail(whole_failed)
     if left:
         fail(f"{left} slew, capacitance or fanout violations left after the repair")
+    if stopped:
+        fail(f"hold repair stopped with an error in {', '.join(stopped)}")
+    if hold_left:
+        fail(f"{hold_left} hold violations left after the repair")
     if negative:
         fail(f"{len(negative)} clock and corner checks with negative slack")
     print("PASS synth")

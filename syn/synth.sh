@@ -128,12 +128,12 @@ if [ "$SYNTH_STOP" = netlist ]; then
   exit 0
 fi
 
-# 5. Electrical repair and static timing, unit by unit. The whole netlist,
-# near five million cells, needs more memory than the machine can spare, so
-# every unit is linked on its own and a path between two units is checked
-# against half a core period on each side. OpenROAD first builds the buffer
-# trees of the unit at the slow corner, then OpenSTA times the repaired
-# netlist at each corner.
+# 5. Electrical and hold repair and static timing, unit by unit. The repair
+# of the whole netlist, near five million cells, needs more memory than the
+# machine can spare, so every unit is linked on its own and a path between
+# two units is checked against half a core period on each side. OpenROAD
+# builds the buffer trees and the hold buffers of the unit at both corners,
+# then OpenSTA times the repaired netlist at each corner.
 stamp "repair and timing"
 for corner in WC BC; do
   flow_make print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p" > "$SYNTH_DIR/libs_$corner"
@@ -148,6 +148,15 @@ done
 mkdir -p "$SYNTH_DIR/timing"
 rm -f "$SYNTH_DIR"/timing/*.rpt "$SYNTH_DIR"/timing/*.repair
 
+# Unit ports wired straight to a top-level pin take that pin's delays, as
+# the ports of a layout block do, so that a core output meets its -100 ps
+# minimum delay inside its unit. The XGMII ports of bf_mac are left out,
+# because the SDC gives them their own clocks in the unit as at the top.
+awk '{print $2, $1, "core", "-"}' "$SYNTH_DIR/units.txt" > "$SYNTH_DIR/timing/units_table.txt"
+"$PYTHON" "$root/syn/pnr/top_pins.py" --rtlil "$canonical" --blocks "$SYNTH_DIR/timing/units_table.txt" \
+  > "$SYNTH_DIR/timing/top_pins.txt" 2> "$SYNTH_DIR/timing/top_pins.log" ||
+  fail "top-level pins of the units (see $SYNTH_DIR/timing/top_pins.log)"
+
 time_unit() {
   local unit=$1 parts top corner
   parts=$(grep "^$unit " "$SYNTH_DIR/units.txt" | cut -d' ' -f2-)
@@ -156,23 +165,38 @@ time_unit() {
     cat "$results/part_$name/1_2_yosys.v"
   done > "$SYNTH_DIR/timing/$unit.v"
 
+  PNR_TOP_PINS=$(awk -v top="$top" '$1 == top && $2 != "-" {print $2}' "$SYNTH_DIR/timing/top_pins.txt" |
+    tr ',' '\n' | grep -v '^xgmii_' | paste -sd,)
+  export PNR_TOP_PINS
+
   stamp "  $unit repair"
   NETLIST=$SYNTH_DIR/timing/$unit.v TOP=$top SDC=$root/syn/constraints.sdc \
-    LEFS="$(cat "$SYNTH_DIR/lefs")" LIBS="$(cat "$SYNTH_DIR/libs_WC")" \
-    DONT_USE="$(cat "$SYNTH_DIR/dont_use")" OUTPUT=$SYNTH_DIR/timing/${unit}_repaired.v \
-    REPORT=$SYNTH_DIR/timing/$unit.repair.new \
+    LEFS="$(cat "$SYNTH_DIR/lefs")" LIBS_WC="$(cat "$SYNTH_DIR/libs_WC")" \
+    LIBS_BC="$(cat "$SYNTH_DIR/libs_BC")" DONT_USE="$(cat "$SYNTH_DIR/dont_use")" \
+    OUTPUT=$SYNTH_DIR/timing/${unit}_repaired.v REPORT=$SYNTH_DIR/timing/$unit.repair.new \
+    /usr/bin/time -v -o "$SYNTH_DIR/timing/${unit}_repair.usage" \
     "$OPENROAD" -no_splash -exit "$here/repair.tcl" > "$SYNTH_DIR/timing/${unit}_repair.log" 2>&1 ||
     { stamp "  FAILED repair of $unit"; return 1; }
   echo "$unit $(cat "$SYNTH_DIR/timing/$unit.repair.new")" > "$SYNTH_DIR/timing/$unit.repair"
   rm -f "$SYNTH_DIR/timing/$unit.repair.new"
+  stamp "  $unit repaired ($(usage "$SYNTH_DIR/timing/${unit}_repair.usage"))"
 
   for corner in WC BC; do
     stamp "  $unit $corner"
     NETLIST=$SYNTH_DIR/timing/${unit}_repaired.v TOP=$top PREFIX=$unit SDC=$root/syn/constraints.sdc \
       CORNER=$corner LIBS="$(cat "$SYNTH_DIR/libs_$corner")" REPORT=$SYNTH_DIR/timing/${unit}_$corner.rpt \
+      /usr/bin/time -v -o "$SYNTH_DIR/timing/${unit}_$corner.usage" \
       "$OPENSTA" -no_splash -exit "$here/timing.tcl" > "$SYNTH_DIR/timing/${unit}_$corner.log" 2>&1 ||
       { stamp "  FAILED timing of $unit at $corner"; return 1; }
+    stamp "  $unit $corner timed ($(usage "$SYNTH_DIR/timing/${unit}_$corner.usage"))"
   done
+}
+
+# Wall time and peak memory of one run, from /usr/bin/time -v
+usage() {
+  awk -F': ' '/Elapsed \(wall clock\)/ {elapsed = $2}
+    /Maximum resident set size/ {peak = $2 / 1048576}
+    END {printf "%s, peak %.1f GB", elapsed, peak}' "$1"
 }
 
 # Units largest first. OpenROAD takes about 6 KB a cell and OpenSTA less,

@@ -20,14 +20,15 @@ if {![info exists ::env(WHOLE)]} {
   set_false_path -from [get_ports -quiet {rst rst_core xgmii_rx_rst* xgmii_tx_rst*}]
 }
 
-# Logic levels leave out the buffers of the repair step (gain<n>), so that
-# a path shows the depth that synthesis gave it
+# Logic levels leave out the buffers of the repair step (input<n> at the
+# unit inputs, gain<n> in the buffer trees, hold<n> for hold), so that a
+# path shows the depth that synthesis gave it
 proc logic_levels {path} {
   set levels 0
   foreach point [lrange [get_property $path points] 1 end] {
     set pin [get_property $point pin]
     if {[get_property $pin direction] eq "output" &&
-        ![regexp {(^|/)gain\d+/[^/]+$} [get_full_name $pin]]} {
+        ![regexp {(^|/)(input|gain|hold)\d+/[^/]+$} [get_full_name $pin]]} {
       incr levels
     }
   }
@@ -119,6 +120,26 @@ report_checks -path_delay max -corner $corner -group_path_count 5 -endpoint_path
   -fields {fanout cap slew} -digits 1 > $::env(REPORT).setup
 report_checks -path_delay min -corner $corner -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 > $::env(REPORT).hold
+
+# Hold at the register file inputs and at the outputs. With ideal clocks the
+# margin there comes from the repair buffers alone, and the worst path of
+# each goes to the hold report as well.
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fakeregfile_*"]
+foreach {name targets} [list macros $macros outputs [all_outputs]] {
+  set worst ""
+  if {[llength $targets] > 0} {
+    foreach path [find_timing_paths -path_delay min -corner $corner -to $targets \
+        -group_path_count 1 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    report_checks -path_delay min -corner $corner -to $targets -digits 1 >> $::env(REPORT).hold
+  }
+  puts $report [expr {$worst eq "" ? "hold_at $corner $name none" :
+    [format "hold_at %s %s %.1f" $corner $name $worst]}]
+}
 
 puts $report "end"
 close $report
