@@ -128,10 +128,11 @@ The slacks are those of a netlist with ideal wires, and wire delay after
 placement comes on top. The resizer leaves the net of a port alone, and
 an input of ``bf_psfp`` (``beat_in.beat``, bits 384 to 390) reaches the read
 address of dozens of register file tiles, which left it at nearly three
-times the slew limit. Every unit input therefore first gets a buffer of its
-own (``buffer_ports -inputs``, as the flow inserts them before global
-placement), named ``input<n>``. It adds about 25 ps at the slow corner to
-every path from a unit input.
+times the slew limit. An input that is still over a slew, capacitance or
+fanout limit after the first pass therefore gets a buffer of its own
+(``input<n>``), and a second pass builds the tree behind it. The other
+inputs keep their plain nets, so a path from a unit input carries no extra
+buffer.
 
 The same step then repairs hold with ``repair_timing -hold``, with the slow
 and the fast library loaded as the two corners, the hold uncertainty of the
@@ -166,9 +167,8 @@ asynchronous reset and no clock gate. In a unit timed alone,
 spans the whole unit and reaches it from a pin across the die, which the unit
 alone does not show. Every other path is timed, including those of the clock
 crossings. The whole netlist (step 7, ``WHOLE`` set) and every layout block
-time the reset ports as well, with the delays of Constraints. No run of
-``make synth`` has reached step 7 yet, so the reset paths from the pins have
-been timed in the layout blocks only.
+time the reset ports as well, with the delays of Constraints. Step 7 has run
+once on the full netlist, before the hold repair (see Results).
 
 Constraints
 -----------
@@ -373,6 +373,118 @@ slow corner in the results below: the buffer stage lookup (325 ps of slack at
 Results
 -------
 
+Hold repair
+~~~~~~~~~~~
+
+A full ``make synth`` of commit ``7e5f24f``, before the hold repair, took
+51 minutes on the eight-core machine and failed in the whole-netlist timing
+alone, with 19 problems. Every ``xgmii_tx_clk_<p>`` missed hold by 124.4 ps
+at the slow corner and 173.1 ps at the fast one, and ``clk_core`` by 73.1 ps
+at the fast corner. With ideal clocks a flop that drives ``xgmii_txc`` or
+``pps_out`` straight has only its clock-to-output delay (about 45 ps at the
+fast corner) against the 220 ps or 120 ps that the minimum output delay and the
+hold uncertainty ask for. The report stops at the first failing step, so that
+run gave no unit figures.
+
+Steps 5 and 6 with the hold repair were then run unit by unit on the
+partition netlists of a second full ``make synth`` of the same RTL (commit
+``95933f1``), with ``syn/repair.tcl`` and ``syn/timing.tcl`` as described
+above and the top-level pins of each unit, one to three units at once beside
+layout and test jobs on the shared machine. The repair left no slew,
+capacitance, fanout or hold violation in these units.
+
+.. list-table:: Units with hold repair, slack of ``clk_core`` in ps
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - tree buffers
+     - hold buffers
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - BC hold at register files
+     - repair time
+     - repair peak
+   * - ``bf_psfp``
+     - 168,389
+     - 28,539
+     - 3,613
+     - 223.3
+     - 18.3
+     - 918.4
+     - 0.1
+     - 0.1
+     - 11.9 min
+     - 1.2 GB
+   * - ``bf_edit``
+     - 102,398
+     - 14,509
+     - 3,263
+     - 758.1
+     - 20.0
+     - 1,175.0
+     - 0.1
+     - none
+     - 11.2 min
+     - 0.9 GB
+   * - ``bf_time``
+     - 70,944
+     - 9,094
+     - 203
+     - -285.5
+     - 21.7
+     - 664.3
+     - 0.4
+     - 2.1
+     - 2.8 min
+     - 0.6 GB
+   * - ``bf_fdb``
+     - 53,892
+     - 10,424
+     - 3,013
+     - 501.3
+     - 22.4
+     - 1,040.2
+     - 0.1
+     - 0.7
+     - 3.3 min
+     - 0.6 GB
+   * - ``bf_frer``
+     - 13,510
+     - 1,979
+     - 2,749
+     - 636.8
+     - 22.5
+     - 1,112.4
+     - 0.2
+     - 2.1
+     - 1.0 min
+     - 0.4 GB
+
+Before the hold repair, ``pps_out`` (``bf_time``) and ``irq`` (``bf_csr``)
+had -73.1 ps at the fast corner against their -100 ps minimum output delay,
+and the register file inputs of ``bf_psfp`` down to -37.0 ps.
+
+The XGMII transmit outputs were checked on ``bf_mac_tx`` alone, the
+partition that drives ``xgmii_txd`` and ``xgmii_txc``, from the same
+netlists and with the constraints of its layout block (XGMII clock, port
+budgets and top-level pins). The repair put 1,155 hold buffers into its
+4,659 cells. The worst output, ``txc[0]``, went from -173.1 ps to 9.9 ps at
+the fast corner behind a chain of 16 ``BUFx2`` (185 ps), and the block keeps
+221.0 ps of setup slack at the slow corner.
+
+``bf_time`` fails setup at the slow corner by 285.5 ps from ``req_cap``
+and ``txcap`` (unit inputs) to ``s1_after`` of both capture maps, 38 levels
+with no hold buffer on the way, so the repair neither causes nor hides it.
+``bf_csr``, ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
+have not been repaired and timed to the end with the hold repair, and
+neither has the whole netlist (step 7), because they did not fit into the
+time and the memory left beside the layout runs. ``make synth`` therefore has no
+complete result with the hold repair yet, and the whole-netlist figures of
+the run above still stand as its last.
+
 The figures below are from ``make synth`` on an earlier design (before the shared stream gate engine and the path fixes named in the known issues),
 with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
 partitions took 56 minutes, ``bf_sched`` alone 37 minutes (most of it in
@@ -573,10 +685,8 @@ in the output of ``make synth``. The crossing exceptions of the SDC matched
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 
 The timing of the whole netlist (step 7 of Flow) is newer than these
-results and has not run on the full-size netlist yet, so the bridge has no
-whole-netlist slack and no measured memory figure for it. It ran once on a
-two-cell test netlist to check the stitch, the report and a run that fails
-on its memory limit.
+results. Its one run on the full netlist is described under Hold repair
+above, and its peak memory is not recorded here.
 
 Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

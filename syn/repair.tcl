@@ -18,13 +18,37 @@ set_dont_use $::env(DONT_USE)
 
 # Buffer trees for slew, capacitance and fanout, as the flow builds them
 # after global placement. Nothing is placed yet, so the nets have no wire
-# load and the trees are sized for pin loads alone. The resizer leaves the
-# net of a port alone, and an input of bf_psfp reaches the read address of
-# dozens of register file tiles, so every unit input first gets a buffer of
-# its own, as the flow inserts them before global placement.
+# load and the trees are sized for pin loads alone.
 set before [sta::network_leaf_instance_count]
-buffer_ports -inputs
 repair_design -pre_placement
+
+# The resizer leaves the net of a port alone, and an input of bf_psfp
+# reaches the read address of dozens of register file tiles. An input still
+# over a limit gets a buffer of its own (input<n>), and the tree is built
+# behind it. Other inputs keep their plain net, so that a path from a unit
+# input carries no extra buffer.
+with_output_to_variable violators {
+  report_check_types -max_slew -max_capacitance -max_fanout -violators
+}
+set inputs {}
+foreach port [all_inputs] {
+  dict set inputs [get_name $port] 1
+}
+set overloaded {}
+foreach line [split $violators "\n"] {
+  if {[regexp {^(\S+)} $line -> name] && [dict exists $inputs $name] &&
+      [lsearch -exact $overloaded $name] < 0} {
+    lappend overloaded $name
+  }
+}
+set count 0
+foreach name $overloaded {
+  incr count
+  insert_buffer -buffer_cell BUFx2_ASAP7_75t_R -net $name -buffer_name input$count
+}
+if {[llength $overloaded] > 0} {
+  repair_design -pre_placement
+}
 set trees [sta::network_leaf_instance_count]
 
 # Hold buffers at both corners, as the flow inserts them after CTS. Only
