@@ -407,6 +407,17 @@ capacitance, fanout or hold violation in these units.
      - BC hold at register files
      - repair time
      - repair peak
+   * - ``bf_csr``
+     - 466,615
+     - 59,328
+     - 2,192
+     - -9.4
+     - 20.1
+     - 817.1
+     - 0.3
+     - 3.3
+     - 45.0 min
+     - 2.6 GB
    * - ``bf_psfp``
      - 168,389
      - 28,539
@@ -478,12 +489,15 @@ the fast corner behind a chain of 16 ``BUFx2`` (185 ps), and the block keeps
 ``bf_time`` fails setup at the slow corner by 285.5 ps from ``req_cap``
 and ``txcap`` (unit inputs) to ``s1_after`` of both capture maps, 38 levels
 with no hold buffer on the way, so the repair neither causes nor hides it.
-``bf_csr``, ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
+``bf_csr`` fails setup at the slow corner by 9.4 ps on four endpoints, from
+the counter event index ``cnt[0].index`` (a unit input) to ``merge_value``
+of ``bf_csr_counters``, 28 levels, again without an input or hold buffer on
+the way. ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
 have not been repaired and timed to the end with the hold repair, and
 neither has the whole netlist (step 7), because they did not fit into the
-time and the memory left beside the layout runs. ``make synth`` therefore has no
-complete result with the hold repair yet, and the whole-netlist figures of
-the run above still stand as its last.
+time and the memory left beside the layout runs. ``make synth`` therefore
+has no complete result with the hold repair yet, and the whole-netlist
+figures of the run above are still its last.
 
 The figures below are from ``make synth`` on an earlier design (before the shared stream gate engine and the path fixes named in the known issues),
 with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
