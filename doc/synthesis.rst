@@ -66,15 +66,18 @@ partitions, one Yosys process each:
    whose units are timed (``SYNTH_DIR=<folder> bash syn/whole.sh``).
 8. ``syn/report.py`` prints them with the cells of each partition, of each
    unit (its partitions multiplied by their instance counts), the macros by
-   kind and the buffers inserted per unit. It fails when a report or a
-   section is missing or incomplete, when a line cannot be parsed, when the
-   instance counts of the stitched netlist differ from those of the split,
-   when a unit has no repair report or no timing report at either corner,
-   when the repair left a slew, capacitance or fanout violation, when a
-   clock has no timed path, or when any slack is negative. The worst setup
-   and hold slack and the total negative slack of every clock of the whole
-   netlist at both corners follow, with the peak memory of each run. A whole
-   run that failed or is missing fails the report.
+   kind, the tree and hold buffers inserted per unit, and the worst hold
+   slack at the register file inputs and at the outputs. It fails when a
+   report or a section is missing or incomplete, when a line cannot be
+   parsed, when the instance counts of the stitched netlist differ from
+   those of the split, when a unit has no repair report or no timing report
+   at either corner, when the repair left a slew, capacitance, fanout or
+   hold violation or the hold repair stopped on an error, when a clock has
+   no timed path, or when any slack is negative. The worst setup and hold
+   slack and the total negative slack of every clock of the whole netlist at
+   both corners follow, with the peak memory of each run. A whole run that
+   failed or is missing fails the report. The wall time and peak memory of
+   every repair and timing run of a unit are in ``steps.log``.
 
 ``SYNTH_UNIT=<module>`` (for example ``make synth SYNTH_UNIT=bf_psfp``)
 synthesizes the partitions of that unit alone after the same elaboration and
