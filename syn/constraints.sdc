@@ -231,21 +231,21 @@ if {$top} {
   set top_pins [expr {[info exists ::env(PNR_TOP_PINS)] ? $::env(PNR_TOP_PINS) : ""}]
   foreach pair [split $top_pins ,] {
     lassign [split $pair :] port_name pin
-    set ports {}
+    set pin_ports {}
     foreach port [concat [all_inputs] [all_outputs]] {
       set name [get_name $port]
       if {$name eq $port_name || [string first "$port_name\[" $name] == 0} {
-        lappend ports $port
+        lappend pin_ports $port
       }
     }
-    if {[llength $ports] == 0} {
+    if {[llength $pin_ports] == 0} {
       error "top pin $pin: no port $port_name"
     }
     switch -glob -- $pin {
       xgmii_txd - xgmii_txc {set delay $xgmii_output_delay}
       xgmii_*               {set delay $xgmii_input_delay}
       default {
-        set direction [get_property [lindex $ports 0] direction]
+        set direction [get_property [lindex $pin_ports 0] direction]
         set delay [expr {$direction eq "output" ? $core_output_delay : $core_input_delay}]
       }
     }
@@ -255,9 +255,9 @@ if {$top} {
     }
     foreach {name period clock_pattern} $unit_clocks {
       if {[string match $clock_pattern $port_name]} {
-        set direction [get_property [lindex $ports 0] direction]
-        set_${direction}_delay -max $maximum -clock $name $ports
-        set_${direction}_delay -min $minimum -clock $name $ports
+        set direction [get_property [lindex $pin_ports 0] direction]
+        set_${direction}_delay -max $maximum -clock $name $pin_ports
+        set_${direction}_delay -min $minimum -clock $name $pin_ports
       }
     }
   }
