@@ -498,7 +498,10 @@ of ``bf_csr_counters``, 28 levels, again without an input or hold buffer on
 the way. ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
 have not been repaired and timed to the end with the hold repair, and
 neither has the whole netlist (step 7), because they did not fit into the
-time and the memory left beside the layout runs. ``make synth`` therefore
+time and the memory left beside the layout runs. The one attempt at
+``bf_mac`` looped in ``read_sdc``, because the top-pin section of the SDC
+reused the variable that holds the number of ports, which is fixed but has
+not been run on ``bf_mac`` since. ``make synth`` therefore
 has no complete result with the hold repair yet, and the whole-netlist
 figures of the run above are still its last.
 
