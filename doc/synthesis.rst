@@ -56,7 +56,9 @@ partitions, one Yosys process each:
    slacks, the total negative slack of each clock and the worst paths of
    each run. Units go largest first, ``SYNTH_TIMING_JOBS`` (2) at once, and
    each holds 1 GB plus 6 KB per cell of ``SYNTH_TIMING_GB`` (12) until it
-   is done, so the largest unit runs beside small ones only.
+   is done, so the largest unit runs beside small ones only. A unit whose
+   netlist, top-level pins, scripts, SDC and libraries are those of its
+   last complete run in the folder keeps that run's reports.
 7. ``syn/whole.sh`` puts the top partition and the repaired netlist of
    every unit into one netlist and times it whole with the SDC of the top,
    one OpenSTA run per corner, so that a path from one unit to another is

@@ -146,7 +146,6 @@ for list in libs_WC libs_BC lefs dont_use; do
   [ -n "$(tr -d ' ' < "$SYNTH_DIR/$list")" ] || fail "the flow gave no $list"
 done
 mkdir -p "$SYNTH_DIR/timing"
-rm -f "$SYNTH_DIR"/timing/*.rpt "$SYNTH_DIR"/timing/*.repair
 
 # Unit ports wired straight to a top-level pin take that pin's delays, as
 # the ports of a layout block do, so that a core output meets its -100 ps
@@ -169,6 +168,21 @@ time_unit() {
     tr ',' '\n' | grep -v '^xgmii_' | paste -sd,)
   export PNR_TOP_PINS
 
+  # A unit whose netlist, top pins, scripts, SDC and libraries are those of
+  # its last complete run keeps that run's reports
+  local key
+  key=$(cat "$SYNTH_DIR/timing/$unit.v" "$here/repair.tcl" "$here/timing.tcl" \
+    "$root/syn/constraints.sdc" "$SYNTH_DIR/libs_WC" "$SYNTH_DIR/libs_BC" "$SYNTH_DIR/lefs" \
+    "$SYNTH_DIR/dont_use" <(echo "$top $PNR_TOP_PINS") | md5sum | cut -d' ' -f1)
+  if [ "$(cat "$SYNTH_DIR/timing/$unit.key" 2> /dev/null)" = "$key" ] &&
+    [ -f "$SYNTH_DIR/timing/$unit.repair" ] && [ -f "$SYNTH_DIR/timing/${unit}_WC.rpt" ] &&
+    [ -f "$SYNTH_DIR/timing/${unit}_BC.rpt" ]; then
+    stamp "  $unit is up to date"
+    return 0
+  fi
+  rm -f "$SYNTH_DIR/timing/$unit.key" "$SYNTH_DIR/timing/$unit.repair" \
+    "$SYNTH_DIR/timing/${unit}"_[WB]C.rpt*
+
   stamp "  $unit repair"
   NETLIST=$SYNTH_DIR/timing/$unit.v TOP=$top SDC=$root/syn/constraints.sdc \
     LEFS="$(cat "$SYNTH_DIR/lefs")" LIBS_WC="$(cat "$SYNTH_DIR/libs_WC")" \
@@ -190,6 +204,7 @@ time_unit() {
       { stamp "  FAILED timing of $unit at $corner"; return 1; }
     stamp "  $unit $corner timed ($(usage "$SYNTH_DIR/timing/${unit}_$corner.usage"))"
   done
+  echo "$key" > "$SYNTH_DIR/timing/$unit.key"
 }
 
 # Wall time and peak memory of one run, from /usr/bin/time -v
