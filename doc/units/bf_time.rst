@@ -190,11 +190,12 @@ the capture. A trim of 500 ppm changes the interpolation by less than 1 ps.
      - work
    * - r
      - position, age and the span from the position to each log slot and to
-       t - 1 (one 32-bit add each, after a carry-save stage for the slots),
-       ring address, port latency
+       t - 1 (one split 32-bit add each, after a carry-save stage for the
+       slots), ring address, port latency
    * - r+1
-     - ring read, anchor choice, six 16 x 16 partial products of span and
-       increment, latency plus interpolation plus 0.5 ns (one 32-bit add)
+     - upper half of each span, ring read, anchor choice, six 16 x 16
+       partial products of span and increment, latency plus interpolation
+       plus 0.5 ns (one 32-bit add)
    * - r+2
      - anchor plus adjustment less the product in carry-save form, then
        three 32-bit lanes apart
@@ -210,6 +211,16 @@ the complement of their two carry-save halves plus two, and the anchor enters
 the last compression, because the ring entry arrives late in cycle r+2. For a
 capture read from the ring the span is zero, so the same datapath adds
 nothing.
+
+The request comes from another unit and arrives half a cycle late by the unit
+budget, so cycle r has only about 1.5 ns for the age and the spans. Each of
+these differences is therefore added in two 16-bit halves. The upper half is
+formed twice, for a carry of 0 and of 1 out of the lower half, and that carry
+picks one (a carry-select add). The carry chain is then half a word long, and
+the result is the same 32-bit difference. The age is completed in cycle r,
+because the ring address depends on it. The spans are registered as their
+lower half, its carry and both upper halves, and the carry picks the upper
+half in cycle r+1, ahead of the anchor choice.
 
 Error budget. The sampled tick places the edge within one core cycle, and
 taking the middle leaves at most half a cycle (1.6 ns at nominal rate). The
@@ -373,24 +384,43 @@ Hazards
 Timing
 ------
 
-In the full-size ``make synth`` of this release ``bf_time`` meets setup with
-676 ps of slack at the slow corner on its worst path, which takes ``txcap``
-through 18 levels into the first stage of the transmit mapping. Hold fails
-by up to 17.4 ps (slow corner) and 7.9 ps (fast corner) at 21 flops that
-load a unit input (``txcap`` or a ``tsmap`` request) with no logic between.
-The unit is timed alone there, and its inputs get a minimum delay of 0 ps.
-In the whole design both inputs are driven from registers of other units
-(the capture merge of ``bf_mac`` and the first stage of stream
-identification in ``bf_parse``), whose clock-to-output delay covers the hold
-time, and anything left is for the hold repair of the layout flow.
+The unit was timed alone on the full-size netlist of ``make synth
+SYNTH_UNIT=bf_time``, with the repair and timing steps that ``make synth``
+runs on every unit (Synthesis and timing, section Flow, step 6). Its inputs
+arrive at half a period and have a minimum delay of 0 ps.
 
-These figures predate the command log and the extrapolation. No synthesis
-has timed the new paths yet. By their structure the longest are the anchor
-choice and the 16 x 16 multiply in cycle r+1 (about 0.5 ns of compare and
-select ahead of the 1.5 ns multiply) and the six carry-save levels before
-the lane add in cycle r+2, of which the ring entry passes only the last.
-The log adds about 1,000 flops and each pipeline about 600 flops and six
-multipliers.
+.. list-table:: Timing of ``bf_time`` alone
+   :header-rows: 1
+
+   * - check
+     - worst slack
+     - worst path
+   * - setup, slow corner
+     - 185.0 ps
+     - ``tsmap`` or ``txcap`` request through the age into the ring
+       address of the first mapping stage, 31 levels (the spans follow at
+       206.4 ps)
+   * - setup, fast corner
+     - 891.7 ps
+     -
+   * - hold, slow corner
+     - -34.1 ps (23 endpoints)
+     - flops that load a unit input with no logic between
+   * - hold, fast corner
+     - -26.2 ps (283 endpoints)
+     - the same kind of path
+
+The later stages of the mapping and the rest of the unit have at least
+565.9 ps of setup slack. In the whole design both inputs are driven from
+registers of other units (the capture merge of ``bf_mac`` and the first
+stage of stream identification in ``bf_parse``), whose clock-to-output delay
+covers the hold time, and anything left is for the hold repair of the layout
+flow.
+
+Each capture map has 18,578 cells, 1,558 flops and 16 register file tiles,
+and the rest of the unit 33,384 cells and 6,538 flops. These figures come
+from the same run. The full ``make synth`` and ``make pnr`` have not been run
+on this version.
 
 Verification
 ------------

@@ -52,8 +52,41 @@ module bf_time_map
   // entry from being overwritten between the check and the RAM read.
   localparam int MaxAge = HISTORY - 4;
   localparam int StepW = INC_NS_W + PhcFracW + 1;
+  localparam int HalfW = TickW / 2;
 
   typedef logic [PhcW-1:0] wide_t;
+
+  // Tick sum in two halves, the upper one formed for both carries out of the
+  // lower one
+  typedef struct packed {
+    logic [HalfW-1:0] high_carry;
+    logic [HalfW-1:0] high;
+    logic carry;
+    logic [HalfW-1:0] low;
+  } split_t;
+
+  // Each carry in enters as the low bit of a one-bit wider add, so that
+  // synthesis cannot share the two upper adders into one with an
+  // incrementer behind it.
+  function automatic split_t add_split(input tick_t a, input tick_t b, input logic carry_in);
+    // Bit 0 of a sum only passes the carry in
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [HalfW+1:0] low;
+    logic [HalfW:0] high_carry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    split_t result;
+    low = {1'b0, a[HalfW-1:0], 1'b1} + {1'b0, b[HalfW-1:0], carry_in};
+    high_carry = {a[TickW-1:HalfW], 1'b1} + {b[TickW-1:HalfW], 1'b1};
+    result.high_carry = high_carry[HalfW:1];
+    result.high = a[TickW-1:HalfW] + b[TickW-1:HalfW];
+    result.carry = low[HalfW+1];
+    result.low = low[HalfW:1];
+    return result;
+  endfunction
+
+  function automatic tick_t join_split(input split_t sum);
+    return {sum.carry ? sum.high_carry : sum.high, sum.low};
+  endfunction
 
   // Carry-save adder, the carries already moved up by one
   function automatic void compress(input wide_t a, input wide_t b, input wide_t c,
@@ -84,9 +117,9 @@ module bf_time_map
   logic s1_young;
   logic s1_newer;
   logic s1_before_reset;
-  logic [SLOTS-1:0] s1_after;
-  logic [SLOTS-1:0][SpanW-1:0] s1_span;
-  logic [SpanW-1:0] s1_now_span;
+  logic [SLOTS-1:0] s1_slot_valid;
+  split_t [SLOTS-1:0] s1_span;
+  split_t s1_now_span;
   logic s1_shift;
   wide_t s1_now_phc;
   logic [IncW-1:0] s1_now_inc;
@@ -177,13 +210,14 @@ module bf_time_map
   //
   // An anchor tick minus the position is the age less the anchor's own
   // age. Both ages are below 2^31, so the sign bit of the difference tells
-  // whether the anchor lies after the capture.
+  // whether the anchor lies after the capture. The request arrives late in
+  // the cycle, so every difference with it is a split add, and the spans
+  // leave the choice of their upper halves to stage 2.
   always_ff @(posedge clk) begin
     logic [CapFracW:0] frac_sum;
     logic [AddrW-1:0] position;
     tick_t position_tick;
     tick_t age;
-    tick_t span;
     tick_t sum;
     tick_t carry;
     logic young;
@@ -191,7 +225,7 @@ module bf_time_map
     position = req_cap.tick[AddrW-1:0] + AddrW'(delay[7:CapFracW]) + AddrW'(frac_sum[CapFracW]);
     position_tick = req_cap.tick + 32'(delay[7:CapFracW]) + 32'(frac_sum[CapFracW]);
     // The quarter-tick carry enters the subtraction as its carry-in
-    age = tick_less_delay + ~req_cap.tick + tick_t'(!frac_sum[CapFracW]);
+    age = join_split(add_split(tick_less_delay, ~req_cap.tick, !frac_sum[CapFracW]));
     young = (age[TickW-1:AddrW] == '0) && (age[AddrW-1:0] <= AddrW'(MaxAge));
     if (rst) begin
       s1_valid <= 1'b0;
@@ -208,12 +242,10 @@ module bf_time_map
       sum = slot_tick[k] ^ neg_delay ^ ~req_cap.tick;
       carry = ((slot_tick[k] & neg_delay) | (slot_tick[k] & ~req_cap.tick) |
                (neg_delay & ~req_cap.tick)) << 1;
-      span = sum + carry + tick_t'(!frac_sum[CapFracW]);
-      s1_after[k] <= slot_valid[k] && !span[TickW-1];
-      s1_span[k]  <= span[SpanW-1:0];
+      s1_span[k] <= add_split(sum, carry, !frac_sum[CapFracW]);
     end
-    span = prev_less_delay + ~req_cap.tick + tick_t'(!frac_sum[CapFracW]);
-    s1_now_span <= span[SpanW-1:0];
+    s1_slot_valid <= slot_valid;
+    s1_now_span <= add_split(prev_less_delay, ~req_cap.tick, !frac_sum[CapFracW]);
     s1_shift <= landing;
     s1_now_phc <= now_phc;
     s1_now_inc <= now_inc;
@@ -228,19 +260,27 @@ module bf_time_map
     logic [StepW-1:0] interpolation;
     logic ring;
     logic found;
+    logic [SLOTS-1:0] after;
+    logic [SLOTS-1:0][SpanW-1:0] spans;
+    tick_t slot_span;
     logic [SpanW-1:0] span;
     logic [IncW-1:0] increment;
     wide_t anchor;
     interpolation = quarter_step[s1_frac];
     ring = s1_young || s1_newer || s1_before_reset;
+    for (int k = 0; k < SLOTS; k++) begin
+      slot_span = join_split(s1_span[k]);
+      after[k]  = s1_slot_valid[k] && !slot_span[TickW-1];
+      spans[k]  = slot_span[SpanW-1:0];
+    end
     found = 1'b0;
-    span = s1_now_span;
+    span = SpanW'(join_split(s1_now_span));
     increment = s1_now_inc;
     anchor = s1_now_phc;
     for (int k = 1; k < SLOTS; k++) begin
-      if (s1_after[k] && !found) begin
+      if (after[k] && !found) begin
         found = 1'b1;
-        span = s1_span[k];
+        span = spans[k];
         increment = slot_inc[k-int'(s1_shift)];
         anchor = slot_phc[k-int'(s1_shift)];
       end
@@ -254,7 +294,7 @@ module bf_time_map
       s2_valid <= s1_valid;
     end
     s2_ring <= ring;
-    s2_clamped <= s1_valid && (s1_newer || s1_before_reset || (!ring && s1_after[0]));
+    s2_clamped <= s1_valid && (s1_newer || s1_before_reset || (!ring && after[0]));
     s2_anchor <= anchor;
     s2_product_00 <= span[15:0] * increment[15:0];
     s2_product_01 <= span[15:0] * increment[31:16];
