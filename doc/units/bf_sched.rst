@@ -538,13 +538,18 @@ frame's status (Guard band).
 Registers and state
 -------------------
 
-The registers are listed in the Interface document. ``bf_sched_regs`` holds
-them and answers reads, and ``bf_sched_pkg`` has the per-port records it
-exchanges with the engines and the port logic. Gate list accesses go to the
-engine of the port, and reads of a list wait for the RAM's read port. The
-ATS scheduler table is cleared after a core reset, and ``init_busy`` is
-held while it is. A change error of any
-port sets ``IRQ_STATUS`` bit 3 through ``irq``.
+The registers are listed in the Interface document. ``bf_sched_regs``
+decodes each request, answers it and holds the two SR class measurement
+intervals. The registers of port p are in its own bank
+``bf_sched_regs_port`` (instance ``g_port[p].u_port``): the class map, the
+administrative list parameters, the advances, the CQF pair, the idle slopes
+and their sum, the change error and overrun counters, the staged list word
+and the captured high word. ``bf_sched_pkg`` has the per-port records that
+the banks exchange with the engines and the port logic. Gate list accesses
+go to the engine of the port, and reads of a list wait for the RAM's read
+port. The ATS scheduler table is cleared after a core reset, and
+``init_busy`` is held while it is. A change error of any port sets
+``IRQ_STATUS`` bit 3 through ``irq``.
 
 A request is decoded into registers (port, register, block and list
 matches, write enable, data and strobes) in the cycle after ``req`` rises,
@@ -553,6 +558,15 @@ comes two cycles after ``req`` (later for list reads). Without that stage
 the path from ``regs.addr`` through the port's configuration, the merged
 data and the idle slope sum to ``port_cfg`` was 33 levels deep and failed
 at the slow corner.
+
+In the access cycle only the addressed bank sees ``access``. Every bank
+reads its own registers and status for the decoded offset, merges the write
+data and checks the write, and the addressed bank writes its state at the
+end of that cycle. ``bf_sched_regs`` picks the current value, the merged
+word and the check result of the addressed bank for ``rdata``, ``err`` and
+the list write. The bank's outputs are therefore combinational from the
+decode registers, and a layout that cuts between the two modules must
+split the cycle at that boundary.
 
 Word 0 of a gate list entry is staged in a 10-bit register per port, and
 a word 1 write takes the staged word of its own port. Two drivers that
@@ -587,6 +601,12 @@ backlog sum equals its express and preemptable parts, and that no overrun
 is counted unless the PHC advanced by more than 3.2 ns in some cycle after
 the class was last selected or that selection met its guard band test
 exactly.
+
+The checker of each register bank asserts that the idle slope sum equals
+the sum of the port's idle slopes and never exceeds the limit. The checker
+of ``bf_sched_regs`` asserts that no access comes while a list read waits,
+which the banks rely on when they capture a high word, and that at most one
+bank is accessed and at most one list read is open at a time.
 
 A second checker of each port (``bf_sched_trim_chk``) asserts that a
 length trim never shares a cycle with a request, that no trim waits more

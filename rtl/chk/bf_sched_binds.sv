@@ -78,3 +78,24 @@ bind bf_sched_port bf_sched_port_chk u_chk (
     .horizon_held       (horizon_held),
     .running            (running)
 );
+
+bind bf_sched_regs bf_sched_regs_chk u_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .access     (access),
+    .read_wait  (read_wait),
+    .port_access(port_access),
+    .list_read  (list_read)
+);
+
+bind bf_sched_regs_port bf_sched_regs_port_chk #(
+    .CLASSES  (NumClasses),
+    .SLOPE_W  (SlopeW),
+    .SUM_W    (SlopeSumW),
+    .SUM_LIMIT(SlopeSumLimit)
+) u_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .idle_slope(cfg.idle_slope),
+    .slope_sum (slope_sum)
+);

@@ -1,6 +1,8 @@
-// Register window of the scheduler: per-port maps, list parameters, shaper
-// slopes and counters, and the gate list access, which waits for the list
-// RAM of the port's engine on reads.
+// Register window of the scheduler. We register and decode each request,
+// and the register bank of the addressed port checks and carries it out in
+// the next cycle. The answer is picked from that bank, except for the class
+// intervals held here and for gate list reads, which wait for the list RAM
+// of the port's engine.
 module bf_sched_regs
   import bf_pkg::*;
   import bf_sched_pkg::*;
@@ -23,45 +25,11 @@ module bf_sched_regs
     output logic                                       irq
 );
 
-  localparam int MapW = NumClasses * ClassW;
-
-  // Identity map, class k for internal priority k
-  function automatic logic [MapW-1:0] identity_map();
-    logic [MapW-1:0] map;
-    for (int k = 0; k < NumClasses; k++) begin
-      map[ClassW*k+:ClassW] = class_t'(k);
-    end
-    return map;
-  endfunction
-
-  // Offsets in a port block
-  localparam logic [7:0] OffClassMap = 8'h00;
-  localparam logic [7:0] OffControl = 8'h04;
-  localparam logic [7:0] OffAdminBaseLow = 8'h08;
-  localparam logic [7:0] OffAdminBaseHigh = 8'h0C;
-  localparam logic [7:0] OffAdminCycle = 8'h10;
-  localparam logic [7:0] OffAdminExtension = 8'h14;
-  localparam logic [7:0] OffAdminLength = 8'h18;
-  localparam logic [7:0] OffOperBaseLow = 8'h20;
-  localparam logic [7:0] OffOperBaseHigh = 8'h24;
-  localparam logic [7:0] OffOperCycle = 8'h28;
-  localparam logic [7:0] OffOperExtension = 8'h2C;
-  localparam logic [7:0] OffOperLength = 8'h30;
-  localparam logic [7:0] OffChangeTimeLow = 8'h34;
-  localparam logic [7:0] OffChangeTimeHigh = 8'h38;
-  localparam logic [7:0] OffChangeErrors = 8'h3C;
-  localparam logic [7:0] OffHoldAdvance = 8'h40;
-  localparam logic [7:0] OffReleaseAdvance = 8'h44;
-  localparam logic [7:0] OffCqf = 8'h48;
-  localparam logic [7:0] OffGateStatus = 8'h4C;
-  localparam logic [7:0] OffIdleSlope = 8'h60;
-  localparam logic [7:0] OffOverrun = 8'h80;
-  localparam logic [7:0] OffCredit = 8'hA0;
+  // Offsets outside the port blocks
   localparam logic [15:0] OffClassA = 16'h0800;
   localparam logic [15:0] OffClassB = 16'h0804;
   localparam logic [31:0] ClassAReset = 32'd125_000;
   localparam logic [31:0] ClassBReset = 32'd250_000;
-  localparam logic [31:0] CycleReset = 32'd1_000_000;
 
   // Decode, registered ahead of the access so that the write check starts
   // from flops rather than from the request
@@ -83,9 +51,6 @@ module bf_sched_regs
   logic list_oper;
   logic [ListIndexW-1:0] list_index;
   logic list_word;
-  logic [31:0] merged;
-  logic [31:0] current;
-  logic command;
 
   assign request = regs.req && !regs.ack && !read_wait && !access;
   assign request_offset = regs.addr[15:0];
@@ -116,150 +81,67 @@ module bf_sched_regs
     end
   end
 
-  // The control register reads status, so its bytes not strobed merge as 0
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] :
-          (command ? 8'd0 : current[8*b+:8]);
-    end
+  // Port blocks and gate list words, one register bank per port
+  logic [NumPorts-1:0] port_access;
+  logic [NumPorts-1:0][9:0] staged_word;
+  logic [NumPorts-1:0] port_hit;
+  logic [NumPorts-1:0] port_writable;
+  logic [NumPorts-1:0] port_write_ok;
+  logic [NumPorts-1:0][31:0] port_current;
+  logic [NumPorts-1:0][31:0] port_merged;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign port_access[p] = access && port == port_t'(p);
+
+    bf_sched_regs_port #(
+        .GCL_ENTRIES(GCL_ENTRIES)
+    ) u_port (
+        .clk          (clk),
+        .rst          (rst),
+        .access       (port_access[p]),
+        .request_we   (request_we),
+        .request_wdata(request_wdata),
+        .request_wstrb(request_wstrb),
+        .in_list      (in_list),
+        .in_port_block(in_port_block),
+        .register     (register),
+        .reg_class    (reg_class),
+        .list_oper    (list_oper),
+        .list_word    (list_word),
+        .status       (port_status[p]),
+        .class_map    (class_map[p]),
+        .cfg          (port_cfg[p]),
+        .arm          (arm[p]),
+        .staged_word  (staged_word[p]),
+        .hit          (port_hit[p]),
+        .writable     (port_writable[p]),
+        .write_ok     (port_write_ok[p]),
+        .current      (port_current[p]),
+        .merged       (port_merged[p])
+    );
   end
 
-  // Register state
-  logic [NumPorts-1:0][31:0] change_errors;
-  logic [NumPorts-1:0][NumClasses-1:0][31:0] overruns;
-  logic [NumPorts-1:0][SlopeSumW-1:0] slope_sum;
+  // SR class measurement intervals
   logic [31:0] class_a_interval;
   logic [31:0] class_b_interval;
-  logic [NumPorts-1:0][31:0] high_capture;
-  logic [NumPorts-1:0][9:0] staged_word;
 
-  // Current value and write check of each register
+  // Read and check of the addressed register
   logic hit;
   logic writable;
   logic write_ok;
-  logic capture;
-  logic [31:0] capture_value;
-  logic [SlopeSumW-1:0] new_sum;
-  // Event bits of the status are counted below, not read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  sched_port_status_t status;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sched_port_cfg_t cfg_now;
-
-  assign status = port_status[port];
-  assign cfg_now = port_cfg[port];
-  assign new_sum = slope_sum[port] - SlopeSumW'(cfg_now.idle_slope[reg_class]) +
-      SlopeSumW'(merged[SlopeW-1:0]);
+  logic [31:0] current;
+  logic [31:0] merged;
 
   always_comb begin
     hit = 1'b0;
     writable = 1'b0;
-    command = 1'b0;
     write_ok = 1'b0;
-    capture = 1'b0;
-    capture_value = '0;
     current = '0;
-    if (in_list) begin
-      hit = 1'b1;
-      writable = !list_oper;
-      if (!list_word) begin
-        current  = {22'd0, staged_word[port]};
-        write_ok = !status.pending && request_wstrb == 4'hF && merged[31:10] == '0 &&
-            merged[9:8] != 2'd3;
-      end else begin
-        write_ok = !status.pending && request_wstrb == 4'hF && merged >= 32'(MinInterval);
-      end
-    end else if (in_port_block) begin
-      hit = 1'b1;
-      case (register)
-        OffClassMap: begin
-          current  = 32'(class_map[port]);
-          writable = 1'b1;
-          write_ok = merged[31:MapW] == '0;
-        end
-        OffControl: begin
-          current = {28'd0, status.step_hold, status.running, status.time_valid, status.pending};
-          command = 1'b1;
-          writable = 1'b1;
-          write_ok = merged[31:1] == '0 && (!merged[0] || (!status.pending &&
-              cfg_now.admin_cycle >= 32'(MinCycleTime) && cfg_now.admin_length != '0 &&
-              32'(cfg_now.admin_length) <= GCL_ENTRIES));
-        end
-        OffAdminBaseLow: begin
-          current = cfg_now.admin_base[31:0];
-          writable = 1'b1;
-          write_ok = !status.pending;
-          capture = 1'b1;
-          capture_value = cfg_now.admin_base[63:32];
-        end
-        OffAdminBaseHigh: begin
-          current  = cfg_now.admin_base[63:32];
-          writable = 1'b1;
-          write_ok = !status.pending;
-        end
-        OffAdminCycle: begin
-          current  = cfg_now.admin_cycle;
-          writable = 1'b1;
-          write_ok = !status.pending && merged >= 32'(MinCycleTime);
-        end
-        OffAdminExtension: begin
-          current  = cfg_now.admin_extension;
-          writable = 1'b1;
-          write_ok = !status.pending;
-        end
-        OffAdminLength: begin
-          current  = 32'(cfg_now.admin_length);
-          writable = 1'b1;
-          write_ok = !status.pending && merged != '0 && merged <= 32'(GCL_ENTRIES);
-        end
-        OffOperBaseLow: begin
-          current = status.oper_base[31:0];
-          capture = 1'b1;
-          capture_value = status.oper_base[63:32];
-        end
-        OffOperBaseHigh: current = high_capture[port];
-        OffOperCycle: current = status.oper_cycle;
-        OffOperExtension: current = status.oper_extension;
-        OffOperLength: current = 32'(status.oper_length);
-        OffChangeTimeLow: begin
-          current = status.change_time[31:0];
-          capture = 1'b1;
-          capture_value = status.change_time[63:32];
-        end
-        OffChangeTimeHigh: current = high_capture[port];
-        OffChangeErrors: current = change_errors[port];
-        OffHoldAdvance: begin
-          current  = 32'(cfg_now.hold_advance);
-          writable = 1'b1;
-          write_ok = merged[31:AdvanceW] == '0;
-        end
-        OffReleaseAdvance: begin
-          current  = 32'(cfg_now.release_advance);
-          writable = 1'b1;
-          write_ok = merged[31:AdvanceW] == '0;
-        end
-        OffCqf: begin
-          current  = {21'd0, cfg_now.cqf_b, 1'b0, cfg_now.cqf_a, 3'd0, cfg_now.cqf_enable};
-          writable = 1'b1;
-          write_ok = (merged & 32'hFFFF_F88E) == '0 && !(merged[0] && merged[6:4] == merged[10:8]);
-        end
-        OffGateStatus: begin
-          current = {8'd0, status.entry_index, 7'd0, status.hold, status.gates};
-        end
-        default: begin
-          if (register[7:5] == OffIdleSlope[7:5]) begin
-            current  = 32'(cfg_now.idle_slope[reg_class]);
-            writable = 1'b1;
-            write_ok = merged[31:SlopeW] == '0 && new_sum <= SlopeSumW'(SlopeSumLimit);
-          end else if (register[7:5] == OffOverrun[7:5]) begin
-            current = overruns[port][reg_class];
-          end else if (register[7:5] == OffCredit[7:5]) begin
-            current = status.credit[reg_class];
-          end else begin
-            hit = 1'b0;
-          end
-        end
-      endcase
+    if (in_list || in_port_block) begin
+      hit = port_hit[port];
+      writable = port_writable[port];
+      write_ok = port_write_ok[port];
+      current = port_current[port];
     end else if (in_class_a) begin
       hit = 1'b1;
       current = class_a_interval;
@@ -273,6 +155,16 @@ module bf_sched_regs
     end
   end
 
+  always_comb begin
+    if (in_list || in_port_block) begin
+      merged = port_merged[port];
+    end else begin
+      for (int b = 0; b < 4; b++) begin
+        merged[8*b+:8] = request_wstrb[b] ? request_wdata[8*b+:8] : current[8*b+:8];
+      end
+    end
+  end
+
   logic do_write;
   logic do_read;
   logic list_read_start;
@@ -281,68 +173,23 @@ module bf_sched_regs
   assign do_read = access && !request_we && hit;
   assign list_read_start = do_read && in_list;
 
-  // Configuration registers
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        class_map[p] <= identity_map();
-        port_cfg[p] <= '0;
-        port_cfg[p].admin_cycle <= CycleReset;
-        port_cfg[p].admin_length <= ListLengthW'(1);
-        slope_sum[p] <= '0;
-      end
       class_a_interval <= ClassAReset;
       class_b_interval <= ClassBReset;
-      staged_word <= '0;
-    end else if (do_write) begin
-      if (in_list) begin
-        if (!list_word) begin
-          staged_word[port] <= merged[9:0];
-        end
-      end else if (in_port_block) begin
-        case (register)
-          OffClassMap: class_map[port] <= merged[MapW-1:0];
-          OffAdminBaseLow: port_cfg[port].admin_base[31:0] <= merged;
-          OffAdminBaseHigh: port_cfg[port].admin_base[63:32] <= merged;
-          OffAdminCycle: port_cfg[port].admin_cycle <= merged;
-          OffAdminExtension: port_cfg[port].admin_extension <= merged;
-          OffAdminLength: port_cfg[port].admin_length <= merged[ListLengthW-1:0];
-          OffHoldAdvance: port_cfg[port].hold_advance <= merged[AdvanceW-1:0];
-          OffReleaseAdvance: port_cfg[port].release_advance <= merged[AdvanceW-1:0];
-          OffCqf: begin
-            port_cfg[port].cqf_enable <= merged[0];
-            port_cfg[port].cqf_a <= merged[6:4];
-            port_cfg[port].cqf_b <= merged[10:8];
-          end
-          default: begin
-            if (register[7:5] == OffIdleSlope[7:5]) begin
-              port_cfg[port].idle_slope[reg_class] <= merged[SlopeW-1:0];
-              slope_sum[port] <= new_sum;
-            end
-          end
-        endcase
-      end else if (in_class_a) begin
-        class_a_interval <= merged;
-      end else begin
-        class_b_interval <= merged;
-      end
+    end else if (do_write && in_class_a) begin
+      class_a_interval <= merged;
+    end else if (do_write && in_class_b) begin
+      class_b_interval <= merged;
     end
   end
 
-  // Arm and list writes
+  // List writes
   always_ff @(posedge clk) begin
     if (rst) begin
-      arm <= '0;
       list_write.valid <= 1'b0;
     end else begin
-      arm <= '0;
-      list_write.valid <= 1'b0;
-      if (do_write && in_port_block && register == OffControl && merged[0]) begin
-        arm[port] <= 1'b1;
-      end
-      if (do_write && in_list && list_word) begin
-        list_write.valid <= 1'b1;
-      end
+      list_write.valid <= do_write && in_list && list_word;
     end
   end
 
@@ -354,23 +201,15 @@ module bf_sched_regs
     list_write.interval <= merged;
   end
 
-  // Counters
+  // A change error of any port raises the interrupt
   always_ff @(posedge clk) begin
     if (rst) begin
-      change_errors <= '0;
-      overruns <= '0;
       irq <= 1'b0;
     end else begin
       irq <= 1'b0;
       for (int p = 0; p < NumPorts; p++) begin
         if (port_status[p].change_error) begin
-          change_errors[p] <= change_errors[p] + 1'b1;
           irq <= 1'b1;
-        end
-        for (int c = 0; c < NumClasses; c++) begin
-          if (port_status[p].overrun[c]) begin
-            overruns[p][c] <= overruns[p][c] + 1'b1;
-          end
         end
       end
     end
@@ -387,12 +226,11 @@ module bf_sched_regs
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      regs.ack <= 1'b0;
-      regs.err <= 1'b0;
+      regs.ack   <= 1'b0;
+      regs.err   <= 1'b0;
       regs.rdata <= '0;
-      read_wait <= 1'b0;
-      list_read <= '0;
-      high_capture <= '0;
+      read_wait  <= 1'b0;
+      list_read  <= '0;
     end else begin
       regs.ack <= 1'b0;
       if (read_wait) begin
@@ -410,9 +248,6 @@ module bf_sched_regs
         regs.ack   <= 1'b1;
         regs.err   <= request_we ? !(hit && writable && write_ok) : !hit;
         regs.rdata <= do_read ? current : '0;
-        if (do_read && capture) begin
-          high_capture[port] <= capture_value;
-        end
       end
     end
   end

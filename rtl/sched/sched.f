@@ -4,6 +4,7 @@ rtl/sched/bf_gate_planner.sv
 rtl/sched/bf_gate_executor.sv
 rtl/sched/bf_gate_engine.sv
 rtl/sched/bf_sched_port.sv
+rtl/sched/bf_sched_regs_port.sv
 rtl/sched/bf_sched_regs.sv
 rtl/sched/bf_sched_select.sv
 rtl/sched/bf_sched_ats.sv

@@ -25,5 +25,7 @@ rtl/chk/bf_gate_engine_chk.sv
 rtl/chk/bf_gate_executor_chk.sv
 rtl/chk/bf_sched_port_chk.sv
 rtl/chk/bf_sched_trim_chk.sv
+rtl/chk/bf_sched_regs_chk.sv
+rtl/chk/bf_sched_regs_port_chk.sv
 rtl/chk/bf_sched_binds.sv
 dv/unit/sched_gate/tb_sched_gate.sv

@@ -36,6 +36,7 @@ rtl/sched/bf_gate_planner.sv
 rtl/sched/bf_gate_executor.sv
 rtl/sched/bf_gate_engine.sv
 rtl/sched/bf_sched_port.sv
+rtl/sched/bf_sched_regs_port.sv
 rtl/sched/bf_sched_regs.sv
 rtl/sched/bf_sched_select.sv
 rtl/sched/bf_sched_ats.sv
@@ -52,5 +53,7 @@ rtl/chk/bf_gate_engine_chk.sv
 rtl/chk/bf_gate_executor_chk.sv
 rtl/chk/bf_sched_port_chk.sv
 rtl/chk/bf_sched_trim_chk.sv
+rtl/chk/bf_sched_regs_chk.sv
+rtl/chk/bf_sched_regs_port_chk.sv
 rtl/chk/bf_sched_binds.sv
 dv/unit/sched_select/tb_sched_select.sv
