@@ -144,6 +144,32 @@ The stage is a fixed pipeline. Cycle 0 is the grant.
    * - 6 to 8
      - Delay. Counter event in cycle 7. ``beat_out`` in cycle 8.
 
+The stage is split into modules that are laid out as blocks of their own.
+``bf_parse_sid_lookup`` only connects its two parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - module
+     - instance in ``bf_parse_sid``
+     - contents
+   * - ``bf_parse_sid_key``
+     - ``u_key``
+     - keys, hashes and the capture mapping request (cycles 1 and 2)
+   * - ``bf_parse_sid_ways``
+     - ``u_lookup.u_ways``
+     - the four way RAMs, the management decode, the initialization sweep,
+       the compares of the ways, the precedence, the delay and the counters
+   * - ``bf_parse_sid_stash``
+     - ``u_lookup.u_stash``
+     - the stash registers of both tables and their compares
+
+The stash part compares the three keys of a beat in cycle 2 and registers
+the hits and handles, which join the way results in cycle 3. Its write strobe
+comes from the decode in ``u_ways``, and the entry of a stash read goes back
+to ``u_ways``, which registers it into the beat at the end of cycle 2.
+
 The capture that the MAC hands over is the tick it sampled, a few core
 cycles before the receive edge (bf_time unit document, Capture mapping). In
 cycle 1 we add the receive capture delay (``RX_CAPTURE_DELAY``, which

@@ -49,12 +49,12 @@ bind bf_parse_sid bf_parse_sid_chk u_chk (
     .rst            (rst),
     .in_valid       (in_valid),
     .s2_valid       (s2_valid),
-    .s3_valid       (u_lookup.s3_valid),
-    .s5_valid       (u_lookup.s5_valid),
-    .s5_beat        (u_lookup.s5_beat),
+    .s3_valid       (u_lookup.u_ways.s3_valid),
+    .s5_valid       (u_lookup.u_ways.s5_valid),
+    .s5_beat        (u_lookup.u_ways.s5_beat),
     .tsmap_req_valid(tsmap_req_valid),
     .tsmap_rsp_valid(tsmap_rsp_valid),
     .out_valid      (out_valid),
     .init_busy      (init_busy),
-    .s2_write       (u_lookup.s2_write)
+    .s2_write       (u_lookup.u_ways.s2_write)
 );
