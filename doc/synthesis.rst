@@ -943,6 +943,15 @@ Flow
 The steps of the flow are only redone when their inputs are newer. After a
 change of ``syn/pnr/config.mk`` the block folder has to be removed.
 
+Detailed routing needs the most memory by far. The router cuts the die into
+routing windows of 7 x 7 global routing cells and works on a quarter of them
+at a time, one batch, each window with its own track graph. Its memory
+therefore follows the die area more than the cell count, and a lower
+utilization costs memory. With two threads, ``bf_mac_tx_fifo`` (16,052 cells
+on a die of 91 x 91 um) peaked at 6.4 GB, and ``bf_psfp_gates`` (127 x
+127 um) held 9.4 GB when the machine ran out of memory in its first
+iteration.
+
 .. list-table:: Settings of ``syn/pnr/config.mk`` beside those of ``syn/config.mk``
    :header-rows: 1
 
@@ -956,6 +965,14 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
      - 0.55
      - with the 40 % core utilization of ``syn/config.mk``, room for the
        hold buffers
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY`` of ``bf_mac_tx_fifo`` and
+       ``bf_fdb_learn``
+     - 30 %, 0.45
+     - both blocks are mostly flop arrays with wide read muxes. At 40 % and
+       0.55, ``bf_mac_tx_fifo`` still had 325 router violations after 58
+       minutes of detailed routing. At 30 % and 0.45 it routed clean in 39
+       minutes (3,165 violations after the first iteration, none after the
+       sixth)
    * - ``CORE_MARGIN``
      - 2 um
      - space between the core and the pins
@@ -968,6 +985,14 @@ change of ``syn/pnr/config.mk`` the block folder has to be removed.
      - covers the step from estimated to extracted parasitics. With 10 ps,
        four bits of ``txd`` missed the PCS hold at the fast corner by 4.6 ps
        after routing
+   * - ``SETUP_SLACK_MARGIN``
+     - 0 ps, 50 ps for ``bf_mac_tx_fifo``
+     - hold repair may only add delay where this much setup slack is left.
+       With 0 ps it put four buffers on the ``wr_rst`` net of the FIFO
+       before the branch to ``wr_level`` and ``wr_ready``, which kept 1.6 ps
+       of setup slack after global routing and missed by 19.5 ps with the
+       extracted parasitics. With 50 ps the FIFO kept 44.6 ps after global
+       routing. It has not been routed with this setting yet
    * - ``TNS_END_PERCENT``
      - 100
      - setup repair works on every failing endpoint
@@ -1785,6 +1810,16 @@ run.
      - 0
      - 0
      - PASS
+   * - ``bf_mac_tx_fifo``
+     - ``95933f1``
+     - 16,052
+     - -19.5
+     - 71.7
+     - 50.9
+     - 10.7
+     - 0
+     - 0
+     - FAIL
 
 The worst hold paths of ``bf_mac_tx`` at the fast corner are the bits of
 ``txc`` and ``txd`` against the -200 ps minimum output delay. The block's
@@ -1800,6 +1835,44 @@ The worst setup path of ``bf_buf_writer`` at the slow corner runs from
 ``drop_take`` to ``retire_valid`` (156.5 ps in the block, with a hold
 buffer), within the port budgets of Flow. ``slot_yield`` to ``cell_taken``
 has 145.8 ps of slack.
+
+The row of ``bf_mac_tx_fifo`` is from ``make pnr PNR_BLOCKS=bf_mac_tx_fifo``
+at 30 % utilization and a density of 0.45, which routed without a violation
+in 39 minutes. Its five failing endpoints are ``wr_level`` and ``wr_ready``
+behind ``wr_rst`` (Flow, ``SETUP_SLACK_MARGIN``). The setup margin of 50 ps
+came after this run, and the two runs with it were stopped in detailed
+routing to leave memory to other layouts, so the block has no routed result
+with it.
+
+A plain ``make pnr`` of ``95933f1`` with three blocks at once
+(``PNR_JOBS=3``, ``PNR_CORES=2``) on the shared machine gave no routed block in
+its first four hours. ``bf_psfp_gates`` and ``bf_fdb_lookup`` were stopped by
+the out-of-memory killer in the first iteration of detailed routing (at 9.4
+and 5.6 GB), and ``bf_parse_sid_lookup`` was stopped in the router's pin
+access. Two blocks fail setup before detailed routing, by the estimate after
+global routing and its timing repair, on a combinational path from a block
+input to a block output that has no time left under half-period budgets:
+
+.. list-table:: Setup misses after global routing (slow corner, estimated parasitics)
+   :header-rows: 1
+
+   * - block
+     - path
+     - logic levels
+     - slack
+   * - ``bf_psfp_gates``
+     - ``check_gate`` to ``check_drop``, through the subtraction of
+       ``check_len`` from the octets left
+     - 24
+     - -769.1 ps
+   * - ``bf_fdb_learn``
+     - ``notice`` to ``drop_valid``, through the slot update and
+       ``refuse_now``
+     - 15
+     - -816.2 ps
+
+Each needs a register on one side or port budgets (Port budgets above).
+The fast corner of these two was not timed, because neither block finished.
 
 The runs of ``bf_fdb_learn`` and ``bf_sched_port`` with these constraints
 were stopped in detailed routing by the out-of-memory killer (at 8.3 and

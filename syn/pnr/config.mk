@@ -47,3 +47,11 @@ ifneq ($(filter bf_mac_tx_fifo bf_fdb_learn,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.45
 endif
+
+# Hold repair delays wr_rst of the transmit FIFO for its reset flops, and with
+# no setup margin it put those buffers on the trunk that also feeds wr_level
+# and wr_ready. Their setup slack of 1.6 ps after global route became -19.5 ps
+# with extracted parasitics, so repair keeps 50 ps of setup slack here.
+ifeq ($(DESIGN_NAME),bf_mac_tx_fifo)
+export SETUP_SLACK_MARGIN = 50
+endif
