@@ -10,6 +10,9 @@ PNR_JOBS=${PNR_JOBS:-3}
 PNR_BLOCK_GB=${PNR_BLOCK_GB:-6}
 PNR_GB=${PNR_GB:-$(awk '/^MemTotal/ {print int($2 * 0.8 / 1048576)}' /proc/meminfo)}
 PNR_PARAMS=${PNR_PARAMS:-}
+PNR_STOP=${PNR_STOP:-}
+# Cells of one layout run, as in report.py
+PNR_MAX_CELLS=40000
 PYTHON=${PYTHON:-python3}
 YOSYS=${YOSYS:-yosys}
 
@@ -40,15 +43,60 @@ stamp "top pins"
 "$PYTHON" "$here/top_pins.py" --check --rtlil "$elab" --blocks "$here/blocks.txt" $blocks \
   > "$PNR_DIR/top_pins.log" 2>&1 || fail "top pins of blocks.txt (see $PNR_DIR/top_pins.log)"
 
+# Modules of the instances that a row cuts out, one line each. A generate
+# index [*] stands for every index.
+cut_modules() {
+  local instance=$1 children=$2 child pattern found
+  for child in ${children//,/ }; do
+    pattern=$(printf '%s' "\$bf_bridge.$instance.$child" |
+      sed -e 's/[].[$]/\\&/g' -e 's/\\\[\*\\\]/\\[[0-9]+\\]/g')
+    found=$(sed -n 's/^module \\//p' "$elab" | grep -E "${pattern}\$") || return 1
+    echo "$found"
+  done
+}
+
+# Yosys script of a cut row. The cut instances become black boxes, the rest
+# is flattened, and expose -evert turns the connections of the black boxes
+# into ports. Selection patterns take ? for the brackets of a generate index.
+cut_script() {
+  local module=$1 block=$2 output=$3 patterns
+  shift 3
+  patterns=$(printf '%s\n' "$@" | sed 's/[][]/?/g')
+  echo "read_rtlil $elab"
+  echo "hierarchy -top \\$module"
+  echo "blackbox $(echo "$patterns" | paste -sd ' ')"
+  echo "flatten"
+  echo "cd \\$module"
+  echo "expose -evert $(echo "$patterns" | sed 's/^/t:/' | paste -sd ' ')"
+  echo "cd"
+  echo "delete $(echo "$patterns" | sed 's/^/=/' | paste -sd ' ')"
+  echo "hierarchy -top \\$module"
+  echo "opt_clean"
+  echo "rename \\$module $block"
+  echo "write_rtlil $output"
+}
+
+# Clock ports of a block by its clock column
+clock_ports() {
+  case $1 in
+    *:*) echo wr_clk,rd_clk ;;
+    *) echo clk ;;
+  esac
+}
+
 # One block's cut, flow and sign-off report, in its own folder
 layout_block() {
-  local block=$1 instance module work results canonical_log
+  local block=$1 instance children module work results canonical_log cells
+  local listed_pins cut_pins cut_list
+  local -a cut_children
   instance=$(echo "$table" | awk -v block="$block" '$1 == block {print $2}')
   PNR_CLOCK=$(echo "$table" | awk -v block="$block" '$1 == block {print $3}')
   export PNR_CLOCK
-  PNR_TOP_PINS=$(echo "$table" | awk -v block="$block" '$1 == block {print $4}')
-  [ "$PNR_TOP_PINS" = - ] && PNR_TOP_PINS=
-  export PNR_TOP_PINS
+  listed_pins=$(echo "$table" | awk -v block="$block" '$1 == block {print $4}')
+  [ "$listed_pins" = - ] && listed_pins=
+  children=$(echo "$table" | awk -v block="$block" '$1 == block {print $5}')
+  [ "$children" = - ] && children=
+  PNR_TOP_PINS=$listed_pins
   work=$PNR_DIR/$block
   results=$work/results/asap7/$block/base
   mkdir -p "$results"
@@ -67,11 +115,50 @@ layout_block() {
     mkdir -p "$results"
     flow_make WORK_HOME="$work" DESIGN_NAME="$block" "$results/clock_period.txt" > "$work/period.log" 2>&1 ||
       { stamp "FAILED clock period of $block (see $work/period.log)"; return 1; }
-    printf 'read_rtlil %s\nhierarchy -top \\%s\nrename \\%s %s\nwrite_rtlil %s\n' \
-      "$elab" "$module" "$module" "$block" "$results/1_1_yosys_canonicalize.rtlil" > "$work/cut.ys"
+    if [ -z "$children" ]; then
+      printf 'read_rtlil %s\nhierarchy -top \\%s\nrename \\%s %s\nwrite_rtlil %s\n' \
+        "$elab" "$module" "$module" "$block" "$results/1_1_yosys_canonicalize.rtlil" > "$work/cut.ys"
+    else
+      cut_list=$(cut_modules "$instance" "$children") ||
+        { stamp "FAILED $block, a cut instance of $children is not in the design"; return 1; }
+      mapfile -t cut_children <<< "$cut_list"
+      cut_script "$module" "$block" "$work/evert.rtlil" "${cut_children[@]}" > "$work/cut.ys"
+    fi
     "$YOSYS" -q -l "$work/cut.log" -s "$work/cut.ys" > /dev/null 2>&1 ||
       { stamp "FAILED cut of $block (see $work/cut.log)"; return 1; }
+
+    # Ports of the cut instances without a path in the block go, and the
+    # rest get plain names
+    if [ -n "$children" ]; then
+      "$PYTHON" "$here/cut.py" --input "$work/evert.rtlil" --output "$results/1_1_yosys_canonicalize.rtlil" \
+        --top "$block" --keep "$(clock_ports "$PNR_CLOCK")" --top-pins "$listed_pins" \
+        --pins-out "$work/top_pins.txt" > "$work/ports.log" 2>&1 ||
+        { stamp "FAILED port cut of $block (see $work/ports.log)"; return 1; }
+    fi
   fi
+  if [ -n "$children" ]; then
+    [ -f "$work/top_pins.txt" ] || { stamp "FAILED $block, no top pins of its cut"; return 1; }
+    PNR_TOP_PINS=$(cat "$work/top_pins.txt")
+    cut_pins=$(comm -23 <(echo "$listed_pins" | tr ',' '\n' | cut -d: -f2 | sort) \
+      <(echo "$PNR_TOP_PINS" | tr ',' '\n' | cut -d: -f2 | sort) | paste -sd ' ')
+    [ -z "$cut_pins" ] || stamp "  $block has no path to the top pins $cut_pins"
+  fi
+  export PNR_TOP_PINS
+
+  # Synthesis first, so that a block past the cell limit of a layout fails
+  # before placement rather than hours later. PNR_STOP=synth ends here.
+  stamp "synthesize $block"
+  flow_make WORK_HOME="$work" DESIGN_NAME="$block" synth > "$work/synth.log" 2>&1 ||
+    { stamp "FAILED synthesis of $block (see $work/synth.log)"; return 1; }
+  [ ! -e "$canonical_log" ] || { stamp "FAILED $block, the flow elaborated it from the sources"; return 1; }
+  cells=$(awk '$3 == "cells" {print $1; exit}' "$work/reports/asap7/$block/base/synth_stat.txt")
+  [ -n "$cells" ] || { stamp "FAILED $block, no cell count in synth_stat.txt"; return 1; }
+  if [ "$cells" -gt "$PNR_MAX_CELLS" ]; then
+    stamp "FAILED $block, $cells cells after synthesis, more than $PNR_MAX_CELLS"
+    return 1
+  fi
+  stamp "synthesized $block: $cells cells"
+  [ "$PNR_STOP" != synth ] || return 0
 
   # A report of an earlier run never stands for this one
   rm -f "$work/signoff.rpt"
@@ -125,6 +212,10 @@ while [ ${#running[@]} -gt 0 ]; do
   finish_one
 done
 
+if [ "$PNR_STOP" = synth ]; then
+  [ $status -eq 0 ] || fail "synthesis of a block (see $PNR_DIR/steps.log)"
+  exit 0
+fi
 stamp "report"
 "$PYTHON" "$here/report.py" --dir "$PNR_DIR" $blocks || status=1
 exit $status

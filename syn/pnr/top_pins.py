@@ -12,6 +12,7 @@ WIRE = re.compile(r"^  wire (.*?)(\S+)$")
 CELL = re.compile(r"^  cell (\S+) (\S+)$")
 PORT_CONNECT = re.compile(r"^    connect (\S+) (.+)$")
 CONSTANT = re.compile(r"^\d+'[01xzm-]*$")
+INTEGER = re.compile(r"^-?\d+$")
 # Cells that pass their input through unchanged
 WIRE_CELLS = ("$pos", "$buf")
 
@@ -43,6 +44,11 @@ class Module:
                     end += 1
                 parts.append(self._parts(tokens[position + 1:end - 1]))
                 position = end
+                continue
+            if INTEGER.match(token):
+                value = format(int(token) & 0xFFFFFFFF, "032b")
+                parts.append([("const", bit) for bit in reversed(value)])
+                position += 1
                 continue
             if CONSTANT.match(token):
                 value = token.split("'", 1)[1]
