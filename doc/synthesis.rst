@@ -1426,7 +1426,69 @@ Blocks
      - the global registers and interrupts
    * - ``bf_csr_cnt_lane``
      - ``u_csr.u_counters.g_lane[0].u_lane``
-     - each of the 25 counter lanes
+     - each of the nine counter lanes of the wire codes (lanes 0 to 8)
+   * - ``bf_csr_cnt_lane_fwd``
+     - ``u_csr.u_counters.g_lane[9].u_lane``
+     - each of the nine counter lanes of the forwarding codes (lanes 9 to 17)
+   * - ``bf_csr_cnt_lane_stream``
+     - ``u_csr.u_counters.g_lane[18].u_lane``
+     - each of the 16 per-stream counter lanes (lanes 18 to 33), whose
+       banks are register file tiles
+   * - ``bf_qm_slice_host``
+     - ``u_qm.g_slice[8].g_host.u_slice``
+     - the host queue slice
+   * - ``bf_edit_ctx_host``
+     - ``u_edit.g_ctx[16].u_ctx``
+     - the host editing context
+   * - ``bf_parse_extract_odd``
+     - ``u_parse.g_ctx[1].u_extract``
+     - each of the eight header extractors of a preemptable context, which
+       has no cut-through
+   * - ``bf_parse_extract_host``
+     - ``u_parse.g_ctx[16].u_extract``
+     - the header extractor of the host
+   * - ``bf_mac_cnt``
+     - ``u_mac.u_cnt``
+     - the counter sums of all ports of ``bf_mac``
+   * - ``bf_buf_top``
+     - ``u_buf`` without its writers, readers, ``u_alloc`` and ``u_stage``
+     - the cell RAM, the status RAMs, the wheel, the arbiters and the
+       registers of ``bf_buf``
+   * - ``bf_qm_top``
+     - ``u_qm`` without its slices, ``u_refcount`` and ``u_regs``
+     - admission with its thresholds and usage counts, the writer release
+       delay, the shared pool usage and the drop counts of ``bf_qm``
+   * - ``bf_sched_top``
+     - ``u_sched`` without ``u_ats``, the gate engines, the port
+       schedulers and ``u_regs``
+     - the traffic class stage of the pipeline and the nine transmission
+       selectors
+   * - ``bf_psfp_top``
+     - ``u_psfp`` without ``u_gates`` and ``u_meter``
+     - the stream filters with their RAM, the filter and maximum SDU checks
+       and the queue of late SDU events
+   * - ``bf_parse_top``
+     - ``u_parse`` without the extractors, ``u_sid.u_key``,
+       ``u_sid.u_lookup`` and ``u_arb``
+     - the registers of ``bf_parse`` and the skids of the management
+       beats
+   * - ``bf_mac_top``
+     - ``u_mac`` without its ports and ``u_cnt``
+     - the host stream adapter, the transmit capture merge and the
+       registers of ``bf_mac``
+   * - ``bf_edit_top``
+     - ``u_edit`` without its contexts and ``u_regs``
+     - the counter events of ``bf_edit``
+   * - ``bf_time_top``
+     - ``u_time`` without ``u_regs``, ``u_phc``, both maps, ``u_pps`` and
+       ``u_txts``
+     - the event log of ``bf_time``
+   * - ``bf_csr_top``
+     - ``u_csr`` without ``u_global`` and ``u_counters``
+     - the AXI4-Lite port, the access engine and window 0 of ``bf_csr``
+   * - ``bf_fdb_top``
+     - ``u_fdb`` without ``u_lookup``, ``u_learn`` and ``u_regs``
+     - the counter events of ``bf_fdb``
 
 A block of the MAC runs on an XGMII clock. Its row in ``blocks.txt`` ends in
 ``xgmii``, ``run.sh`` then sets ``PNR_CLOCK=xgmii`` for the flow, and the SDC
@@ -1566,36 +1628,6 @@ other block has a single clock port ``clk``.
      - 162
      - 0
 
-Some parts of the bridge still have no block. They are larger than 40,000
-gates at the same count, and a cut of them needs their RTL split into
-modules first:
-
-.. list-table:: Parts without a layout block
-   :header-rows: 1
-
-   * - instance
-     - gates
-     - why
-   * - ``u_mac.g_port[0].u_port``
-     - 60,108
-     - too large (43,727 with ``opt``). Its XGMII side is cut as the four
-       MAC and merge sublayer blocks and its core side as ``bf_mac_core_rx`` and
-       ``bf_mac_core_tx``, which leaves the synchronizers of the settings and
-       counts, the verify handshake, the transmit result FIFO and the port's
-       counter sums outside every block
-   * - ``u_mac.u_cnt``
-     - 41,148
-     - too large, and ``bf_mac_cnt`` holds the counters of every port and
-       code in one module with no instance below it
-   * - ``u_csr.u_counters``
-     - 105,868
-     - too large as a whole. One of its 25 lanes is a block
-       (``bf_csr_cnt_lane``). The event queues and the arbiter in front of
-       the lanes are small instances of the shared FIFO and arbiter
-   * - ``u_sched.u_regs``
-     - 118,052
-     - too large
-
 Stream identification, the lookup of ``bf_fdb`` and the core side of the
 MAC port had no block either, because their logic was local to
 ``bf_parse_sid``, ``bf_fdb`` and ``bf_mac_port``. Each is now a module of its
@@ -1654,10 +1686,148 @@ each step, which gives lower figures: 737 gates for ``bf_fdb_regs`` against
      - 1,268
      - 0
 
-The cell RAM of ``bf_buf`` is not a block, because its tile array does not
-fit one run, and the local logic of a unit outside its instances (the
-top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut
-by instance.
+The logic of a unit outside its block instances, such as the top of
+``bf_buf`` with its cell RAM, wheel and arbiters, is laid out as a block
+with those instances cut out. Its row in ``blocks.txt`` names them in a fifth
+column, relative to the row's instance and with ``[*]`` for every generate
+index (``g_writer[*].u_writer``). ``run.sh`` then turns their modules into
+black boxes, flattens the rest, and removes them with Yosys' ``expose
+-evert``, so that their connections become ports of the block.
+``syn/pnr/cut.py`` drops every port bit that has no path in the block: an
+output wired straight to an input, to a constant or to nothing, a second
+output on a net that an earlier port already carries, and an input that
+nothing reads. Such a bit is a wire between two other blocks, which time it,
+and as a pair of ports it would only fail the two half-period budgets. The
+read word of the cell RAM, for example, goes to all 17 readers on one net and
+is one port of ``bf_buf_top``, and the reset and clock ports of the cut
+instances go. The new ports get plain names (``g_writer[3].u_writer.write_word``
+becomes ``g_writer_3_u_writer_write_word``), while the names inside the block
+stay as they are, because the SDC finds the synchronizers and the FIFO
+storage by name. A top pin of the row that the cut removes is dropped from
+``PNR_TOP_PINS`` and named in ``steps.log``.
+
+The ports of a block with cut instances get the budgets of every other block
+port. A path from one cut instance through logic of the block to another
+therefore has no time left and fails the block. It is either registered in
+the RTL or given a port budget on both sides.
+
+Every block is synthesized before its layout, and ``make pnr`` stops a block
+whose synthesis has more than 40,000 cells. ``make pnr PNR_STOP=synth`` ends
+every block there, which is how the blocks below were sized. Its counts
+include the macros:
+
+.. list-table:: Cells after synthesis of the blocks with cut instances and the other new blocks (``make pnr PNR_STOP=synth``)
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - port bits
+   * - ``bf_qm_slice_host``
+     - 59,528
+     - 8
+     - 2,586
+   * - ``bf_buf_top``
+     - 39,175
+     - 80
+     - 12,566
+   * - ``bf_mac_cnt``
+     - 39,149
+     - 0
+     - 2,843
+   * - ``bf_psfp_top``
+     - 24,358
+     - 0
+     - 3,162
+   * - ``bf_csr_cnt_lane_fwd``
+     - 24,287
+     - 0
+     - 101
+   * - ``bf_parse_extract_host``
+     - 19,953
+     - 0
+     - 733
+   * - ``bf_parse_extract_odd``
+     - 19,644
+     - 0
+     - 733
+   * - ``bf_sched_top``
+     - 13,879
+     - 0
+     - 3,460
+   * - ``bf_qm_top``
+     - 7,514
+     - 0
+     - 1,113
+   * - ``bf_edit_ctx_host``
+     - 5,111
+     - 0
+     - 466
+   * - ``bf_parse_top``
+     - 4,452
+     - 0
+     - 2,576
+   * - ``bf_time_top``
+     - 3,701
+     - 0
+     - 1,126
+   * - ``bf_mac_top``
+     - 3,149
+     - 0
+     - 1,534
+   * - ``bf_csr_cnt_lane_stream``
+     - 2,819
+     - 8
+     - 105
+   * - ``bf_edit_top``
+     - 2,421
+     - 0
+     - 131
+   * - ``bf_csr_top``
+     - 1,829
+     - 0
+     - 649
+   * - ``bf_fdb_top``
+     - 70
+     - 0
+     - 70
+
+The host slice of ``bf_qm`` is past the limit, and ``bf_buf_top`` and
+``bf_mac_cnt`` have less than 900 cells to spare before the buffers of
+timing repair. ``bf_buf_top`` keeps the cell RAM because its 72 tiles give
+the die the edge for the 17 write words of 527 bits: the top of ``bf_buf``
+without them would have 12,588 port bits on a die of about 90 um a side,
+which holds about 7,500 pins one track apart.
+
+These parts of the bridge are in no block:
+
+.. list-table:: Parts without a layout block
+   :header-rows: 1
+
+   * - part
+     - size
+     - why
+   * - ``bf_csr_counters`` outside its lanes (``u_csr.u_counters``)
+     - 85,948 Yosys gates with ``opt``, 10,314 flops
+     - the merge registers of nine port indices and 22 codes, each with an
+       adder over ten event sources, are local to the module, and their
+       number does not follow a parameter of the reduced build
+   * - ``u_sched.u_regs``
+     - 67,246 Yosys gates with ``opt``, 5,728 flops, 7,098 port bits
+     - the state of all eight ports (class maps, list parameters, overrun
+       counters, slope sums) is local to ``bf_sched_regs``
+   * - ``bf_mac_port`` outside its six blocks (``u_mac.g_port[0].u_port``)
+     - 4,300 Yosys gates with ``opt``, 749 flops, 1,288 port bits
+     - it runs on the core clock and both XGMII clocks of its port, and a
+       block has one clock or a write and a read clock
+   * - the top of ``bf_bridge``
+     - a tie cell and two OR4 gates
+     - the gates gather the ``init_busy`` flags of the units, so a block of
+       them would hold only paths from input to output. They are timed in
+       the whole netlist of ``make synth``.
+
+The first two need their module split into instances, and the third an SDC
+with three clocks per block.
 
 Results
 ~~~~~~~
