@@ -1792,9 +1792,24 @@ include the macros:
      - 0
      - 70
 
-The host slice of ``bf_qm`` is past the limit, and ``bf_buf_top`` and
-``bf_mac_cnt`` have less than 900 cells to spare before the buffers of
-timing repair. ``bf_buf_top`` keeps the cell RAM because its 72 tiles give
+The queue slices of ``bf_qm`` are past the limit at the sizes of the
+reduced bridge: the host slice has 59,528 cells, and the port slice, at
+26,095 Yosys gates with ``opt`` against 28,704 for the host slice, is about
+as large. Nearly half of a slice (12,968 of the 28,704 gates of the host
+slice) is three flop arrays of ``QUEUE_ENTRIES`` lines with their read
+multiplexers: the next entries, the free list of the entry pool and the trim
+counts. Both slices are
+therefore cut from the bridge with ``QUEUE_ENTRIES=64``, where they have
+14,652 and 17,023 Yosys gates. A row gives such sizes in its sixth column, and
+``run.sh`` elaborates the bridge once more with them, into
+``build/pnr/elab-QUEUE_ENTRIES-64``, and cuts those blocks from that design.
+
+``bf_buf_top`` and ``bf_mac_cnt`` have less than 900 cells to spare after
+synthesis. The flow puts a buffer on every port bit before placement and
+removes some of those that synthesis inserted, which took ``bf_csr_top``
+from 1,829 to 2,471 cells with its 649 port bits. With 12,566 and 2,843 port
+bits both blocks may therefore end above 40,000 cells, and neither has been
+laid out. ``bf_buf_top`` keeps the cell RAM because its 72 tiles give
 the die the edge for the 17 write words of 527 bits: the top of ``bf_buf``
 without them would have 12,588 port bits on a die of about 90 um a side,
 which holds about 7,500 pins one track apart.

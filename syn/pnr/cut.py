@@ -3,7 +3,6 @@
 
 import argparse
 import re
-import sys
 
 from top_pins import WIRE, CELL, PORT_CONNECT, Module, split_connect
 
@@ -84,10 +83,10 @@ def main():
     # An output bit wired to an input or a constant, or left undriven, has no
     # path in the block. It is a wire between two other blocks (or a block and
     # a pin), timed in those, and as a port pair here it would only fail the
-    # two half-period budgets.
-    # Several outputs on one net (a read word to every reader, say) are one
-    # net to several blocks, so only the first port in the module's order
-    # keeps it. The ports of the cut instances come after the block's own.
+    # two half-period budgets. Several outputs on one net (the read word of
+    # every reader, say) are one net to several blocks, so only the first
+    # port in the module's order keeps it, and the ports of the cut instances
+    # come after the block's own.
     kept = {}
     seen = set()
     for name in sorted(module.ports, key=lambda name: module.order[name]):

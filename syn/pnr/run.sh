@@ -31,17 +31,58 @@ table=$(grep -v '^#' "$here/blocks.txt")
 blocks=${PNR_BLOCKS:-$(echo "$table" | awk '{print $1}')}
 mkdir -p "$PNR_DIR"
 
-# Elaboration of the whole reduced bridge, so that every block keeps the
-# parameters it has there
-stamp "elaborate"
-elab=$PNR_DIR/elab/results/asap7/bf_bridge/base/1_1_yosys_canonicalize.rtlil
-flow_make WORK_HOME="$PNR_DIR/elab" DESIGN_NAME=bf_bridge VERILOG_TOP_PARAMS="$PNR_PARAMS" \
-  "$elab" > "$PNR_DIR/elab.log" 2>&1 || fail "elaboration (see $PNR_DIR/elab.log)"
+# A row's sixth column may set top-level parameters of its own (NAME=value,
+# comma separated), for a block that is past the cell limit at the sizes of
+# the reduced bridge. Its elaboration folder is named after them.
+row_field() {
+  echo "$table" | awk -v block="$1" -v field="$2" '$1 == block {print $field}'
+}
+row_sizes() {
+  local sizes
+  sizes=$(row_field "$1" 6)
+  [ "$sizes" = - ] || echo "$sizes"
+}
+elab_name() {
+  if [ -z "$1" ]; then
+    echo elab
+  else
+    echo "elab-$(echo "$1" | tr '=,' '--')"
+  fi
+}
+elab_params() {
+  local params=" $PNR_PARAMS " pair
+  for pair in ${1//,/ }; do
+    [[ "$params" == *" ${pair%%=*} "* ]] || return 1
+    params=$(echo "$params" | sed -E "s/ ${pair%%=*} [^ ]+ / ${pair%%=*} ${pair#*=} /")
+  done
+  echo $params
+}
+rtlil_of() {
+  echo "$PNR_DIR/$(elab_name "$1")/results/asap7/bf_bridge/base/1_1_yosys_canonicalize.rtlil"
+}
 
-# The top-level pins of the table must be those of the design
-stamp "top pins"
-"$PYTHON" "$here/top_pins.py" --check --rtlil "$elab" --blocks "$here/blocks.txt" $blocks \
-  > "$PNR_DIR/top_pins.log" 2>&1 || fail "top pins of blocks.txt (see $PNR_DIR/top_pins.log)"
+# Elaboration of the whole reduced bridge, so that every block keeps the
+# parameters it has there, once for each set of sizes
+for block in $blocks; do
+  echo "$table" | awk -v block="$block" '$1 == block {found = 1} END {exit !found}' ||
+    fail "$block is not in $here/blocks.txt"
+done
+size_sets=$(for block in $blocks; do row_sizes "$block"; echo; done | sort -u)
+while read -r sizes; do
+  name=$(elab_name "$sizes")
+  params=$(elab_params "$sizes") || fail "$sizes sets a parameter that the reduced bridge does not have"
+  stamp "elaborate${sizes:+ with $sizes}"
+  flow_make WORK_HOME="$PNR_DIR/$name" DESIGN_NAME=bf_bridge VERILOG_TOP_PARAMS="$params" \
+    "$(rtlil_of "$sizes")" > "$PNR_DIR/$name.log" 2>&1 || fail "elaboration (see $PNR_DIR/$name.log)"
+
+  # The top-level pins of the table must be those of the design
+  stamp "top pins${sizes:+ with $sizes}"
+  group=$(for block in $blocks; do [ "$(row_sizes "$block")" != "$sizes" ] || echo "$block"; done)
+  # shellcheck disable=SC2086
+  "$PYTHON" "$here/top_pins.py" --check --rtlil "$(rtlil_of "$sizes")" --blocks "$here/blocks.txt" $group \
+    > "$PNR_DIR/top_pins${sizes:+-$name}.log" 2>&1 ||
+    fail "top pins of blocks.txt (see $PNR_DIR/top_pins${sizes:+-$name}.log)"
+done <<< "$size_sets"
 
 # Modules of the instances that a row cuts out, one line each. A generate
 # index [*] stands for every index.
@@ -86,16 +127,17 @@ clock_ports() {
 
 # One block's cut, flow and sign-off report, in its own folder
 layout_block() {
-  local block=$1 instance children module work results canonical_log cells
+  local block=$1 instance children module work results canonical_log cells elab
   local listed_pins cut_pins cut_list
   local -a cut_children
-  instance=$(echo "$table" | awk -v block="$block" '$1 == block {print $2}')
-  PNR_CLOCK=$(echo "$table" | awk -v block="$block" '$1 == block {print $3}')
+  instance=$(row_field "$block" 2)
+  PNR_CLOCK=$(row_field "$block" 3)
   export PNR_CLOCK
-  listed_pins=$(echo "$table" | awk -v block="$block" '$1 == block {print $4}')
+  listed_pins=$(row_field "$block" 4)
   [ "$listed_pins" = - ] && listed_pins=
-  children=$(echo "$table" | awk -v block="$block" '$1 == block {print $5}')
+  children=$(row_field "$block" 5)
   [ "$children" = - ] && children=
+  elab=$(rtlil_of "$(row_sizes "$block")")
   PNR_TOP_PINS=$listed_pins
   work=$PNR_DIR/$block
   results=$work/results/asap7/$block/base
@@ -183,10 +225,6 @@ layout_block() {
 # block starts only while PNR_BLOCK_GB of memory are free and the running
 # blocks hold less than PNR_GB together, so that detailed routing, the
 # largest step, never pushes the machine into swap.
-for block in $blocks; do
-  echo "$table" | awk -v block="$block" '$1 == block {found = 1} END {exit !found}' ||
-    fail "$block is not in $here/blocks.txt"
-done
 declare -A running=()
 status=0
 finish_one() {
