@@ -67,8 +67,8 @@ for block in $blocks; do
   echo "$table" | awk -v block="$block" '$1 == block {found = 1} END {exit !found}' ||
     fail "$block is not in $here/blocks.txt"
 done
-size_sets=$(for block in $blocks; do row_sizes "$block"; echo; done | sort -u)
-while read -r sizes; do
+mapfile -t size_sets < <(for block in $blocks; do printf '%s\n' "$(row_sizes "$block")"; done | sort -u)
+for sizes in "${size_sets[@]}"; do
   name=$(elab_name "$sizes")
   params=$(elab_params "$sizes") || fail "$sizes sets a parameter that the reduced bridge does not have"
   stamp "elaborate${sizes:+ with $sizes}"
@@ -82,7 +82,7 @@ while read -r sizes; do
   "$PYTHON" "$here/top_pins.py" --check --rtlil "$(rtlil_of "$sizes")" --blocks "$here/blocks.txt" $group \
     > "$PNR_DIR/top_pins${sizes:+-$name}.log" 2>&1 ||
     fail "top pins of blocks.txt (see $PNR_DIR/top_pins${sizes:+-$name}.log)"
-done <<< "$size_sets"
+done
 
 # Modules of the instances that a row cuts out, one line each. A generate
 # index [*] stands for every index.
