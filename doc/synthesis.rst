@@ -1339,8 +1339,8 @@ Blocks
      - the write stage in front of the cell RAM
    * - ``bf_qm_slice``
      - ``u_qm.g_slice[0].g_port.u_slice``
-     - each of the eight port queue slices (the host slice differs in its
-       payload width)
+     - each of the eight port queue slices, at ``QUEUE_ENTRIES=64`` (the
+       host slice differs in its payload width)
    * - ``bf_qm_refcount``
      - ``u_qm.u_refcount``
      - the reference count pipeline
@@ -1436,7 +1436,7 @@ Blocks
        banks are register file tiles
    * - ``bf_qm_slice_host``
      - ``u_qm.g_slice[8].g_host.u_slice``
-     - the host queue slice
+     - the host queue slice, at ``QUEUE_ENTRIES=64``
    * - ``bf_edit_ctx_host``
      - ``u_edit.g_ctx[16].u_ctx``
      - the host editing context
@@ -1723,10 +1723,14 @@ include the macros:
      - cells
      - macros
      - port bits
-   * - ``bf_qm_slice_host``
-     - 59,528
-     - 8
-     - 2,586
+   * - ``bf_qm_slice_host`` with ``QUEUE_ENTRIES=64``
+     - 33,029
+     - 4
+     - 2,584
+   * - ``bf_qm_slice`` with ``QUEUE_ENTRIES=64``
+     - 27,738
+     - 3
+     - 1,794
    * - ``bf_buf_top``
      - 39,175
      - 80
@@ -1793,14 +1797,14 @@ include the macros:
      - 70
 
 The queue slices of ``bf_qm`` are past the limit at the sizes of the
-reduced bridge: the host slice has 59,528 cells, and the port slice, at
-26,095 Yosys gates with ``opt`` against 28,704 for the host slice, is about
+reduced bridge: the host slice has 59,528 cells after synthesis, and the
+port slice, at 26,095 Yosys gates with ``opt`` against 28,704 for the host slice, is about
 as large. Nearly half of a slice (12,968 of the 28,704 gates of the host
 slice) is three flop arrays of ``QUEUE_ENTRIES`` lines with their read
 multiplexers: the next entries, the free list of the entry pool and the trim
 counts. Both slices are
 therefore cut from the bridge with ``QUEUE_ENTRIES=64``, where they have
-14,652 and 17,023 Yosys gates. A row gives such sizes in its sixth column, and
+14,652 and 17,023 Yosys gates and the cells in the table above. A row gives such sizes in its sixth column, and
 ``run.sh`` elaborates the bridge once more with them, into
 ``build/pnr/elab-QUEUE_ENTRIES-64``, and cuts those blocks from that design.
 
@@ -1843,6 +1847,88 @@ These parts of the bridge are in no block:
 
 The first two need their module split into instances, and the third an SDC
 with three clocks per block.
+
+These new blocks have been laid out, each with ``make pnr
+PNR_BLOCKS=<block>`` and ``PNR_CORES=2`` on commit ``4f20b85``, whose RTL,
+constraints and cut they share with the present tree. Slacks are in ps
+after routing, as in Results below.
+
+.. list-table:: ``make pnr`` of the new blocks
+   :header-rows: 1
+
+   * - block
+     - cells
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - result
+   * - ``bf_time_top``
+     - 5,080
+     - 981.0
+     - 1,289.7
+     - 24.4
+     - 8.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_top``
+     - 4,549
+     - -354.3
+     - -189.1
+     - 19.9
+     - 8.3
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_csr_cnt_lane_stream``
+     - 3,455
+     - 748.3
+     - 1,190.5
+     - 32.6
+     - 4.7
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_top``
+     - 2,447
+     - 1,147.0
+     - 1,364.1
+     - 31.9
+     - 11.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_csr_top``
+     - 2,471
+     - -141.2
+     - -92.5
+     - 14.0
+     - 7.2
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_fdb_top``
+     - 160
+     - -139.1
+     - -93.0
+     - 34.8
+     - 8.3
+     - 0
+     - 0
+     - FAIL
+
+The three failures are the port budget case above, each on every endpoint
+that fails: in ``bf_mac_top`` the capture arbiter between ``cap_valid`` of one
+port and ``cap_ready`` of the others (8 endpoints), in ``bf_csr_top`` the
+gating of ``u_counters.host_valid`` by ``u_counters.sweep_busy`` and of
+``u_global.done_valid`` by the management beat's valid bit (2 endpoints), and
+in ``bf_fdb_top`` an inverter and an AND gate between ``u_lookup.out_beat``
+and ``u_learn.rec_valid`` and ``rec_wait`` (2 endpoints). Each path is one or
+two gates in the block, and both neighbours of the block already have half
+a period. The other new blocks have not been laid out.
 
 Results
 ~~~~~~~
