@@ -49,13 +49,16 @@ partitions, one Yosys process each:
    Every partition module is defined exactly once, since a black box is not
    written, and the netlist keeps the hierarchy of the partitions.
 6. Every unit is taken on its own with its child partitions. OpenROAD
-   builds its buffer trees (``syn/repair.tcl``, see Electrical repair
-   below), and OpenSTA times the repaired netlist at the slow (``WC``) and
-   the fast (``BC``) corner in separate runs. ``syn/timing.tcl`` writes the
+   builds its buffer trees and inserts its hold buffers at both corners
+   (``syn/repair.tcl``, see Electrical repair below), and OpenSTA times the
+   repaired netlist at the slow (``WC``) and the fast (``BC``) corner in
+   separate runs. ``syn/timing.tcl`` writes the
    slacks, the total negative slack of each clock and the worst paths of
    each run. Units go largest first, ``SYNTH_TIMING_JOBS`` (2) at once, and
    each holds 1 GB plus 6 KB per cell of ``SYNTH_TIMING_GB`` (12) until it
-   is done, so the largest unit runs beside small ones only.
+   is done, so the largest unit runs beside small ones only. A unit whose
+   netlist, top-level pins, scripts, SDC and libraries are those of its
+   last complete run in the folder keeps that run's reports.
 7. ``syn/whole.sh`` puts the top partition and the repaired netlist of
    every unit into one netlist and times it whole with the SDC of the top,
    one OpenSTA run per corner, so that a path from one unit to another is
@@ -65,15 +68,18 @@ partitions, one Yosys process each:
    whose units are timed (``SYNTH_DIR=<folder> bash syn/whole.sh``).
 8. ``syn/report.py`` prints them with the cells of each partition, of each
    unit (its partitions multiplied by their instance counts), the macros by
-   kind and the buffers inserted per unit. It fails when a report or a
-   section is missing or incomplete, when a line cannot be parsed, when the
-   instance counts of the stitched netlist differ from those of the split,
-   when a unit has no repair report or no timing report at either corner,
-   when the repair left a slew, capacitance or fanout violation, when a
-   clock has no timed path, or when any slack is negative. The worst setup
-   and hold slack and the total negative slack of every clock of the whole
-   netlist at both corners follow, with the peak memory of each run. A whole
-   run that failed or is missing fails the report.
+   kind, the tree and hold buffers inserted per unit, and the worst hold
+   slack at the register file inputs and at the outputs. It fails when a
+   report or a section is missing or incomplete, when a line cannot be
+   parsed, when the instance counts of the stitched netlist differ from
+   those of the split, when a unit has no repair report or no timing report
+   at either corner, when the repair left a slew, capacitance, fanout or
+   hold violation or the hold repair stopped on an error, when a clock has
+   no timed path, or when any slack is negative. The worst setup and hold
+   slack and the total negative slack of every clock of the whole netlist at
+   both corners follow, with the peak memory of each run. A whole run that
+   failed or is missing fails the report. The wall time and peak memory of
+   every repair and timing run of a unit are in ``steps.log``.
 
 ``SYNTH_UNIT=<module>`` (for example ``make synth SYNTH_UNIT=bf_psfp``)
 synthesizes the partitions of that unit alone after the same elaboration and
@@ -118,14 +124,45 @@ driven by a single gate, whatever its load. A write mask of the status RAM
 tiles in ``bf_buf`` drove 8,195 pins this way, and its slew and delay fell
 far outside the library tables, with a slack of -3,219,920 ps. Before timing
 we therefore run ``repair_design -pre_placement`` of OpenROAD on every unit
-at the slow corner, with the platform's don't-use cells. It builds buffer
-trees for slew, capacitance and fanout, as the flow does after global
-placement, but it sizes no gate for setup and runs no ``repair_timing``, so
-every path keeps the logic depth that synthesis gave it. Nothing is placed
+at the slow and the fast corner, with the platform's don't-use cells. It
+builds buffer trees for slew, capacitance and fanout, as the flow does after
+global placement, but it sizes no gate for setup, so every path keeps the
+logic depth that synthesis gave it. Nothing is placed
 yet, so the nets have no wire load and the trees are sized for pin loads.
 The slacks are those of a netlist with ideal wires, and wire delay after
-placement comes on top. The logic levels of a path in the report leave out
-the inserted buffers, whose instances are named ``gain<n>``.
+placement comes on top. The resizer leaves the net of a port alone, and
+an input of ``bf_psfp`` (``beat_in.beat``, bits 384 to 390) reaches the read
+address of dozens of register file tiles, which left it at nearly three
+times the slew limit. An input that is still over a slew, capacitance or
+fanout limit after the first pass therefore gets a buffer of its own
+(``input<n>``), and a second pass builds the tree behind it. The other
+inputs keep their plain nets, so a path from a unit input carries no extra
+buffer.
+
+The same step then repairs hold with ``repair_timing -hold``, with the slow
+and the fast library loaded as the two corners, the hold uncertainty of the
+SDC and the same don't-use cells. Without it the whole netlist failed hold
+wherever a flop drives a top-level output straight: at ``xgmii_txd`` and
+``xgmii_txc`` against their -200 ps minimum output delay, and at the core
+outputs against -100 ps, because with ideal clocks only the flop's own
+clock-to-output delay counts. The repair only inserts buffers (named
+``hold<n>``), never one that would make a setup slack negative, so it sizes
+no gate and hides no logic depth. The resizer's limit on inserted buffers
+is raised from 20 % to 60 % of a unit's instances, as in layout. The logic
+levels of a path in the report leave out the buffers of both repairs.
+
+Hold is repaired against the constraints of the unit run, so a unit input
+(minimum delay 0) gets buffers in front of every flop or register file pin
+that it would reach too early. Inside the bridge such an input is driven by
+a flop of another unit, so these buffers are more than the whole netlist
+needs. A unit port that is wired straight to a top-level pin takes that
+pin's delays instead, as a layout block port does: ``syn/synth.sh`` finds
+these ports with ``syn/pnr/top_pins.py`` in the elaborated design and hands
+them to the SDC, leaving out the XGMII ports of ``bf_mac``, which the SDC
+already constrains on their own clocks. The unit timing of step 6 uses the
+same delays. ``make pnr`` synthesizes its blocks from the RTL again, so no
+buffer of this step reaches a layout, and the layout flow repairs hold
+after CTS with the real clock tree.
 
 Every flop has a synchronous reset, so a reset reaches the flops through
 their data pins like any other signal, and the netlist holds no flop with an
@@ -135,9 +172,8 @@ asynchronous reset and no clock gate. In a unit timed alone,
 spans the whole unit and reaches it from a pin across the die, which the unit
 alone does not show. Every other path is timed, including those of the clock
 crossings. The whole netlist (step 7, ``WHOLE`` set) and every layout block
-time the reset ports as well, with the delays of Constraints. No run of
-``make synth`` has reached step 7 yet, so the reset paths from the pins have
-been timed in the layout blocks only.
+time the reset ports as well, with the delays of Constraints. Step 7 has run
+once on the full netlist, before the hold repair (see Results).
 
 Constraints
 -----------
@@ -342,6 +378,135 @@ slow corner in the results below: the buffer stage lookup (325 ps of slack at
 Results
 -------
 
+Hold repair
+~~~~~~~~~~~
+
+A full ``make synth`` of commit ``7e5f24f``, before the hold repair, took
+51 minutes on the eight-core machine and failed in the whole-netlist timing
+alone, with 19 problems. Every ``xgmii_tx_clk_<p>`` missed hold by 124.4 ps
+at the slow corner and 173.1 ps at the fast one, and ``clk_core`` by 73.1 ps
+at the fast corner. With ideal clocks a flop that drives ``xgmii_txc`` or
+``pps_out`` straight has only its clock-to-output delay (about 45 ps at the
+fast corner) against the 220 ps or 120 ps that the minimum output delay and the
+hold uncertainty ask for. The report stops at the first failing step, so that
+run gave no unit figures.
+
+Steps 5 and 6 with the hold repair were then run unit by unit on the
+partition netlists of a second full ``make synth`` of the same RTL (commit
+``95933f1``), with ``syn/repair.tcl`` and ``syn/timing.tcl`` as described
+above and the top-level pins of each unit, one to three units at once beside
+layout and test jobs on the shared machine. The repair left no slew,
+capacitance, fanout or hold violation in these units.
+
+.. list-table:: Units with hold repair, slack of ``clk_core`` in ps
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - tree buffers
+     - hold buffers
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - BC hold at register files
+     - repair time
+     - repair peak
+   * - ``bf_csr``
+     - 466,615
+     - 59,328
+     - 2,192
+     - -9.4
+     - 20.1
+     - 817.1
+     - 0.3
+     - 3.3
+     - 45.0 min
+     - 2.6 GB
+   * - ``bf_psfp``
+     - 168,389
+     - 28,539
+     - 3,613
+     - 223.3
+     - 18.3
+     - 918.4
+     - 0.1
+     - 0.1
+     - 11.9 min
+     - 1.2 GB
+   * - ``bf_edit``
+     - 102,398
+     - 14,509
+     - 3,263
+     - 758.1
+     - 20.0
+     - 1,175.0
+     - 0.1
+     - none
+     - 11.2 min
+     - 0.9 GB
+   * - ``bf_time``
+     - 70,944
+     - 9,094
+     - 203
+     - -285.5
+     - 21.7
+     - 664.3
+     - 0.4
+     - 2.1
+     - 2.8 min
+     - 0.6 GB
+   * - ``bf_fdb``
+     - 53,892
+     - 10,424
+     - 3,013
+     - 501.3
+     - 22.4
+     - 1,040.2
+     - 0.1
+     - 0.7
+     - 3.3 min
+     - 0.6 GB
+   * - ``bf_frer``
+     - 13,510
+     - 1,979
+     - 2,749
+     - 636.8
+     - 22.5
+     - 1,112.4
+     - 0.2
+     - 2.1
+     - 1.0 min
+     - 0.4 GB
+
+Before the hold repair, ``pps_out`` (``bf_time``) and ``irq`` (``bf_csr``)
+had -73.1 ps at the fast corner against their -100 ps minimum output delay,
+and the register file inputs of ``bf_psfp`` down to -37.0 ps.
+
+The XGMII transmit outputs were checked on ``bf_mac_tx`` alone, the
+partition that drives ``xgmii_txd`` and ``xgmii_txc``, from the same
+netlists and with the constraints of its layout block (XGMII clock, port
+budgets and top-level pins). The repair put 1,155 hold buffers into its
+4,659 cells. The worst output, ``txc[0]``, went from -173.1 ps to 9.9 ps at
+the fast corner behind a chain of 16 ``BUFx2`` (185 ps), and the block keeps
+221.0 ps of setup slack at the slow corner.
+
+``bf_time`` fails setup at the slow corner by 285.5 ps from ``req_cap``
+and ``txcap`` (unit inputs) to ``s1_after`` of both capture maps, 38 levels
+with no hold buffer on the way, so the repair neither causes nor hides it.
+``bf_csr`` fails setup at the slow corner by 9.4 ps on four endpoints, from
+the counter event index ``cnt[0].index`` (a unit input) to ``merge_value``
+of ``bf_csr_counters``, 28 levels, again without an input or hold buffer on
+the way. ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
+have not been repaired and timed to the end with the hold repair, and
+neither has the whole netlist (step 7), because they did not fit into the
+time and the memory left beside the layout runs. The one attempt at
+``bf_mac`` looped in ``read_sdc``, because the top-pin section of the SDC
+reused the variable that holds the number of ports, which is fixed but has
+not been run on ``bf_mac`` since. ``make synth`` therefore
+has no complete result with the hold repair yet, and the whole-netlist
+figures of the run above are still its last.
+
 The figures below are from ``make synth`` on an earlier design (before the shared stream gate engine and the path fixes named in the known issues),
 with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
 partitions took 56 minutes, ``bf_sched`` alone 37 minutes (most of it in
@@ -542,10 +707,8 @@ in the output of ``make synth``. The crossing exceptions of the SDC matched
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 
 The timing of the whole netlist (step 7 of Flow) is newer than these
-results and has not run on the full-size netlist yet, so the bridge has no
-whole-netlist slack and no measured memory figure for it. It ran once on a
-two-cell test netlist to check the stitch, the report and a run that fails
-on its memory limit.
+results. Its one run on the full netlist is described under Hold repair
+above, and its peak memory is not recorded here.
 
 Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -904,6 +1067,14 @@ slices one slice, each block under 40,000 cells. The blocks are listed in
 ``syn/pnr/blocks.txt``, ``PNR_BLOCKS`` picks some of them, and every block
 gets its own flow folder ``build/pnr/<block>``. Like ``make synth`` it needs
 ``FLOW_HOME`` and is not part of CI.
+
+The reduced build has 1,024 cells, 64 queue entries per slice, 64 streams,
+MAC buckets, VLANs and stream identification ways, 16 gate list entries and
+two stream gates (``SMALL_G`` in the Makefile). The queue entries were 256
+until the queue slices were laid out. At 256 a slice keeps its next links,
+free list and trim counts in 5,632 flops below the 4,096 bits from which an
+array becomes register file tiles, and the host slice came to 59,528 cells
+after synthesis. At 64 entries the same lists are 1,152 flops.
 
 Flow
 ~~~~
