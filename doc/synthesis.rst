@@ -1568,9 +1568,13 @@ Blocks
    * - ``bf_parse_sid_key``
      - ``u_parse.u_sid.u_key``
      - the key build and hashes of stream identification
-   * - ``bf_parse_sid_lookup``
-     - ``u_parse.u_sid.u_lookup``
-     - the cuckoo lookup of stream identification with its ways and stashes
+   * - ``bf_parse_sid_ways``
+     - ``u_parse.u_sid.u_lookup.u_ways``
+     - the ways of the cuckoo lookup of stream identification, with the
+       precedence and the counters
+   * - ``bf_parse_sid_stash``
+     - ``u_parse.u_sid.u_lookup.u_stash``
+     - the register stashes of both lookup tables
    * - ``bf_psfp_meter``
      - ``u_psfp.u_meter``
      - the meters
@@ -1598,6 +1602,21 @@ Blocks
    * - ``bf_csr_cnt_lane``
      - ``u_csr.u_counters.g_lane[0].u_lane``
      - each of the nine counter lanes of the wire codes (lanes 0 to 8)
+   * - ``bf_csr_cnt_merge``
+     - ``u_csr.u_counters.g_merge[0].u_merge``
+     - the merge registers of each of the nine port indices (they differ
+       only in the index they compare)
+   * - ``bf_csr_counters_top``
+     - ``u_csr.u_counters`` without its lanes and merge registers
+     - the source queues, the request matrix, the lane arbiters and the host
+       operation of the counters
+   * - ``bf_sched_regs_port``
+     - ``u_sched.u_regs.g_port[0].u_port``
+     - the register bank of each of the eight ports of the scheduler
+   * - ``bf_sched_regs_top``
+     - ``u_sched.u_regs`` without its port banks
+     - the request register, decode, read mux and list access of the
+       scheduler's registers
    * - ``bf_csr_cnt_lane_fwd``
      - ``u_csr.u_counters.g_lane[9].u_lane``
      - each of the nine counter lanes of the forwarding codes (lanes 9 to 17)
@@ -1997,15 +2016,6 @@ These parts of the bridge are in no block:
    * - part
      - size
      - why
-   * - ``bf_csr_counters`` outside its lanes (``u_csr.u_counters``)
-     - 85,948 Yosys gates with ``opt``, 10,314 flops
-     - the merge registers of nine port indices and 22 codes, each with an
-       adder over ten event sources, are local to the module, and their
-       number does not follow a parameter of the reduced build
-   * - ``u_sched.u_regs``
-     - 67,246 Yosys gates with ``opt``, 5,728 flops, 7,098 port bits
-     - the state of all eight ports (class maps, list parameters, overrun
-       counters, slope sums) is local to ``bf_sched_regs``
    * - ``bf_mac_port`` outside its six blocks (``u_mac.g_port[0].u_port``)
      - 4,300 Yosys gates with ``opt``, 749 flops, 1,288 port bits
      - it runs on the core clock and both XGMII clocks of its port, and a
@@ -2016,12 +2026,18 @@ These parts of the bridge are in no block:
        them would hold only paths from input to output. They are timed in
        the whole netlist of ``make synth``.
 
-The first two need their module split into instances, and the third an SDC
-with three clocks per block.
+The port glue of ``bf_mac_port`` needs an SDC with three clocks per block.
+The merge registers of ``bf_csr_counters`` and the port banks of
+``bf_sched_regs`` are now modules of their own (``bf_csr_cnt_merge`` and
+``bf_sched_regs_port``), and the rest of each module is a block with those
+instances cut out. Outside its lanes and merge registers, ``bf_csr_counters``
+still has 36,997 Yosys gates with ``opt`` (5,463 flops and 4,118 port bits),
+so ``bf_csr_counters_top`` may be past the limit as well.
 
 These new blocks have been laid out, each with ``make pnr
-PNR_BLOCKS=<block>`` and ``PNR_CORES=2`` on commit ``4f20b85``, whose RTL,
-constraints and cut they share with the present tree. Slacks are in ps
+PNR_BLOCKS=<block>`` and ``PNR_CORES=2``, on commit ``4f20b85`` and
+``bf_edit_ctx_host`` on ``bfa5b91``. Both have the RTL of ``95933f1``, and
+the RTL of these blocks has not changed since. Slacks are in ps
 after routing, as in Results below.
 
 .. list-table:: ``make pnr`` of the new blocks
@@ -2036,6 +2052,15 @@ after routing, as in Results below.
      - DRC
      - unrouted
      - result
+   * - ``bf_edit_ctx_host``
+     - 5,473
+     - 776.9
+     - 1,201.9
+     - 22.4
+     - 7.0
+     - 0
+     - 0
+     - PASS
    * - ``bf_time_top``
      - 5,080
      - 981.0
