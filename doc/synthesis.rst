@@ -2032,7 +2032,15 @@ The merge registers of ``bf_csr_counters`` and the port banks of
 ``bf_sched_regs_port``), and the rest of each module is a block with those
 instances cut out. Outside its lanes and merge registers, ``bf_csr_counters``
 still has 36,997 Yosys gates with ``opt`` (5,463 flops and 4,118 port bits),
-so ``bf_csr_counters_top`` may be past the limit as well.
+and ``bf_csr_counters_top`` has 53,438 cells after synthesis (``make pnr
+PNR_STOP=synth``), past the limit. Its own logic is about 19,700 of those
+gates, its ten source queues about 11,400 and its 34 lane arbiters about
+6,000, so a row for one source queue with the queues cut out of
+``bf_csr_counters_top`` would still leave it close to the limit. The other
+rows of the split modules have these cells after synthesis:
+``bf_csr_cnt_merge`` 9,855, ``bf_sched_regs_port`` 5,532,
+``bf_sched_regs_top`` 2,910, ``bf_parse_sid_ways`` 20,117 and
+``bf_parse_sid_stash`` 20,238. None of them has been laid out.
 
 These new blocks have been laid out, each with ``make pnr
 PNR_BLOCKS=<block>`` and ``PNR_CORES=2``, on commit ``4f20b85`` and
