@@ -1510,8 +1510,8 @@ Blocks
      - the write stage in front of the cell RAM
    * - ``bf_qm_slice``
      - ``u_qm.g_slice[0].g_port.u_slice``
-     - each of the eight port queue slices, at ``QUEUE_ENTRIES=64`` (the
-       host slice differs in its payload width)
+     - each of the eight port queue slices (the host slice differs in its
+       payload width)
    * - ``bf_qm_refcount``
      - ``u_qm.u_refcount``
      - the reference count pipeline
@@ -1626,7 +1626,7 @@ Blocks
        banks are register file tiles
    * - ``bf_qm_slice_host``
      - ``u_qm.g_slice[8].g_host.u_slice``
-     - the host queue slice, at ``QUEUE_ENTRIES=64``
+     - the host queue slice
    * - ``bf_edit_ctx_host``
      - ``u_edit.g_ctx[16].u_ctx``
      - the host editing context
@@ -1913,11 +1913,11 @@ include the macros:
      - cells
      - macros
      - port bits
-   * - ``bf_qm_slice_host`` with ``QUEUE_ENTRIES=64``
+   * - ``bf_qm_slice_host``
      - 33,029
      - 4
      - 2,584
-   * - ``bf_qm_slice`` with ``QUEUE_ENTRIES=64``
+   * - ``bf_qm_slice``
      - 27,738
      - 3
      - 1,794
@@ -1986,17 +1986,18 @@ include the macros:
      - 0
      - 70
 
-The queue slices of ``bf_qm`` are past the limit at the sizes of the
-reduced bridge: the host slice has 59,528 cells after synthesis, and the
-port slice, at 26,095 Yosys gates with ``opt`` against 28,704 for the host slice, is about
-as large. Nearly half of a slice (12,968 of the 28,704 gates of the host
+The queue slices of ``bf_qm`` were past the limit at ``QUEUE_ENTRIES=256``,
+the earlier size of the reduced bridge: the host slice had 59,528 cells
+after synthesis, and the port slice, at 26,095 Yosys gates with ``opt``
+against 28,704 for the host slice, was about as large. Nearly half of a slice (12,968 of the 28,704 gates of the host
 slice) is three flop arrays of ``QUEUE_ENTRIES`` lines with their read
 multiplexers: the next entries, the free list of the entry pool and the trim
-counts. Both slices are
-therefore cut from the bridge with ``QUEUE_ENTRIES=64``, where they have
-14,652 and 17,023 Yosys gates and the cells in the table above. A row gives such sizes in its sixth column, and
-``run.sh`` elaborates the bridge once more with them, into
-``build/pnr/elab-QUEUE_ENTRIES-64``, and cuts those blocks from that design.
+counts. The reduced build now has ``QUEUE_ENTRIES=64``, where the slices
+have 14,652 and 17,023 Yosys gates and the cells in the table above. A row
+can also give sizes of its own in a sixth column (``NAME=value``, comma
+separated), and ``run.sh`` then elaborates the bridge once more with them,
+into ``build/pnr/elab-<sizes>``, and cuts that block from that design. No
+row does so at present.
 
 ``bf_buf_top`` and ``bf_mac_cnt`` have less than 900 cells to spare after
 synthesis. The flow puts a buffer on every port bit before placement and
