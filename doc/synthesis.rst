@@ -1593,9 +1593,13 @@ Blocks
    * - ``bf_parse_sid_key``
      - ``u_parse.u_sid.u_key``
      - the key build and hashes of stream identification
-   * - ``bf_parse_sid_lookup``
-     - ``u_parse.u_sid.u_lookup``
-     - the cuckoo lookup of stream identification with its ways and stashes
+   * - ``bf_parse_sid_ways``
+     - ``u_parse.u_sid.u_lookup.u_ways``
+     - the ways of the cuckoo lookup of stream identification, with the
+       precedence and the counters
+   * - ``bf_parse_sid_stash``
+     - ``u_parse.u_sid.u_lookup.u_stash``
+     - the register stashes of both lookup tables
    * - ``bf_psfp_meter``
      - ``u_psfp.u_meter``
      - the meters
@@ -1622,7 +1626,84 @@ Blocks
      - the global registers and interrupts
    * - ``bf_csr_cnt_lane``
      - ``u_csr.u_counters.g_lane[0].u_lane``
-     - each of the 25 counter lanes
+     - each of the nine counter lanes of the wire codes (lanes 0 to 8)
+   * - ``bf_csr_cnt_merge``
+     - ``u_csr.u_counters.g_merge[0].u_merge``
+     - the merge registers of each of the nine port indices (they differ
+       only in the index they compare)
+   * - ``bf_csr_counters_top``
+     - ``u_csr.u_counters`` without its lanes and merge registers
+     - the source queues, the request matrix, the lane arbiters and the host
+       operation of the counters
+   * - ``bf_sched_regs_port``
+     - ``u_sched.u_regs.g_port[0].u_port``
+     - the register bank of each of the eight ports of the scheduler
+   * - ``bf_sched_regs_top``
+     - ``u_sched.u_regs`` without its port banks
+     - the request register, decode, read mux and list access of the
+       scheduler's registers
+   * - ``bf_csr_cnt_lane_fwd``
+     - ``u_csr.u_counters.g_lane[9].u_lane``
+     - each of the nine counter lanes of the forwarding codes (lanes 9 to 17)
+   * - ``bf_csr_cnt_lane_stream``
+     - ``u_csr.u_counters.g_lane[18].u_lane``
+     - each of the 16 per-stream counter lanes (lanes 18 to 33), whose
+       banks are register file tiles
+   * - ``bf_qm_slice_host``
+     - ``u_qm.g_slice[8].g_host.u_slice``
+     - the host queue slice
+   * - ``bf_edit_ctx_host``
+     - ``u_edit.g_ctx[16].u_ctx``
+     - the host editing context
+   * - ``bf_parse_extract_odd``
+     - ``u_parse.g_ctx[1].u_extract``
+     - each of the eight header extractors of a preemptable context, which
+       has no cut-through
+   * - ``bf_parse_extract_host``
+     - ``u_parse.g_ctx[16].u_extract``
+     - the header extractor of the host
+   * - ``bf_mac_cnt``
+     - ``u_mac.u_cnt``
+     - the counter sums of all ports of ``bf_mac``
+   * - ``bf_buf_top``
+     - ``u_buf`` without its writers, readers, ``u_alloc`` and ``u_stage``
+     - the cell RAM, the status RAMs, the wheel, the arbiters and the
+       registers of ``bf_buf``
+   * - ``bf_qm_top``
+     - ``u_qm`` without its slices, ``u_refcount`` and ``u_regs``
+     - admission with its thresholds and usage counts, the writer release
+       delay, the shared pool usage and the drop counts of ``bf_qm``
+   * - ``bf_sched_top``
+     - ``u_sched`` without ``u_ats``, the gate engines, the port
+       schedulers and ``u_regs``
+     - the traffic class stage of the pipeline and the nine transmission
+       selectors
+   * - ``bf_psfp_top``
+     - ``u_psfp`` without ``u_gates`` and ``u_meter``
+     - the stream filters with their RAM, the filter and maximum SDU checks
+       and the queue of late SDU events
+   * - ``bf_parse_top``
+     - ``u_parse`` without the extractors, ``u_sid.u_key``,
+       ``u_sid.u_lookup`` and ``u_arb``
+     - the registers of ``bf_parse`` and the skids of the management
+       beats
+   * - ``bf_mac_top``
+     - ``u_mac`` without its ports and ``u_cnt``
+     - the host stream adapter, the transmit capture merge and the
+       registers of ``bf_mac``
+   * - ``bf_edit_top``
+     - ``u_edit`` without its contexts and ``u_regs``
+     - the counter events of ``bf_edit``
+   * - ``bf_time_top``
+     - ``u_time`` without ``u_regs``, ``u_phc``, both maps, ``u_pps`` and
+       ``u_txts``
+     - the event log of ``bf_time``
+   * - ``bf_csr_top``
+     - ``u_csr`` without ``u_global`` and ``u_counters``
+     - the AXI4-Lite port, the access engine and window 0 of ``bf_csr``
+   * - ``bf_fdb_top``
+     - ``u_fdb`` without ``u_lookup``, ``u_learn`` and ``u_regs``
+     - the counter events of ``bf_fdb``
 
 A block of the MAC runs on an XGMII clock. Its row in ``blocks.txt`` ends in
 ``xgmii``, ``run.sh`` then sets ``PNR_CLOCK=xgmii`` for the flow, and the SDC
@@ -1762,36 +1843,6 @@ other block has a single clock port ``clk``.
      - 162
      - 0
 
-Some parts of the bridge still have no block. They are larger than 40,000
-gates at the same count, and a cut of them needs their RTL split into
-modules first:
-
-.. list-table:: Parts without a layout block
-   :header-rows: 1
-
-   * - instance
-     - gates
-     - why
-   * - ``u_mac.g_port[0].u_port``
-     - 60,108
-     - too large (43,727 with ``opt``). Its XGMII side is cut as the four
-       MAC and merge sublayer blocks and its core side as ``bf_mac_core_rx`` and
-       ``bf_mac_core_tx``, which leaves the synchronizers of the settings and
-       counts, the verify handshake, the transmit result FIFO and the port's
-       counter sums outside every block
-   * - ``u_mac.u_cnt``
-     - 41,148
-     - too large, and ``bf_mac_cnt`` holds the counters of every port and
-       code in one module with no instance below it
-   * - ``u_csr.u_counters``
-     - 105,868
-     - too large as a whole. One of its 25 lanes is a block
-       (``bf_csr_cnt_lane``). The event queues and the arbiter in front of
-       the lanes are small instances of the shared FIFO and arbiter
-   * - ``u_sched.u_regs``
-     - 118,052
-     - too large
-
 Stream identification, the lookup of ``bf_fdb`` and the core side of the
 MAC port had no block either, because their logic was local to
 ``bf_parse_sid``, ``bf_fdb`` and ``bf_mac_port``. Each is now a module of its
@@ -1850,10 +1901,264 @@ each step, which gives lower figures: 737 gates for ``bf_fdb_regs`` against
      - 1,268
      - 0
 
-The cell RAM of ``bf_buf`` is not a block, because its tile array does not
-fit one run, and the local logic of a unit outside its instances (the
-top of ``bf_buf`` with its wheel and arbiters, for example) cannot be cut
-by instance.
+The logic of a unit outside its block instances, such as the top of
+``bf_buf`` with its cell RAM, wheel and arbiters, is laid out as a block
+with those instances cut out. Its row in ``blocks.txt`` names them in a fifth
+column, relative to the row's instance and with ``[*]`` for every generate
+index (``g_writer[*].u_writer``). ``run.sh`` then turns their modules into
+black boxes, flattens the rest, and removes them with Yosys' ``expose
+-evert``, so that their connections become ports of the block.
+``syn/pnr/cut.py`` drops every port bit that has no path in the block: an
+output wired straight to an input, to a constant or to nothing, a second
+output on a net that an earlier port already carries, and an input that
+nothing reads. Such a bit is a wire between two other blocks, which time it,
+and as a pair of ports it would only fail the two half-period budgets. The
+read word of the cell RAM, for example, goes to all 17 readers on one net and
+is one port of ``bf_buf_top``, and the reset and clock ports of the cut
+instances go. The new ports get plain names (``g_writer[3].u_writer.write_word``
+becomes ``g_writer_3_u_writer_write_word``), while the names inside the block
+stay as they are, because the SDC finds the synchronizers and the FIFO
+storage by name. A top pin of the row that the cut removes is dropped from
+``PNR_TOP_PINS`` and named in ``steps.log``.
+
+The ports of a block with cut instances get the budgets of every other block
+port. A path from one cut instance through logic of the block to another
+therefore has no time left and fails the block. It is either registered in
+the RTL or given a port budget on both sides.
+
+Every block is synthesized before its layout, and ``make pnr`` stops a block
+whose synthesis has more than 40,000 cells. ``make pnr PNR_STOP=synth`` ends
+every block there, which is how the blocks below were sized. Its counts
+include the macros:
+
+.. list-table:: Cells after synthesis of the blocks with cut instances and the other new blocks (``make pnr PNR_STOP=synth``)
+   :header-rows: 1
+
+   * - block
+     - cells
+     - macros
+     - port bits
+   * - ``bf_qm_slice_host``
+     - 33,029
+     - 4
+     - 2,584
+   * - ``bf_qm_slice``
+     - 27,738
+     - 3
+     - 1,794
+   * - ``bf_buf_top``
+     - 39,175
+     - 80
+     - 12,566
+   * - ``bf_mac_cnt``
+     - 39,149
+     - 0
+     - 2,843
+   * - ``bf_psfp_top``
+     - 24,358
+     - 0
+     - 3,162
+   * - ``bf_csr_cnt_lane_fwd``
+     - 24,287
+     - 0
+     - 101
+   * - ``bf_parse_extract_host``
+     - 19,953
+     - 0
+     - 733
+   * - ``bf_parse_extract_odd``
+     - 19,644
+     - 0
+     - 733
+   * - ``bf_sched_top``
+     - 13,879
+     - 0
+     - 3,460
+   * - ``bf_qm_top``
+     - 7,514
+     - 0
+     - 1,113
+   * - ``bf_edit_ctx_host``
+     - 5,111
+     - 0
+     - 466
+   * - ``bf_parse_top``
+     - 4,452
+     - 0
+     - 2,576
+   * - ``bf_time_top``
+     - 3,701
+     - 0
+     - 1,126
+   * - ``bf_mac_top``
+     - 3,149
+     - 0
+     - 1,534
+   * - ``bf_csr_cnt_lane_stream``
+     - 2,819
+     - 8
+     - 105
+   * - ``bf_edit_top``
+     - 2,421
+     - 0
+     - 131
+   * - ``bf_csr_top``
+     - 1,829
+     - 0
+     - 649
+   * - ``bf_fdb_top``
+     - 70
+     - 0
+     - 70
+
+The queue slices of ``bf_qm`` were past the limit at ``QUEUE_ENTRIES=256``,
+the earlier size of the reduced bridge: the host slice had 59,528 cells
+after synthesis, and the port slice, at 26,095 Yosys gates with ``opt``
+against 28,704 for the host slice, was about as large. Nearly half of a slice (12,968 of the 28,704 gates of the host
+slice) is three flop arrays of ``QUEUE_ENTRIES`` lines with their read
+multiplexers: the next entries, the free list of the entry pool and the trim
+counts. The reduced build now has ``QUEUE_ENTRIES=64``, where the slices
+have 14,652 and 17,023 Yosys gates and the cells in the table above. A row
+can also give sizes of its own in a sixth column (``NAME=value``, comma
+separated), and ``run.sh`` then elaborates the bridge once more with them,
+into ``build/pnr/elab-<sizes>``, and cuts that block from that design. No
+row does so at present.
+
+``bf_buf_top`` and ``bf_mac_cnt`` have less than 900 cells to spare after
+synthesis. The flow puts a buffer on every port bit before placement and
+removes some of those that synthesis inserted, which took ``bf_csr_top``
+from 1,829 to 2,471 cells with its 649 port bits. With 12,566 and 2,843 port
+bits both blocks may therefore end above 40,000 cells, and neither has been
+laid out. ``bf_buf_top`` keeps the cell RAM because its 72 tiles give
+the die the edge for the 17 write words of 527 bits: the top of ``bf_buf``
+without them would have 12,588 port bits on a die of about 90 um a side,
+which holds about 7,500 pins one track apart.
+
+These parts of the bridge are in no block:
+
+.. list-table:: Parts without a layout block
+   :header-rows: 1
+
+   * - part
+     - size
+     - why
+   * - ``bf_mac_port`` outside its six blocks (``u_mac.g_port[0].u_port``)
+     - 4,300 Yosys gates with ``opt``, 749 flops, 1,288 port bits
+     - it runs on the core clock and both XGMII clocks of its port, and a
+       block has one clock or a write and a read clock
+   * - the top of ``bf_bridge``
+     - a tie cell and two OR4 gates
+     - the gates gather the ``init_busy`` flags of the units, so a block of
+       them would hold only paths from input to output. They are timed in
+       the whole netlist of ``make synth``.
+
+The port glue of ``bf_mac_port`` needs an SDC with three clocks per block.
+The merge registers of ``bf_csr_counters`` and the port banks of
+``bf_sched_regs`` are now modules of their own (``bf_csr_cnt_merge`` and
+``bf_sched_regs_port``), and the rest of each module is a block with those
+instances cut out. Outside its lanes and merge registers, ``bf_csr_counters``
+still has 36,997 Yosys gates with ``opt`` (5,463 flops and 4,118 port bits),
+and ``bf_csr_counters_top`` has 53,438 cells after synthesis (``make pnr
+PNR_STOP=synth``), past the limit. Its own logic is about 19,700 of those
+gates, its ten source queues about 11,400 and its 34 lane arbiters about
+6,000, so a row for one source queue with the queues cut out of
+``bf_csr_counters_top`` would still leave it close to the limit. The other
+rows of the split modules have these cells after synthesis:
+``bf_csr_cnt_merge`` 9,855, ``bf_sched_regs_port`` 5,532,
+``bf_sched_regs_top`` 2,910, ``bf_parse_sid_ways`` 20,117 and
+``bf_parse_sid_stash`` 20,238. None of them has been laid out.
+
+These new blocks have been laid out, each with ``make pnr
+PNR_BLOCKS=<block>`` and ``PNR_CORES=2``, on commit ``4f20b85`` and
+``bf_edit_ctx_host`` on ``bfa5b91``. Both have the RTL of ``95933f1``, and
+the RTL of these blocks has not changed since. Slacks are in ps
+after routing, as in Results below.
+
+.. list-table:: ``make pnr`` of the new blocks
+   :header-rows: 1
+
+   * - block
+     - cells
+     - setup WC
+     - setup BC
+     - hold WC
+     - hold BC
+     - DRC
+     - unrouted
+     - result
+   * - ``bf_edit_ctx_host``
+     - 5,473
+     - 776.9
+     - 1,201.9
+     - 22.4
+     - 7.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_time_top``
+     - 5,080
+     - 981.0
+     - 1,289.7
+     - 24.4
+     - 8.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_top``
+     - 4,549
+     - -354.3
+     - -189.1
+     - 19.9
+     - 8.3
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_csr_cnt_lane_stream``
+     - 3,455
+     - 748.3
+     - 1,190.5
+     - 32.6
+     - 4.7
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_top``
+     - 2,447
+     - 1,147.0
+     - 1,364.1
+     - 31.9
+     - 11.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_csr_top``
+     - 2,471
+     - -141.2
+     - -92.5
+     - 14.0
+     - 7.2
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_fdb_top``
+     - 160
+     - -139.1
+     - -93.0
+     - 34.8
+     - 8.3
+     - 0
+     - 0
+     - FAIL
+
+The three failures are the port budget case above, each on every endpoint
+that fails: in ``bf_mac_top`` the capture arbiter between ``cap_valid`` of one
+port and ``cap_ready`` of the others (8 endpoints), in ``bf_csr_top`` the
+gating of ``u_counters.host_valid`` by ``u_counters.sweep_busy`` and of
+``u_global.done_valid`` by the management beat's valid bit (2 endpoints), and
+in ``bf_fdb_top`` an inverter and an AND gate between ``u_lookup.out_beat``
+and ``u_learn.rec_valid`` and ``rec_wait`` (2 endpoints). Each path is one or
+two gates in the block, and both neighbours of the block already have half
+a period. The other new blocks have not been laid out.
 
 Results
 ~~~~~~~
