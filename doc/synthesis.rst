@@ -718,14 +718,17 @@ runs:
 2. The unit tests of ``dv/gl/units.txt`` on the same netlist. Icarus cannot
    build our unit testbenches (it has no interface ports, no unpacked
    structures and no ``inside``), so these run in Verilator, from random
-   initial state as ``make test`` runs them. ``dv/gl/netlist_wrapper.py``
-   writes a module with the name and ports of the RTL module that runs the
-   netlist in its place, and the module's own source and the bound checkers
-   are left out of the build (the checkers look at RTL signals that the
-   netlist no longer has). An instance whose parameters differ from those
-   the block was cut with keeps the RTL. The host context of ``bf_edit``,
-   for example, passes words through and is not ``bf_edit_ctx`` with
-   ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
+   initial state as ``make test`` runs them, with the vectors of the test's
+   own generator where it has one. ``dv/gl/netlist_wrapper.py`` writes a
+   module with the name and ports of the RTL module that runs the netlist
+   in its place, and the module's own source is left out of the build. The
+   bound checkers stay in and watch the RTL around the netlist, but a bind
+   into the module itself would look at RTL signals that the netlist no
+   longer has. ``dv/gl/bind_filter.py`` therefore copies every source file
+   with such a bind into the build folder without it. An instance whose
+   parameters differ from those the block was cut with keeps the RTL. The
+   host context of ``bf_edit``, for example, passes words through and is
+   not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
    own ``PASS`` line, exits with 0 and ran at least one netlist instance.
    The flip-flops of the netlist come from ``dv/gl/asap7_seq_models.sv`` in
    this build, and the rest of the cells from the platform's models.
@@ -781,15 +784,74 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
    * - ``bf_mac_merge_rx``
      - ``mac_preempt``
      - the receive merge sublayer of the port
+   * - ``bf_mac_core_tx``, ``bf_mac_core_rx``
+     - ``mac_tx``, ``mac_rx``
+     - the transmit and the receive core side of the port
+   * - ``bf_buf_writer``
+     - ``buf_path``
+     - the writer of context 0
+   * - ``bf_parse_sid_lookup``, ``bf_parse_sid_key``, ``bf_parse_arb``
+     - ``parse_sid``
+     - the part inside ``bf_parse``
+   * - ``bf_parse_extract``
+     - ``parse_extract``
+     - the extractor of context 0 (the host context keeps the RTL)
+   * - ``bf_gate_engine``
+     - ``sched_port``, ``sched_gcl_staging``
+     - the eight transmission gate engines
+   * - ``bf_psfp_meter``
+     - ``psfp_meter``
+     - the meter bank
+   * - ``bf_psfp_gates``, ``bf_psfp_gate_sequencer``, ``bf_psfp_gate_planner``
+     - ``psfp_reset_outputs``
+     - the eight copies of the block, and for the sequencer and the planner
+       also the eight inside the copies of ``bf_psfp_gates``
+   * - ``bf_csr_global``, ``bf_csr_cnt_lane``
+     - ``csr_axil``, ``csr_counters``
+     - the global registers, and the nine counter lanes of 32 words
+   * - ``bf_edit_regs``, ``bf_fdb_regs``
+     - ``edit``, ``fdb_learn``
+     - the register block of the unit
 
-The other blocks have no unit test that builds their module at the
-parameters they were cut with, so only the reset check runs on them. The
-``csr_axil`` test builds ``bf_csr`` and so ``bf_csr_global``, but it reads a
-signal of a bound checker, which the gate-level build leaves out, so it
-does not build on the netlist. The
-``sched_port`` test is not run on ``bf_sched_port`` either, because it
+``psfp_reset_outputs`` holds every input other than the reset at 0 and
+compares eight copies that start from their own random state, so on the
+stream gate blocks it repeats the reset check in two-valued simulation and
+does not exercise their function. The stream gates have no other unit test
+at the two gates of the reduced build.
+
+The other blocks have no unit test that can run on their netlist, so only
+the reset check runs on them:
+
+.. list-table:: Blocks with the reset check only
+   :header-rows: 1
+
+   * - block
+     - why no unit test runs
+   * - ``bf_fdb_lookup``, ``bf_fdb_learn``
+     - ``fdb_learn`` and ``fdb_age_interval`` build 16 MAC buckets (and
+       ``bf_fdb_lookup`` with 4,096 VLANs and 1,024 streams), the blocks
+       have 64 buckets, 64 VLANs and 64 streams
+   * - ``bf_sched_ats``
+     - ``sched_ats`` builds 32 schedulers, the other scheduler tests 1,024,
+       the block has 64
+   * - ``bf_qm_regs``, ``bf_qm_slice``, ``bf_qm_refcount``
+     - ``qm_queues`` builds 16 queue entries and 128 cells and
+       ``qm_refcount`` 64 cells, the blocks have 256 entries and 1,024 cells
+   * - ``bf_buf_alloc``
+     - ``buf_path`` builds 256 cells, the block has 1,024
+   * - ``bf_buf_stage``, ``bf_buf_reader``
+     - ``buf_path`` reads signals inside both modules that the netlist does
+       not have
+   * - ``bf_psfp_gate_state``
+     - ``psfp_reset_outputs`` reads a signal inside the module, and the
+       other stream policing tests build 32 gates
+
+The ``sched_port`` test is not run on ``bf_sched_port`` either, because it
 compares the credit registers inside the block with its model, and the
-netlist has no such signal.
+netlist has no such signal. The sizes of these tests are fixed inside their testbenches, so Verilator
+cannot build them at the block's parameters from the command line.
+``frer_recovery`` takes its stream count as a parameter and is built with
+64 streams in this way.
 
 Each row was run with ``make gl GL_BLOCKS=<block>`` while the block's
 netlist was newer than every RTL source, and the commit is that of its

@@ -7,7 +7,7 @@ import sys
 
 from reset_bench import block_ports, ident
 
-PARAMETER = re.compile(r"\bparameter\s+(?:[\w:]+\s+)*?(\w+)\s*=")
+PARAMETER = re.compile(r"\bparameter\s+(?:[\w:]+\s+|\[[^\]]*\]\s*)*?(\w+)\s*=")
 UNPACKED = re.compile(r"^\s*(?:input|output)\b.*?\b(\w+)\s*\[[^\]]+\]\s*,?\s*(?://.*)?$")
 
 

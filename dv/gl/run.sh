@@ -127,15 +127,40 @@ for block in $blocks; do
     build=$work/$test
     mkdir -p "$build"
 
-    # The module's own source gives way to the netlist, and the checkers,
-    # which are bound to RTL signals that the netlist no longer has, stay out
+    # The module's own source gives way to the netlist. The checkers stay in,
+    # but a bind into the module itself would look at RTL signals that the
+    # netlist no longer has, so files with such binds are copied without them.
     expand_list "$root/dv/unit/$test/$test.f" > "$build/rtl.f"
     source_file=$(grep -v '^+' "$build/rtl.f" | while read -r file; do
       grep -lE "^module $module\b" "$root/$file" 2> /dev/null
     done | head -1)
     [ -n "$source_file" ] || { echo "FAIL gl $block $test: no source of $module"; status=1; continue; }
-    grep -v -e '^rtl/chk/' -e '/bind.sv$' -e "^${source_file#"$root"/}$" "$build/rtl.f" |
-      sed "s|^\([^+]\)|$root/\1|; s|^+incdir+|+incdir+$root/|" > "$build/files.f"
+    mkdir -p "$build/binds"
+    copies=0
+    : > "$build/binds.log"
+    while read -r file; do
+      case "$file" in
+        "${source_file#"$root"/}") ;;
+        +incdir+*) echo "+incdir+$root/${file#+incdir+}" ;;
+        +*) echo "$file" ;;
+        *)
+          if grep -qE "\bbind[[:space:]]+$module\b" "$root/$file"; then
+            copies=$((copies + 1))
+            copy=$build/binds/${copies}_$(basename "$file")
+            "$PYTHON" "$here/bind_filter.py" --module "$module" --source "$root/$file" --output "$copy" \
+              >> "$build/binds.log" 2>&1 || echo "FAILED $file"
+            echo "$copy"
+          else
+            echo "$root/$file"
+          fi
+          ;;
+      esac
+    done < "$build/rtl.f" > "$build/files.f"
+    if grep -q '^FAILED ' "$build/files.f"; then
+      echo "FAIL gl $block $test: bind filter (see $build/binds.log)"
+      status=1
+      continue
+    fi
     "$PYTHON" "$here/netlist_wrapper.py" --netlist "$netlist" --block "$block" --source "$source_file" \
       --module "$module" --params "$params" --output "$build/wrapper.sv" > "$build/wrapper.log" 2>&1 ||
       { echo "FAIL gl $block $test: no wrapper (see $build/wrapper.log)"; status=1; continue; }
@@ -147,6 +172,13 @@ for block in $blocks; do
         -f "$build/files.f" "$build/wrapper.sv" "${sim_models[@]}" "${regfiles[@]}" \
         "$root/dv/models/bf_regfile_model.sv" $overrides -o Vtb > "$build/build.log" 2>&1; then
       echo "FAIL gl $block $test: build (see $build/build.log)"
+      status=1
+      continue
+    fi
+    # Test vectors, where the unit test has a generator, as make test writes them
+    if [ -f "$root/dv/unit/$test/gen.py" ] &&
+      ! "$PYTHON" "$root/dv/unit/$test/gen.py" "$build" > "$build/gen.log" 2>&1; then
+      echo "FAIL gl $block $test: vector generator (see $build/gen.log)"
       status=1
       continue
     fi
