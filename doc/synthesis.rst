@@ -720,26 +720,31 @@ runs:
    structures and no ``inside``), so these run in Verilator, from random
    initial state as ``make test`` runs them, with the vectors of the test's
    own generator where it has one. ``dv/gl/netlist_wrapper.py`` writes a
-   module with the name and ports of the RTL module that runs the netlist
-   in its place, and the module's own source is left out of the build. The
+   module with the name and ports of the RTL module that runs the netlist in
+   its place, and the module's own source is left out of the build. The
    bound checkers stay in and watch the RTL around the netlist, but a bind
    into the module itself would look at RTL signals that the netlist no
    longer has. ``dv/gl/bind_filter.py`` therefore copies every source file
-   with such a bind into the build folder without it. An instance whose
-   parameters differ from those the block was cut with keeps the RTL. The
-   host context of ``bf_edit``, for example, passes words through and is
-   not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
-   own ``PASS`` line, exits with 0 and ran at least one netlist instance.
-   The flip-flops of the netlist come from ``dv/gl/asap7_seq_models.sv`` in
-   this build, and the rest of the cells from the platform's models.
-   Verilator turns the library's sequential tables into blocking
-   assignments, and where it places them in the same scheduling region as
-   RTL flops of the same clock, those flops can sample a cell's output after
-   the edge has already changed it. The unit test then depends on
-   Verilator's evaluation order rather than on the netlist. Our models
-   update with a nonblocking assignment, as RTL does. A netlist with another
-   sequential cell (latch, clock gate, scan or asynchronous flop) fails this
-   run until that cell has a model.
+   with binds into the build folder without those into the module. A checker
+   bound to an enclosing module can also reach into the module's instance by
+   a hierarchical name (``bf_parse_sid_chk`` does, into
+   ``bf_parse_sid_lookup``). Verilator then cannot find the name, and the
+   build is repeated once without the binds of the checkers whose files hold
+   the missing names. The result line names the checkers so left out. An
+   instance whose parameters differ from those the block was cut with keeps
+   the RTL. The host context of ``bf_edit``, for example, passes words
+   through and is not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0. A unit test
+   passes on the netlist when it prints its own ``PASS`` line, exits with 0
+   and ran at least one netlist instance. The flip-flops of the netlist come
+   from ``dv/gl/asap7_seq_models.sv`` in this build, and the rest of the
+   cells from the platform's models. Verilator turns the library's
+   sequential tables into blocking assignments, and where it places them in
+   the same scheduling region as RTL flops of the same clock, those flops
+   can sample a cell's output after the edge has already changed it. The
+   unit test then depends on Verilator's evaluation order rather than on the
+   netlist. Our models update with a nonblocking assignment, as RTL does. A
+   netlist with another sequential cell (latch, clock gate, scan or
+   asynchronous flop) fails this run until that cell has a model.
 
 The target fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp``,
 ``verilator`` or a listed block's routed netlist is missing, when a netlist

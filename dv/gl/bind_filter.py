@@ -1,15 +1,15 @@
 #!/usr/bin/env python3
-"""Copy of a source file without the binds into one module, for a gate-level build."""
+"""Copy of a source file without some of its binds, for a gate-level build."""
 
 import argparse
 import re
 import sys
 
-BIND = re.compile(r"\bbind\s+(\w+)")
+BIND = re.compile(r"\bbind\s+(\w+)(?:\s*:\s*[\w\s,.\[\]]+?)?\s+(\w+)")
 
 
 def bind_spans(text):
-    """Start, end and target module of every bind statement in the text."""
+    """Start, end, target module and checker of every bind statement in the text."""
     spans = []
     position = 0
     length = len(text)
@@ -52,7 +52,7 @@ def bind_spans(text):
                 end += 1
             if end >= length:
                 sys.exit(f"unterminated bind of {match.group(1)}")
-            spans.append((position, end + 1, match.group(1)))
+            spans.append((position, end + 1, match.group(1), match.group(2)))
             position = end + 1
             continue
         position += 1
@@ -62,6 +62,7 @@ def bind_spans(text):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--module", required=True, help="module whose binds are dropped")
+    parser.add_argument("--checker", action="append", default=[], help="checker whose binds are dropped")
     parser.add_argument("--source", required=True)
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
@@ -69,13 +70,14 @@ def main():
     with open(args.source) as handle:
         text = handle.read()
     dropped = 0
-    for start, end, target in reversed(bind_spans(text)):
-        if target == args.module:
-            text = text[:start] + f"// bind {target} left out in the gate-level build" + text[end:]
+    for start, end, target, checker in reversed(bind_spans(text)):
+        if target == args.module or checker in args.checker:
+            text = text[:start] + f"// bind {target} {checker} left out in the gate-level build" + text[end:]
+            print(f"{args.source}: bind {target} {checker} left out")
             dropped += 1
     with open(args.output, "w") as handle:
         handle.write(text)
-    print(f"{args.source}: {dropped} binds of {args.module} left out")
+    print(f"{args.source}: {dropped} binds left out")
 
 
 if __name__ == "__main__":

@@ -61,6 +61,52 @@ expand_list() {
   done < "$1"
 }
 
+# Source list of a unit test on the netlist. The module's own source gives
+# way to the netlist. The checkers stay in, but a bind into the module itself
+# would look at RTL signals that the netlist no longer has, so every file with
+# binds is copied into the build folder without those, and without the binds
+# of the checkers given after the module.
+netlist_files() {
+  local build=$1 source=$2 module=$3 file copy copies=0 checker
+  local options=()
+  shift 3
+  for checker in "$@"; do
+    options+=(--checker "$checker")
+  done
+  rm -rf "$build/binds"
+  mkdir -p "$build/binds"
+  : > "$build/binds.log"
+  while read -r file; do
+    case "$file" in
+      "$source") ;;
+      +incdir+*) echo "+incdir+$root/${file#+incdir+}" ;;
+      +*) echo "$file" ;;
+      *)
+        if grep -qE '\bbind[[:space:]]+[A-Za-z_]' "$root/$file"; then
+          copies=$((copies + 1))
+          copy=$build/binds/${copies}_$(basename "$file")
+          "$PYTHON" "$here/bind_filter.py" --module "$module" "${options[@]}" --source "$root/$file" \
+            --output "$copy" >> "$build/binds.log" 2>&1 || return 1
+          echo "$copy"
+        else
+          echo "$root/$file"
+        fi
+        ;;
+    esac
+  done < "$build/rtl.f" > "$build/files.f"
+}
+
+build_test() {
+  local build=$1
+  shift
+  rm -rf "$build/obj"
+  "$VERILATOR" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
+    --x-initial unique -O1 -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+    --Mdir "$build/obj" --top-module "tb_$test" \
+    -f "$build/files.f" "$build/wrapper.sv" "${sim_models[@]}" "${regfiles[@]}" \
+    "$root/dv/models/bf_regfile_model.sv" "$@" -o Vtb > "$build/build.log" 2>&1
+}
+
 status=0
 passed=0
 mkdir -p "$GL_DIR"
@@ -127,54 +173,36 @@ for block in $blocks; do
     build=$work/$test
     mkdir -p "$build"
 
-    # The module's own source gives way to the netlist. The checkers stay in,
-    # but a bind into the module itself would look at RTL signals that the
-    # netlist no longer has, so files with such binds are copied without them.
     expand_list "$root/dv/unit/$test/$test.f" > "$build/rtl.f"
     source_file=$(grep -v '^+' "$build/rtl.f" | while read -r file; do
       grep -lE "^module $module\b" "$root/$file" 2> /dev/null
     done | head -1)
     [ -n "$source_file" ] || { echo "FAIL gl $block $test: no source of $module"; status=1; continue; }
-    mkdir -p "$build/binds"
-    copies=0
-    : > "$build/binds.log"
-    while read -r file; do
-      case "$file" in
-        "${source_file#"$root"/}") ;;
-        +incdir+*) echo "+incdir+$root/${file#+incdir+}" ;;
-        +*) echo "$file" ;;
-        *)
-          if grep -qE "\bbind[[:space:]]+$module\b" "$root/$file"; then
-            copies=$((copies + 1))
-            copy=$build/binds/${copies}_$(basename "$file")
-            "$PYTHON" "$here/bind_filter.py" --module "$module" --source "$root/$file" --output "$copy" \
-              >> "$build/binds.log" 2>&1 || echo "FAILED $file"
-            echo "$copy"
-          else
-            echo "$root/$file"
-          fi
-          ;;
-      esac
-    done < "$build/rtl.f" > "$build/files.f"
-    if grep -q '^FAILED ' "$build/files.f"; then
-      echo "FAIL gl $block $test: bind filter (see $build/binds.log)"
-      status=1
-      continue
-    fi
+    netlist_files "$build" "${source_file#"$root"/}" "$module" ||
+      { echo "FAIL gl $block $test: bind filter (see $build/binds.log)"; status=1; continue; }
     "$PYTHON" "$here/netlist_wrapper.py" --netlist "$netlist" --block "$block" --source "$source_file" \
       --module "$module" --params "$params" --output "$build/wrapper.sv" > "$build/wrapper.log" 2>&1 ||
       { echo "FAIL gl $block $test: no wrapper (see $build/wrapper.log)"; status=1; continue; }
 
-    # shellcheck disable=SC2086
-    if ! "$VERILATOR" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique \
-        --x-initial unique -O1 -j "$JOBS" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
-        --Mdir "$build/obj" --top-module "tb_$test" \
-        -f "$build/files.f" "$build/wrapper.sv" "${sim_models[@]}" "${regfiles[@]}" \
-        "$root/dv/models/bf_regfile_model.sv" $overrides -o Vtb > "$build/build.log" 2>&1; then
-      echo "FAIL gl $block $test: build (see $build/build.log)"
-      status=1
-      continue
+    # A checker bound outside the module that reaches into its instance fails
+    # the first build. Its binds are left out and the build is tried once more.
+    left_out=""
+    if ! build_test "$build" $overrides; then
+      cp "$build/build.log" "$build/build-first.log"
+      checker_files=$(sed -n "s/^%Error: \([^:]*\):[0-9]*:[0-9]*: Can't find definition of .* in dotted.*/\1/p" \
+        "$build/build.log" | sort -u | grep -e "^$root/rtl/chk/" -e "^$build/binds/")
+      # shellcheck disable=SC2086
+      left_out=$([ -z "$checker_files" ] || sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $checker_files | sort -u)
+      # shellcheck disable=SC2086
+      if [ -z "$left_out" ] || ! netlist_files "$build" "${source_file#"$root"/}" "$module" $left_out ||
+        ! build_test "$build" $overrides; then
+        echo "FAIL gl $block $test: build (see $build/build.log)"
+        status=1
+        continue
+      fi
+      left_out=", checkers left out: $(echo $left_out)"
     fi
+
     # Test vectors, where the unit test has a generator, as make test writes them
     if [ -f "$root/dv/unit/$test/gen.py" ] &&
       ! "$PYTHON" "$root/dv/unit/$test/gen.py" "$build" > "$build/gen.log" 2>&1; then
@@ -193,7 +221,7 @@ for block in $blocks; do
       echo "FAIL gl $block $test: the testbench used no instance of the netlist"
       status=1
     else
-      echo "PASS gl $block $test ($instances netlist instances)"
+      echo "PASS gl $block $test ($instances netlist instances$left_out)"
     fi
   done
   passed=$((passed + 1))
