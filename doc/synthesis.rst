@@ -711,12 +711,15 @@ runs:
    clock for 256 cycles, except a data output of ``dv/gl/data_outputs.txt``
    while its valid output there is known and 0. The staging words and frame
    records of ``bf_buf_writer`` are such data, and they are not reset
-   because every use of them waits for its valid. So is the learn request
-   beat ``req_mgmt`` of ``bf_fdb_learn``, which is taken only with
-   ``req_valid`` (Learning in the ``bf_fdb`` unit document). Cells have zero
-   delay, because Icarus ignores their specify blocks, which is why outputs
-   are sampled at the falling edge. A macro write with an unknown enable or
-   address makes every line it could reach unknown.
+   because every use of them waits for its valid. So are the learn request
+   beat ``req_mgmt`` of ``bf_fdb_learn`` and the timer scan beat
+   ``mgmt_req.mgmt`` of ``bf_frer``, which are taken only with their valid
+   (Learning in the ``bf_fdb`` unit document, Timer scan in the ``bf_frer``
+   one). Interface ports of a netlist are listed under their flattened names
+   without the backslash. Cells have zero delay, because Icarus ignores
+   their specify blocks, which is why outputs are sampled at the falling
+   edge. A macro write with an unknown enable or address makes every line it
+   could reach unknown.
 2. The unit tests of ``dv/gl/units.txt`` on the same netlist. Icarus cannot
    build our unit testbenches (it has no interface ports, no unpacked
    structures and no ``inside``), so these run in Verilator, from random
@@ -950,13 +953,15 @@ above come from earlier layouts and an earlier form of ``dv/gl/run.sh``, and
 the blocks of the first table without a row here have not run their unit
 tests on a routed netlist. The unit tests of ``bf_parse_sid_lookup``
 (``parse_sid``) and ``bf_psfp_gates`` (``psfp_reset_outputs``) and the reset
-checks of those two blocks, ``bf_fdb_lookup``, ``bf_fdb_learn`` and
-``bf_sched_ats`` were run on the synthesized netlists of the present layouts
-(``1_2_yosys.v``) and passed there. The reset check of ``bf_fdb_learn``
-found ``req_mgmt`` partly unknown while ``req_valid`` was 0, which is why it
-is listed in ``dv/gl/data_outputs.txt``. A synthesized netlist has the logic
-of the routed one without its buffers and resizing, so these runs do not
-stand for ``make gl``.
+checks of those two blocks, ``bf_fdb_lookup``, ``bf_fdb_learn``,
+``bf_sched_ats`` and ``bf_frer`` were run on the synthesized netlists of the
+present layouts (``1_2_yosys.v``) and passed there. The reset checks of
+``bf_fdb_learn`` and ``bf_frer`` found ``req_mgmt`` and ``mgmt_req.mgmt``
+partly unknown while their valid was 0, which is why both are listed in
+``dv/gl/data_outputs.txt``. Once ``bf_frer`` starts its timer scan (about
+200 ns after reset) every beat it offers is known. A synthesized netlist has
+the logic of the routed one without its buffers and resizing, so these runs
+do not stand for ``make gl``.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~

@@ -66,7 +66,9 @@ def main():
     # A data output may stay unknown while its valid output is known and 0
     valid_of = {}
     if args.data_outputs:
-        outputs = {name for direction, name, _ in ports if direction == "output"}
+        # Escaped netlist names (an interface port such as \mgmt_req.mgmt)
+        # are listed without the backslash
+        outputs = {name.lstrip("\\"): name for direction, name, _ in ports if direction == "output"}
         with open(args.data_outputs) as handle:
             for line in handle:
                 fields = line.split("#")[0].split()
@@ -78,7 +80,7 @@ def main():
                 for name in (data, valid):
                     if name not in outputs:
                         sys.exit(f"{args.data_outputs}: {name} is no output of {args.block}")
-                valid_of[data] = valid
+                valid_of[outputs[data]] = outputs[valid]
         for data, valid in valid_of.items():
             if valid in valid_of:
                 sys.exit(f"{args.data_outputs}: {valid}, the valid output of {data}, is a data output")
