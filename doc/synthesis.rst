@@ -735,21 +735,24 @@ runs:
    a hierarchical name (``bf_parse_sid_chk`` does, into
    ``bf_parse_sid_lookup``). Verilator then cannot find the name, and the
    build is repeated once without the binds of the checkers whose files hold
-   the missing names. The result line names the checkers so left out. An
-   instance whose parameters differ from those the block was cut with keeps
-   the RTL. The host context of ``bf_edit``, for example, passes words
-   through and is not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0. A unit test
-   passes on the netlist when it prints its own ``PASS`` line, exits with 0
-   and ran at least one netlist instance. The flip-flops of the netlist come
-   from ``dv/gl/asap7_seq_models.sv`` in this build, and the rest of the
-   cells from the platform's models. Verilator turns the library's
-   sequential tables into blocking assignments, and where it places them in
-   the same scheduling region as RTL flops of the same clock, those flops
-   can sample a cell's output after the edge has already changed it. The
-   unit test then depends on Verilator's evaluation order rather than on the
-   netlist. Our models update with a nonblocking assignment, as RTL does. A
-   netlist with another sequential cell (latch, clock gate, scan or
-   asynchronous flop) fails this run until that cell has a model.
+   the missing names. The result line names the checkers so left out. Each
+   input of an interface member reaches the netlist through a vector of the
+   netlist's width, streamed from the member, because an unpacked array
+   member (``port_cfg`` of ``bf_cfg_if``) cannot be connected to a vector
+   directly. An instance whose parameters differ from those the block was
+   cut with keeps the RTL. The host context of ``bf_edit``, for example,
+   passes words through and is not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0.
+   A unit test passes on the netlist when it prints its own ``PASS`` line,
+   exits with 0 and ran at least one netlist instance. The flip-flops of the
+   netlist come from ``dv/gl/asap7_seq_models.sv`` in this build, and the
+   rest of the cells from the platform's models. Verilator turns the
+   library's sequential tables into blocking assignments, and where it
+   places them in the same scheduling region as RTL flops of the same clock,
+   those flops can sample a cell's output after the edge has already changed
+   it. The unit test then depends on Verilator's evaluation order rather
+   than on the netlist. Our models update with a nonblocking assignment, as
+   RTL does. A netlist with another sequential cell (latch, clock gate, scan
+   or asynchronous flop) fails this run until that cell has a model.
 
 The target fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp``,
 ``verilator`` or a listed block's routed netlist is missing, when a netlist
@@ -959,9 +962,14 @@ present layouts (``1_2_yosys.v``) and passed there. The reset checks of
 ``bf_fdb_learn`` and ``bf_frer`` found ``req_mgmt`` and ``mgmt_req.mgmt``
 partly unknown while their valid was 0, which is why both are listed in
 ``dv/gl/data_outputs.txt``. Once ``bf_frer`` starts its timer scan (about
-200 ns after reset) every beat it offers is known. A synthesized netlist has
-the logic of the routed one without its buffers and resizing, so these runs
-do not stand for ``make gl``.
+200 ns after reset) every beat it offers is known. On the synthesized
+``bf_frer`` netlist ``frer_seqgen`` passed, and ``frer_recovery`` built with
+64 streams failed with ``corner cases not reached`` (9 lost sequence numbers
+against the 10 it needs). The RTL fails the same way with the same counts
+when built with 64 streams, so that row cannot pass until the test reaches
+its corner cases at the reduced size. A synthesized netlist has the logic of
+the routed one without its buffers and resizing, so these runs do not stand
+for ``make gl``.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~

@@ -87,6 +87,19 @@ def main():
             out.append(f"    assign {name}[i] = {bits};")
         out.append("  end")
         out.append("")
+
+    # An interface member is connected through a vector of the netlist's
+    # width, streamed from the member, because an unpacked array member
+    # (port_cfg of bf_cfg_if) cannot connect to the netlist's vector directly
+    members = {}
+    for direction, name, width in ports:
+        signal = name.lstrip("\\")
+        if direction == "input" and "." in signal:
+            members[signal] = signal.replace(".", "__") + "_flat"
+            out.append(f"  logic [{width - 1}:0] {members[signal]};")
+            out.append(f"  assign {members[signal]} = {{>>{{{signal}}}}};")
+    if members:
+        out.append("")
     out.append(f"  if ({condition}) begin : g_netlist")
     out.append(f"    {args.block}_netlist u_netlist (")
     connections = []
@@ -94,6 +107,7 @@ def main():
         signal = name.lstrip("\\")
         if signal in unpacked:
             signal += "_flat"
+        signal = members.get(signal, signal)
         connections.append(f"        .{ident(name)}({signal})")
     out.append(",\n".join(connections))
     out.append("    );")
