@@ -872,34 +872,50 @@ runs:
    released 0.4 ns after the 16th rising edge of its clock. From then on
    every output of the block must be known at every falling edge of its
    clock for 256 cycles, except a data output of ``dv/gl/data_outputs.txt``
-   while its valid output there is known and 0. The staging words and
-   frame records of ``bf_buf_writer`` are such data, and they are not reset
-   because every use of them waits for its valid. Cells have zero delay, because Icarus ignores their
-   specify blocks, which is why outputs are sampled at the falling edge. A
-   macro write with an unknown enable or address makes every line it could
-   reach unknown.
+   while its valid output there is known and 0. The staging words and frame
+   records of ``bf_buf_writer`` are such data, and they are not reset
+   because every use of them waits for its valid. So are the learn request
+   beat ``req_mgmt`` of ``bf_fdb_learn`` and the timer scan beat
+   ``mgmt_req.mgmt`` of ``bf_frer``, which are taken only with their valid
+   (Learning in the ``bf_fdb`` unit document, Timer scan in the ``bf_frer``
+   one). Interface ports of a netlist are listed under their flattened names
+   without the backslash. Cells have zero delay, because Icarus ignores
+   their specify blocks, which is why outputs are sampled at the falling
+   edge. A macro write with an unknown enable or address makes every line it
+   could reach unknown.
 2. The unit tests of ``dv/gl/units.txt`` on the same netlist. Icarus cannot
    build our unit testbenches (it has no interface ports, no unpacked
    structures and no ``inside``), so these run in Verilator, from random
-   initial state as ``make test`` runs them. ``dv/gl/netlist_wrapper.py``
-   writes a module with the name and ports of the RTL module that runs the
-   netlist in its place, and the module's own source and the bound checkers
-   are left out of the build (the checkers look at RTL signals that the
-   netlist no longer has). An instance whose parameters differ from those
-   the block was cut with keeps the RTL. The host context of ``bf_edit``,
-   for example, passes words through and is not ``bf_edit_ctx`` with
-   ``PASS_THROUGH`` 0. A unit test passes on the netlist when it prints its
-   own ``PASS`` line, exits with 0 and ran at least one netlist instance.
-   The flip-flops of the netlist come from ``dv/gl/asap7_seq_models.sv`` in
-   this build, and the rest of the cells from the platform's models.
-   Verilator turns the library's sequential tables into blocking
-   assignments, and where it places them in the same scheduling region as
-   RTL flops of the same clock, those flops can sample a cell's output after
-   the edge has already changed it. The unit test then depends on
-   Verilator's evaluation order rather than on the netlist. Our models
-   update with a nonblocking assignment, as RTL does. A netlist with another
-   sequential cell (latch, clock gate, scan or asynchronous flop) fails this
-   run until that cell has a model.
+   initial state as ``make test`` runs them, with the vectors of the test's
+   own generator where it has one. ``dv/gl/netlist_wrapper.py`` writes a
+   module with the name and ports of the RTL module that runs the netlist in
+   its place, and the module's own source is left out of the build. The
+   bound checkers stay in and watch the RTL around the netlist, but a bind
+   into the module itself would look at RTL signals that the netlist no
+   longer has. ``dv/gl/bind_filter.py`` therefore copies every source file
+   with binds into the build folder without those into the module. A checker
+   bound to an enclosing module can also reach into the module's instance by
+   a hierarchical name (``bf_parse_sid_chk`` does, into
+   ``bf_parse_sid_lookup``). Verilator then cannot find the name, and the
+   build is repeated once without the binds of the checkers whose files hold
+   the missing names. The result line names the checkers so left out. Each
+   input of an interface member reaches the netlist through a vector of the
+   netlist's width, streamed from the member, because an unpacked array
+   member (``port_cfg`` of ``bf_cfg_if``) cannot be connected to a vector
+   directly. An instance whose parameters differ from those the block was
+   cut with keeps the RTL. The host context of ``bf_edit``, for example,
+   passes words through and is not ``bf_edit_ctx`` with ``PASS_THROUGH`` 0.
+   A unit test passes on the netlist when it prints its own ``PASS`` line,
+   exits with 0 and ran at least one netlist instance. The flip-flops of the
+   netlist come from ``dv/gl/asap7_seq_models.sv`` in this build, and the
+   rest of the cells from the platform's models. Verilator turns the
+   library's sequential tables into blocking assignments, and where it
+   places them in the same scheduling region as RTL flops of the same clock,
+   those flops can sample a cell's output after the edge has already changed
+   it. The unit test then depends on Verilator's evaluation order rather
+   than on the netlist. Our models update with a nonblocking assignment, as
+   RTL does. A netlist with another sequential cell (latch, clock gate, scan
+   or asynchronous flop) fails this run until that cell has a model.
 
 The target fails when ``FLOW_HOME``, a cell model, ``iverilog``, ``vvp``,
 ``verilator`` or a listed block's routed netlist is missing, when a netlist
@@ -944,15 +960,74 @@ Icarus runs within the free memory (``GL_MEMORY_GB``).
    * - ``bf_mac_merge_rx``
      - ``mac_preempt``
      - the receive merge sublayer of the port
+   * - ``bf_mac_core_tx``, ``bf_mac_core_rx``
+     - ``mac_tx``, ``mac_rx``
+     - the transmit and the receive core side of the port
+   * - ``bf_buf_writer``
+     - ``buf_path``
+     - the writer of context 0
+   * - ``bf_parse_sid_lookup``, ``bf_parse_sid_key``, ``bf_parse_arb``
+     - ``parse_sid``
+     - the part inside ``bf_parse``
+   * - ``bf_parse_extract``
+     - ``parse_extract``
+     - the extractor of context 0 (the host context keeps the RTL)
+   * - ``bf_gate_engine``
+     - ``sched_port``, ``sched_gcl_staging``
+     - the eight transmission gate engines
+   * - ``bf_psfp_meter``
+     - ``psfp_meter``
+     - the meter bank
+   * - ``bf_psfp_gates``, ``bf_psfp_gate_sequencer``, ``bf_psfp_gate_planner``
+     - ``psfp_reset_outputs``
+     - the eight copies of the block, and for the sequencer and the planner
+       also the eight inside the copies of ``bf_psfp_gates``
+   * - ``bf_csr_global``, ``bf_csr_cnt_lane``
+     - ``csr_axil``, ``csr_counters``
+     - the global registers, and the nine counter lanes of 32 words
+   * - ``bf_edit_regs``, ``bf_fdb_regs``
+     - ``edit``, ``fdb_learn``
+     - the register block of the unit
 
-The other blocks have no unit test that builds their module at the
-parameters they were cut with, so only the reset check runs on them. The
-``csr_axil`` test builds ``bf_csr`` and so ``bf_csr_global``, but it reads a
-signal of a bound checker, which the gate-level build leaves out, so it
-does not build on the netlist. The
-``sched_port`` test is not run on ``bf_sched_port`` either, because it
+``psfp_reset_outputs`` holds every input other than the reset at 0 and
+compares eight copies that start from their own random state, so on the
+stream gate blocks it repeats the reset check in two-valued simulation and
+does not exercise their function. The stream gates have no other unit test
+at the two gates of the reduced build.
+
+The other blocks have no unit test that can run on their netlist, so only
+the reset check runs on them:
+
+.. list-table:: Blocks with the reset check only
+   :header-rows: 1
+
+   * - block
+     - why no unit test runs
+   * - ``bf_fdb_lookup``, ``bf_fdb_learn``
+     - ``fdb_learn`` and ``fdb_age_interval`` build 16 MAC buckets (and
+       ``bf_fdb_lookup`` with 4,096 VLANs and 1,024 streams), the blocks
+       have 64 buckets, 64 VLANs and 64 streams
+   * - ``bf_sched_ats``
+     - ``sched_ats`` builds 32 schedulers, the other scheduler tests 1,024,
+       the block has 64
+   * - ``bf_qm_regs``, ``bf_qm_slice``, ``bf_qm_refcount``
+     - ``qm_queues`` builds 16 queue entries and 128 cells and
+       ``qm_refcount`` 64 cells, the blocks have 256 entries and 1,024 cells
+   * - ``bf_buf_alloc``
+     - ``buf_path`` builds 256 cells, the block has 1,024
+   * - ``bf_buf_stage``, ``bf_buf_reader``
+     - ``buf_path`` reads signals inside both modules that the netlist does
+       not have
+   * - ``bf_psfp_gate_state``
+     - ``psfp_reset_outputs`` reads a signal inside the module, and the
+       other stream policing tests build 32 gates
+
+The ``sched_port`` test is not run on ``bf_sched_port`` either, because it
 compares the credit registers inside the block with its model, and the
-netlist has no such signal.
+netlist has no such signal. The sizes of these tests are fixed inside their testbenches, so Verilator
+cannot build them at the block's parameters from the command line.
+``frer_recovery`` takes its stream count as a parameter and is built with
+64 streams in this way.
 
 Each row was run with ``make gl GL_BLOCKS=<block>`` while the block's
 netlist was newer than every RTL source, and the commit is that of its
@@ -1038,6 +1113,26 @@ policing block for unreset state, and the outputs it found are reset. The later
 ``bf_buf_alloc`` RTL resets the held head behind ``status_raddr``. Blocks
 without a routed netlist of their present RTL make ``make gl`` over all of
 ``blocks.txt`` fail.
+
+No layout of the present RTL has reached a routed netlist yet. The rows
+above come from earlier layouts and an earlier form of ``dv/gl/run.sh``, and
+the blocks of the first table without a row here have not run their unit
+tests on a routed netlist. The unit tests of ``bf_parse_sid_lookup``
+(``parse_sid``) and ``bf_psfp_gates`` (``psfp_reset_outputs``) and the reset
+checks of those two blocks, ``bf_fdb_lookup``, ``bf_fdb_learn``,
+``bf_sched_ats`` and ``bf_frer`` were run on the synthesized netlists of the
+present layouts (``1_2_yosys.v``) and passed there. The reset checks of
+``bf_fdb_learn`` and ``bf_frer`` found ``req_mgmt`` and ``mgmt_req.mgmt``
+partly unknown while their valid was 0, which is why both are listed in
+``dv/gl/data_outputs.txt``. Once ``bf_frer`` starts its timer scan (about
+200 ns after reset) every beat it offers is known. On the synthesized
+``bf_frer`` netlist ``frer_seqgen`` passed, and ``frer_recovery`` built with
+64 streams failed with ``corner cases not reached`` (9 lost sequence numbers
+against the 10 it needs). The RTL fails the same way with the same counts
+when built with 64 streams, so that row cannot pass until the test reaches
+its corner cases at the reduced size. A synthesized netlist has the logic of
+the routed one without its buffers and resizing, so these runs do not stand
+for ``make gl``.
 
 The whole bridge
 ~~~~~~~~~~~~~~~~
