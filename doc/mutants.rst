@@ -108,8 +108,10 @@ Results
 
 The table holds 57 rows: 56 killed, one equivalent (m03) and none waived,
 in the full run of ``make mutants`` inside the ``.ci/run`` of commit
-``016ba5c``. Row m34 left the table when the shared stream gate engine
-replaced the line it was planted on.
+``1fb8003``. Row m34 left the table when the shared stream gate engine
+replaced the line it was planted on. Row m10 follows its line into
+``bf_parse_sid_ways``, where the split of the stream identification lookup
+moved it, with the same fault.
 
 ===  ======  =======  ==========  ==================  ==========  ===========================
 id   unit    kind     operator    test                result      caught by

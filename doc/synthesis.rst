@@ -173,7 +173,7 @@ spans the whole unit and reaches it from a pin across the die, which the unit
 alone does not show. Every other path is timed, including those of the clock
 crossings. The whole netlist (step 7, ``WHOLE`` set) and every layout block
 time the reset ports as well, with the delays of Constraints. Step 7 has run
-once on the full netlist, before the hold repair (see Results).
+on the full netlist before and after the hold repair (see Results).
 
 Constraints
 -----------
@@ -378,8 +378,8 @@ slow corner in the results below: the buffer stage lookup (325 ps of slack at
 Results
 -------
 
-Hold repair
-~~~~~~~~~~~
+Present design
+~~~~~~~~~~~~~~
 
 A full ``make synth`` of commit ``7e5f24f``, before the hold repair, took
 51 minutes on the eight-core machine and failed in the whole-netlist timing
@@ -387,18 +387,18 @@ alone, with 19 problems. Every ``xgmii_tx_clk_<p>`` missed hold by 124.4 ps
 at the slow corner and 173.1 ps at the fast one, and ``clk_core`` by 73.1 ps
 at the fast corner. With ideal clocks a flop that drives ``xgmii_txc`` or
 ``pps_out`` straight has only its clock-to-output delay (about 45 ps at the
-fast corner) against the 220 ps or 120 ps that the minimum output delay and the
-hold uncertainty ask for. The report stops at the first failing step, so that
-run gave no unit figures.
+fast corner) against the 220 ps or 120 ps that the minimum output delay and
+the hold uncertainty ask for.
 
-Steps 5 and 6 with the hold repair were then run unit by unit on the
-partition netlists of a second full ``make synth`` of the same RTL (commit
-``95933f1``), with ``syn/repair.tcl`` and ``syn/timing.tcl`` as described
-above and the top-level pins of each unit, one to three units at once beside
-layout and test jobs on the shared machine. The repair left no slew,
-capacitance, fanout or hold violation in these units.
+The run below is ``make synth SYNTH_TIMING_GB=8`` of commit ``a974a18``,
+with the hold repair, the split of the first-stage adds of ``bf_time_map``
+and the splits of ``bf_sched_regs``, ``bf_csr_counters`` and
+``bf_parse_sid_lookup``, on the shared machine beside layout and CI runs.
+Its 92 partitions took 50 minutes, two at a time, and the repair and timing
+of the units two at a time followed. Instances are those of the unit before
+repair, and times and peaks those of the repair.
 
-.. list-table:: Units with hold repair, slack of ``clk_core`` in ps
+.. list-table:: Units of ``make synth``, slack of ``clk_core`` in ps
    :header-rows: 1
 
    * - unit
@@ -409,20 +409,58 @@ capacitance, fanout or hold violation in these units.
      - WC hold
      - BC setup
      - BC hold
-     - BC hold at register files
      - repair time
      - repair peak
+   * - ``bf_buf``
+     - 612,133
+     - 179,708
+     - 11,004
+     - -154.3
+     - 19.9
+     - 735.5
+     - 0.0
+     - 81.5 min
+     - 4.4 GB
+   * - ``bf_mac``
+     - 589,357
+     - 52,608
+     - 10,895
+     - 438.2
+     - 20.3
+     - 497.1
+     - 0.1
+     - 19.6 min
+     - 3.4 GB
    * - ``bf_csr``
-     - 466,615
-     - 59,328
-     - 2,192
-     - -9.4
+     - 496,774
+     - 62,935
+     - 2,193
+     - 150.6
      - 20.1
-     - 817.1
-     - 0.3
-     - 3.3
-     - 45.0 min
-     - 2.6 GB
+     - 886.9
+     - 0.5
+     - 25.5 min
+     - 2.8 GB
+   * - ``bf_sched``
+     - 407,584
+     - 60,759
+     - 4,789
+     - -419.0
+     - 11.1
+     - -228.5
+     - 0.0
+     - 24.3 min
+     - 2.4 GB
+   * - ``bf_parse``
+     - 407,505
+     - 55,010
+     - 4,644
+     - 215.5
+     - 23.0
+     - 917.5
+     - 0.1
+     - 20.6 min
+     - 2.5 GB
    * - ``bf_psfp``
      - 168,389
      - 28,539
@@ -431,9 +469,18 @@ capacitance, fanout or hold violation in these units.
      - 18.3
      - 918.4
      - 0.1
-     - 0.1
-     - 11.9 min
+     - 6.0 min
      - 1.2 GB
+   * - ``bf_qm``
+     - 341,145
+     - 122,187
+     - 5,669
+     - 403.3
+     - 21.1
+     - 1,001.8
+     - 0.2
+     - 35.1 min
+     - 2.5 GB
    * - ``bf_edit``
      - 102,398
      - 14,509
@@ -442,19 +489,17 @@ capacitance, fanout or hold violation in these units.
      - 20.0
      - 1,175.0
      - 0.1
-     - none
-     - 11.2 min
+     - 4.0 min
      - 0.9 GB
    * - ``bf_time``
-     - 70,944
-     - 9,094
+     - 70,572
+     - 8,673
      - 203
-     - -285.5
+     - 187.2
      - 21.7
-     - 664.3
+     - 892.8
      - 0.4
-     - 2.1
-     - 2.8 min
+     - 1.0 min
      - 0.6 GB
    * - ``bf_fdb``
      - 53,892
@@ -464,8 +509,7 @@ capacitance, fanout or hold violation in these units.
      - 22.4
      - 1,040.2
      - 0.1
-     - 0.7
-     - 3.3 min
+     - 1.3 min
      - 0.6 GB
    * - ``bf_frer``
      - 13,510
@@ -475,37 +519,41 @@ capacitance, fanout or hold violation in these units.
      - 22.5
      - 1,112.4
      - 0.2
-     - 2.1
-     - 1.0 min
+     - 0.3 min
      - 0.4 GB
 
-Before the hold repair, ``pps_out`` (``bf_time``) and ``irq`` (``bf_csr``)
-had -73.1 ps at the fast corner against their -100 ps minimum output delay,
-and the register file inputs of ``bf_psfp`` down to -37.0 ps.
+The repair left no slew, capacitance, fanout or hold violation in any unit.
+The XGMII clocks of ``bf_mac`` pass at both corners, the transmit outputs
+with 53.8 ps of hold slack at the slow corner and 9.9 ps at the fast one.
+Two units fail setup at the slow corner:
 
-The XGMII transmit outputs were checked on ``bf_mac_tx`` alone, the
-partition that drives ``xgmii_txd`` and ``xgmii_txc``, from the same
-netlists and with the constraints of its layout block (XGMII clock, port
-budgets and top-level pins). The repair put 1,155 hold buffers into its
-4,659 cells. The worst output, ``txc[0]``, went from -173.1 ps to 9.9 ps at
-the fast corner behind a chain of 16 ``BUFx2`` (185 ps), and the block keeps
-221.0 ps of setup slack at the slow corner.
+- ``bf_buf``, -154.3 ps over 11 endpoints: ``rx[9].nbytes`` (a unit input)
+  to ``u_alloc.cells_in_use``, 31 levels, the cell count update that was
+  -169.5 ps in the earlier design.
+- ``bf_sched``, -419.0 ps over 45 endpoints (-228.5 ps at the fast corner):
+  ``egress[p].head_valid`` to ``egress[p].deq_class``, ``deq_valid`` and
+  ``deq_preemptable``, 8 levels from a unit input to a unit output, which the
+  unit budgets of Flow leave no time. The whole netlist times it from its
+  real start.
 
-``bf_time`` fails setup at the slow corner by 285.5 ps from ``req_cap``
-and ``txcap`` (unit inputs) to ``s1_after`` of both capture maps, 38 levels
-with no hold buffer on the way, so the repair neither causes nor hides it.
-``bf_csr`` fails setup at the slow corner by 9.4 ps on four endpoints, from
-the counter event index ``cnt[0].index`` (a unit input) to ``merge_value``
-of ``bf_csr_counters``, 28 levels, again without an input or hold buffer on
-the way. ``bf_mac``, ``bf_buf``, ``bf_parse``, ``bf_sched`` and ``bf_qm``
-have not been repaired and timed to the end with the hold repair, and
-neither has the whole netlist (step 7), because they did not fit into the
-time and the memory left beside the layout runs. The one attempt at
-``bf_mac`` looped in ``read_sdc``, because the top-pin section of the SDC
-reused the variable that holds the number of ports, which is fixed but has
-not been run on ``bf_mac`` since. ``make synth`` therefore
-has no complete result with the hold repair yet, and the whole-netlist
-figures of the run above are still its last.
+Step 7 timed the whole repaired netlist in one OpenSTA run per corner. At
+the fast corner it passes every clock: ``clk_core`` with 821.2 ps of setup
+and 0.1 ps of hold slack, the receive clocks with 986.4 and 16.7 ps and the
+transmit clocks with 1,019.7 and 9.9 ps, the reset ports timed from their
+pins. So the failure of ``bf_sched`` in its unit run at the fast corner,
+from a unit input to a unit output, is not a failing path of the bridge
+there. That run took
+8.8 minutes and 13.6 GB. The crossing exceptions matched 2,584 synchronizer
+flops, 62,624 FIFO storage flops and 296 held-word flops.
+
+At the slow corner the run of ``make synth`` stopped at its memory limit of
+12 GB, the memory free when it started beside layout runs, and the same
+OpenSTA command was then run alone on the same netlist (8.7 minutes,
+14.2 GB). The unit failures of ``bf_sched`` and ``bf_buf`` are not failing
+paths of the bridge. The one miss is -1.9 ps over two endpoints, from the
+``rst_core`` pin (1,000 ps of input delay) through 33 levels into the
+counter totals of ``u_mac.u_cnt``. Hold passes at every clock with 53.8 ps,
+and setup of the receive and transmit clocks with 813.1 and 884.2 ps.
 
 The figures below are from ``make synth`` on an earlier design (before the shared stream gate engine and the path fixes named in the known issues),
 with ``SYNTH_JOBS=3`` on a shared eight-core machine (load average 14 to 22). The 73
@@ -707,8 +755,8 @@ in the output of ``make synth``. The crossing exceptions of the SDC matched
 FIFO storage flops and 288 held-word flops, all in ``bf_mac``.
 
 The timing of the whole netlist (step 7 of Flow) is newer than these
-results. Its one run on the full netlist is described under Hold repair
-above, and its peak memory is not recorded here.
+results. Its runs on the full netlist are described under Present design
+above.
 
 Estimate of the stream gates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,7 +1232,12 @@ Flow
    (see below).
 2. For each block, Yosys cuts the block's instance and everything below it
    out of that design and renames it to the block name (``cut.ys`` in the
-   block folder). The cut is written after the flow's clock period file, so
+   block folder). A row that names child instances in its fifth column
+   gets them removed: they become black boxes, the rest is flattened, and
+   ``expose -evert`` turns their connections into block ports, which
+   ``syn/pnr/cut.py`` then trims to the bits with a path in the block and
+   names plainly (Blocks below). The flow's synthesis runs next, and a block
+   past 40,000 cells fails there. The cut is written after the flow's clock period file, so
    the flow takes it as up to date. If the flow ever elaborates the block
    from the sources again, with the block's default parameters, the block
    fails.
@@ -1206,6 +1259,11 @@ Flow
    the violation count that the router gives for its last iteration in
    ``5_2_route.log``.
 
+Blocks run ``PNR_JOBS`` at once (three by default) with ``PNR_CORES``
+threads each (two), in the order of the table, which lists the largest
+first. A block starts only while ``PNR_BLOCK_GB`` of memory (6) are free and
+the running blocks with it, at ``PNR_BLOCK_GB`` each, stay within ``PNR_GB``
+(80 % of the memory).
 The steps of the flow are only redone when their inputs are newer. After a
 change of ``syn/pnr/config.mk`` the block folder has to be removed.
 
@@ -2258,15 +2316,16 @@ a period. The other new blocks have not been laid out.
 Results
 ~~~~~~~
 
-The runs below use the constraints above: top-level pin delays at the
-block ports that are pins, the reset budget, clock uncertainty, input
-drivers, output loads and the port budgets. Each was made with ``make pnr
-PNR_BLOCKS=<block>`` and ``PNR_CORES`` of 2 or 3 on the shared eight-core
-machine beside test builds, and the commit is the one whose RTL,
-constraints and flow configuration the run used. Slacks are in ps after
-routing, with parasitics from OpenRCX, at the slow (WC) and fast (BC)
-corner, and include the uncertainty. No block's RTL has changed since its
-run.
+The table gives the last routed run of every block that has one. Slacks are
+in ps after routing, with parasitics from OpenRCX, at the slow (WC) and fast
+(BC) corner, and include the uncertainty. The commit is the one whose RTL,
+constraints and flow settings the run used, and no block's RTL or settings
+have changed since its run. The runs of this release were made with
+``make pnr PNR_BLOCKS=<blocks>``, two or three blocks at once with two
+threads each, beside synthesis and test runs on the shared eight-core
+machine. The six rows of earlier commits are runs of earlier releases whose
+RTL is unchanged; ``bf_mac_tx``, run again at ``da988ea``, gave the figures
+of its earlier run to the tenth of a ps.
 
 .. list-table:: ``make pnr`` with the sign-off constraints
    :header-rows: 1
@@ -2281,46 +2340,6 @@ run.
      - DRC
      - unrouted
      - result
-   * - ``bf_mac_tx``
-     - ``9136562``
-     - 5,679
-     - 297.6
-     - 491.2
-     - 90.2
-     - 24.1
-     - 0
-     - 0
-     - PASS
-   * - ``bf_mac_tx_core``
-     - ``9136562``
-     - 528
-     - 90.1
-     - 204.0
-     - 31.5
-     - 8.5
-     - 0
-     - 0
-     - PASS
-   * - ``bf_mac_rx``
-     - ``dbaf5f7``
-     - 3,850
-     - 268.1
-     - 454.1
-     - 43.6
-     - 8.4
-     - 0
-     - 0
-     - PASS
-   * - ``bf_mac_merge_tx``
-     - ``50efb5d``
-     - 4,305
-     - 91.5
-     - 177.0
-     - 42.6
-     - 8.4
-     - 0
-     - 0
-     - PASS
    * - ``bf_mac_merge_rx``
      - ``50efb5d``
      - 6,864
@@ -2328,26 +2347,6 @@ run.
      - 674.7
      - 53.1
      - 12.4
-     - 0
-     - 0
-     - PASS
-   * - ``bf_edit_ctx``
-     - ``50efb5d``
-     - 5,563
-     - 529.3
-     - 967.4
-     - 29.3
-     - 7.8
-     - 0
-     - 0
-     - PASS
-   * - ``bf_psfp_gate_state``
-     - ``1e315cc``
-     - 5,888
-     - 782.7
-     - 1,174.4
-     - 33.9
-     - 7.9
      - 0
      - 0
      - PASS
@@ -2361,16 +2360,6 @@ run.
      - 0
      - 0
      - PASS
-   * - ``bf_time_pps``
-     - ``341e9cf``
-     - 2,017
-     - 869.3
-     - 1,232.4
-     - 35.8
-     - 10.5
-     - 0
-     - 0
-     - PASS
    * - ``bf_csr_global``
      - ``bf43eb5``
      - 7,638
@@ -2381,6 +2370,226 @@ run.
      - 0
      - 0
      - PASS
+   * - ``bf_edit_ctx``
+     - ``50efb5d``
+     - 5,563
+     - 529.3
+     - 967.4
+     - 29.3
+     - 7.8
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_ctx_host``
+     - ``bfa5b91``
+     - 5,473
+     - 776.9
+     - 1,201.9
+     - 22.4
+     - 7.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_csr_cnt_merge``
+     - ``1fb8003``
+     - 9,504
+     - 303.4
+     - 982.0
+     - 35.2
+     - 16.8
+     - 0
+     - 0
+     - PASS
+   * - ``bf_psfp_gate_state``
+     - ``1e315cc``
+     - 5,888
+     - 782.7
+     - 1,174.4
+     - 33.9
+     - 7.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_rx``
+     - ``dbaf5f7``
+     - 3,850
+     - 268.1
+     - 454.1
+     - 43.6
+     - 8.4
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_tx``
+     - ``da988ea``
+     - 5,679
+     - 297.6
+     - 491.2
+     - 90.2
+     - 24.1
+     - 0
+     - 0
+     - PASS
+   * - ``bf_time_phc``
+     - ``da988ea``
+     - 4,154
+     - 1,080.9
+     - 1,329.8
+     - 28.6
+     - 9.8
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_merge_tx``
+     - ``da988ea``
+     - 4,305
+     - 91.5
+     - 177.0
+     - 42.6
+     - 8.4
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_rx_fifo``
+     - ``da988ea``
+     - 5,280
+     - 49.6
+     - 109.8
+     - 42.7
+     - 6.6
+     - 0
+     - 0
+     - PASS
+   * - ``bf_buf_alloc``
+     - ``da988ea``
+     - 4,037
+     - 404.1
+     - 537.8
+     - 32.5
+     - 8.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_time_pps``
+     - ``da988ea``
+     - 2,017
+     - 869.3
+     - 1,232.4
+     - 35.8
+     - 10.5
+     - 0
+     - 0
+     - PASS
+   * - ``bf_csr_cnt_lane_stream``
+     - ``4f20b85``
+     - 3,455
+     - 748.3
+     - 1,190.5
+     - 32.6
+     - 4.7
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_top``
+     - ``4f20b85``
+     - 2,447
+     - 1,147.0
+     - 1,364.1
+     - 31.9
+     - 11.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_time_top``
+     - ``4f20b85``
+     - 5,080
+     - 981.0
+     - 1,289.7
+     - 24.4
+     - 8.0
+     - 0
+     - 0
+     - PASS
+   * - ``bf_edit_regs``
+     - ``da988ea``
+     - 1,334
+     - 932.2
+     - 1,283.3
+     - 39.3
+     - 15.9
+     - 0
+     - 0
+     - PASS
+   * - ``bf_fdb_regs``
+     - ``da988ea``
+     - 964
+     - 1,019.1
+     - 1,316.4
+     - 22.4
+     - 10.7
+     - 0
+     - 0
+     - PASS
+   * - ``bf_mac_tx_core``
+     - ``da988ea``
+     - 528
+     - 90.1
+     - 204.0
+     - 31.5
+     - 8.5
+     - 0
+     - 0
+     - PASS
+   * - ``bf_sched_regs_port``
+     - ``a2dfbd2``
+     - 6,902
+     - -987.5
+     - -495.4
+     - 34.8
+     - 8.2
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_mac_top``
+     - ``4f20b85``
+     - 4,549
+     - -354.3
+     - -189.1
+     - 19.9
+     - 8.3
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_csr_top``
+     - ``4f20b85``
+     - 2,471
+     - -141.2
+     - -92.5
+     - 14.0
+     - 7.2
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_mac_rx_core``
+     - ``da988ea``
+     - 1,021
+     - -263.9
+     - -147.9
+     - 29.6
+     - 8.5
+     - 0
+     - 0
+     - FAIL
+   * - ``bf_fdb_top``
+     - ``4f20b85``
+     - 160
+     - -139.1
+     - -93.0
+     - 34.8
+     - 8.3
+     - 0
+     - 0
+     - FAIL
    * - ``bf_mac_tx_fifo``
      - ``95933f1``
      - 16,052
@@ -2395,115 +2604,69 @@ run.
 The worst hold paths of ``bf_mac_tx`` at the fast corner are the bits of
 ``txc`` and ``txd`` against the -200 ps minimum output delay. The block's
 clock tree puts its flops about 77 ps after the clock edge, and hold repair
-chains up to nine buffers behind each bit.
-Its worst setup path at the slow corner runs from ``fifo_data`` to
-``pre_ready``, and that of ``bf_mac_tx_core`` from ``fifo_active`` to
-``ready``, both across the block within the port budgets of Flow.
-``pps_out`` of ``bf_time_pps`` meets its -100 ps minimum output delay with
-11.2 ps to spare at the fast corner.
+chains up to nine buffers behind each bit. ``pps_out`` of ``bf_time_pps``
+meets its -100 ps minimum output delay with 11.2 ps to spare at the fast
+corner. The worst setup path of ``bf_buf_writer`` runs from ``drop_take``
+to ``retire_valid`` within the port budgets of Flow.
 
-The worst setup path of ``bf_buf_writer`` at the slow corner runs from
-``drop_take`` to ``retire_valid`` (156.5 ps in the block, with a hold
-buffer), within the port budgets of Flow. ``slot_yield`` to ``cell_taken``
-has 145.8 ps of slack.
+Every failing row fails setup on a combinational path from a block input
+to a block output, and so do two blocks that never finished, by the
+estimate after global routing:
 
-The row of ``bf_mac_tx_fifo`` is from ``make pnr PNR_BLOCKS=bf_mac_tx_fifo``
-at 30 % utilization and a density of 0.45, which routed without a violation
-in 39 minutes. Its five failing endpoints are ``wr_level`` and ``wr_ready``
-behind ``wr_rst`` (Flow, ``SETUP_SLACK_MARGIN``). The setup margin of 50 ps
-came after this run, and the two runs with it were stopped in detailed
-routing to leave memory to other layouts, so the block has no routed result
-with it.
-
-A plain ``make pnr`` of ``95933f1`` with three blocks at once
-(``PNR_JOBS=3``, ``PNR_CORES=2``) on the shared machine gave no routed block in
-its first four hours. ``bf_psfp_gates`` and ``bf_fdb_lookup`` were stopped by
-the out-of-memory killer in the first iteration of detailed routing (at 9.4
-and 5.6 GB), and ``bf_parse_sid_lookup`` was stopped in the router's pin
-access. Two blocks fail setup before detailed routing, by the estimate after
-global routing and its timing repair, on a combinational path from a block
-input to a block output that has no time left under half-period budgets:
-
-.. list-table:: Setup misses after global routing (slow corner, estimated parasitics)
+.. list-table:: Setup misses on paths through a block
    :header-rows: 1
 
    * - block
      - path
-     - logic levels
-     - slack
+     - slack WC / BC
+   * - ``bf_sched_regs_port``
+     - ``register`` to ``write_ok``, the write check of a bank from the
+       registered request of ``bf_sched_regs``
+     - -987.5 / -495.4
+   * - ``bf_mac_rx_core``
+     - ``fifo_valid`` to ``cnt_add``
+     - -263.9 / -147.9
+   * - ``bf_mac_top``
+     - ``cap_valid`` of one port through the capture arbiter to
+       ``cap_ready`` of another
+     - -354.3 / -189.1
+   * - ``bf_csr_top``
+     - ``u_counters.sweep_busy`` to ``u_counters.host_valid``, and the
+       management beat's valid to ``u_global.done_valid``
+     - -141.2 / -92.5
+   * - ``bf_fdb_top``
+     - ``u_lookup.out_beat`` to ``u_learn.rec_valid`` and ``rec_wait``
+     - -139.1 / -93.0
    * - ``bf_psfp_gates``
-     - ``check_gate`` to ``check_drop``, through the subtraction of
-       ``check_len`` from the octets left
-     - 24
-     - -769.1 ps
+     - ``check_gate`` and ``check_len`` to ``check_drop``, 24 levels
+     - -769.1 / not timed (estimate)
    * - ``bf_fdb_learn``
-     - ``notice`` to ``drop_valid``, through the slot update and
-       ``refuse_now``
-     - 15
-     - -816.2 ps
+     - ``notice`` to ``drop_valid``, 15 levels
+     - -816.2 / not timed (estimate)
 
-Each needs a register on one side or port budgets (Port budgets above).
-The fast corner of these two was not timed, because neither block finished.
+Each side of such a path has half a period by the budgets of Flow, so the
+logic in between has none. OpenSTA on the synthesized netlists of the blocks
+with cut instances finds the same kind of path in ``bf_sched_top``
+(-619.5 ps), ``bf_qm_top`` (-593.9 ps), ``bf_psfp_top`` (-302.1 ps) and
+``bf_parse_top`` (-130.7 ps), before layout and without wires. A path like
+this needs a register on one side, or port budgets agreed between the two
+blocks (the port budgets of Flow) with both blocks laid out again.
 
-The runs of ``bf_fdb_learn`` and ``bf_sched_port`` with these constraints
-were stopped in detailed routing by the out-of-memory killer (at 8.3 and
-5.3 GB) beside a CI build, and ``bf_gate_engine`` once that way (6.0 GB)
-and once to leave the machine to the CI run, so they have no row.
+``bf_mac_tx_fifo`` missed setup by 19.5 ps at the slow corner (five
+endpoints, ``wr_level`` and ``wr_ready`` behind ``wr_rst``) at 30 %
+utilization and a density of 0.45, which routed without a violation in 39
+minutes. The setup margin of 50 ps for this block came after that run, and
+its two runs with the margin were stopped in detailed routing to leave
+memory to other layouts.
 
-.. list-table:: ``make pnr`` with the earlier constraints
-   :header-rows: 1
-
-   * - block
-     - commit
-     - cells
-     - setup WC
-     - setup BC
-     - hold WC
-     - hold BC
-     - result
-   * - ``bf_fdb_regs``
-     - not kept
-     - 926
-     - 1,075.1
-     - 1,369.4
-     - 20.9
-     - 9.8
-     - PASS
-   * - ``bf_edit_regs``
-     - not kept
-     - 1,336
-     - 992.9
-     - 1,340.1
-     - 19.0
-     - 10.9
-     - PASS
-   * - ``bf_buf_alloc``
-     - not kept
-     - 3,932
-     - 426.0
-     - 594.5
-     - 27.8
-     - 9.2
-     - PASS, RTL before the reset of the held head
-   * - ``bf_frer``
-     - not kept
-     - 20,242
-     - 461.7
-     - 1,094.1
-     - 30.7
-     - 4.9
-     - PASS, earlier RTL
-   * - ``bf_sched_port``
-     - not kept
-     - 19,801
-     - 149.2
-     - 937.3
-     - 28.5
-     - 11.1
-     - PASS, earlier RTL
-
-The earlier constraints had half-period budgets at every block port, a
-minimum delay of 0 ps there and no uncertainty, drivers or loads. These
-rows stand until the blocks are laid out again.
-
-Every other block of ``blocks.txt`` has no layout of its present RTL.
+Detailed routing ran out of memory on the shared machine for
+``bf_psfp_gates`` (9.4 GB), ``bf_fdb_lookup`` (5.6 GB) and ``bf_frer``
+(5.1 GB), and ``bf_parse_sid_lookup`` (before its split into
+``bf_parse_sid_ways`` and ``bf_parse_sid_stash``), ``bf_fdb_learn`` and
+``bf_sched_ats`` were stopped in detailed routing to leave memory to
+synthesis and test runs, and so were ``bf_time_map`` (18,858 cells after
+synthesis, at 9.3 GB in its first iteration) and ``bf_parse_sid_key``. Of the blocks that reached synthesis in
+``make pnr``, ``bf_csr_counters_top`` has 53,438 cells, past the 40,000 of
+a layout, and ``bf_buf_top`` (39,175) and ``bf_mac_cnt`` (39,149) are close
+enough that the port buffers of layout will take them past it. Every other
+block of ``blocks.txt`` has no layout of its present RTL.

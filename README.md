@@ -47,7 +47,7 @@ make formal     # SymbiYosys proofs, the same properties as SVA
 make mutants    # deliberate test bugs against their tests
 make model      # Murphi protocol models
 make synth      # ASAP7 synthesis and timing at full size (SYNTH_UNIT=<unit> for one unit)
-make pnr        # ASAP7 layout of reduced-size blocks
+make pnr        # ASAP7 layout of the reduced build, block by block
 make gl         # routed layout blocks from X and under their unit tests
 make gl-bridge  # whole reduced-size netlist in Icarus, about 28 GB
 ```
@@ -96,64 +96,80 @@ Full size, seed 7. Unit and top-level figures come from `make test` or
 | counters, all sources at the worst rate, top level | read back as model | 128 as model, no event lost, 113 continuation mPackets sent, at least one per port | `top-cnt_worst_rate` |
 | protocol models | no error, bugs caught | both, the retirement of a bad one-cell frame in the two-frame cell model only | `model` |
 | freed once, recovery, list swap, class order | proved | unbounded at small sizes, order to 16 cycles | `formal` |
-| line, branch coverage, cover points | 90 %, all | 98.8 %, 98.6 %, 22 of 22 (run of commit `bb17c24`) | `coverage` |
+| line, branch coverage, cover points | 90 %, all | 98.8 %, 98.6 %, 22 of 22 (run of commit `1fb8003`) | `coverage` |
 | deliberate test bugs | 30, two waived at most | 57 rows: 56 killed, 1 equivalent | `mutants` |
 | cells of `bf_psfp`, full size | 150,000 | 166,572 (was 1,349,319), 99 register file tiles | `synth SYNTH_UNIT=bf_psfp` |
-| cells, full size, earlier design | large arrays in macros | 3,945,615 (`bf_psfp` 1,349,319, `bf_buf` 650,865), 4,332 `fakeregfile_128x64` | `synth` |
-| slack WC, setup / hold (ps), earlier design | not negative | core -1,796.7 / -17.4, rx 1,558.4 / 73.8, tx 1,064.5 / -112.2 | `synth` |
-| slack BC, setup / hold (ps), earlier design | not negative | core -557.5 / -33.4, rx 1,581.3 / 36.7, tx 1,581.3 / -156.8 | `synth` |
-| CI, clean clone, empty HOME | 30 min | 32 min on 8 cores; PASS, 147 of 147 tests (commit `bb17c24`) | `.ci/run` |
+| cells and macros, full size | large arrays in macros | 3,263,259 in 11 units before repair | `synth` |
+| unit slack WC, setup / hold (ps) | not negative | core -419.0 / 11.1 (`bf_sched` and `bf_buf` fail setup), rx 1,486.5 / 53.8, tx 969.3 / 53.8 | `synth` |
+| unit slack BC, setup / hold (ps) | not negative | core -228.5 / 0.0 (`bf_sched`), rx 1,520.6 / 16.7, tx 1,520.6 / 9.9 | `synth` |
+| whole netlist, one OpenSTA run, setup / hold (ps) | not negative | BC: core 821.2 / 0.1, rx 986.4 / 16.7, tx 1,019.7 / 9.9; WC: core -1.9 / 53.8, rx 813.1 / 53.8, tx 884.2 / 53.8 | `synth` |
+| CI, clean clone, empty HOME | 30 min | 105 min on 8 cores beside layout and synthesis runs; PASS, 147 of 147 tests (commit `1fb8003`) | `.ci/run` |
 
-The earlier design is the one with a gate list engine per stream gate and
-before the path fixes named in the known issues, and its three rows are the
-`make synth` run of the Synthesis and timing document.
+The `make synth` rows are from its run of commit `a974a18` with hold repair
+(Synthesis and timing, Results).
 
-Layout blocks of the reduced build (`make pnr PNR_BLOCKS=<block>`) with the
-sign-off constraints of the Synthesis and timing document, slack in ps after
-routing, and the reset check from X and unit test on the routed netlist
-(`make gl GL_BLOCKS=<block>`). Every row has no router DRC violation and no
-unrouted net, and none has negative slack. The commit is that of the run,
-and no block's RTL has changed since.
+`make pnr` lays out the reduced build (`SMALL_G` of the Makefile) unit by
+unit: a unit whole where it fits in 40,000 cells, one instance of each kind
+of repeated slice, and the rest of a unit as a block of its own with those
+instances cut out (64 blocks in `syn/pnr/blocks.txt`). The table gives the
+last routed run of each block that has one, with the sign-off constraints of
+the Synthesis and timing document, slack in ps after routing, every row
+without a router DRC violation or an unrouted net, and the reset check from
+X and unit test on the routed netlist (`make gl GL_BLOCKS=<block>`). The
+commit is that of the run, and no block's RTL has changed since. A plain
+`make pnr` fails, because of the failing rows and the blocks not yet laid
+out (known issues).
 
-| block | commit | cells | setup WC / BC | hold WC / BC | gate level |
-|---|---|---|---|---|---|
-| `bf_mac_tx` | `9136562` | 5,679 | 297.6 / 491.2 | 90.2 / 24.1 | both pass |
-| `bf_mac_tx_core` | `9136562` | 528 | 90.1 / 204.0 | 31.5 / 8.5 | both pass |
-| `bf_mac_rx` | `dbaf5f7` | 3,850 | 268.1 / 454.1 | 43.6 / 8.4 | both pass |
-| `bf_mac_merge_tx` | `50efb5d` | 4,305 | 91.5 / 177.0 | 42.6 / 8.4 | both pass |
-| `bf_mac_merge_rx` | `50efb5d` | 6,864 | 332.4 / 674.7 | 53.1 / 12.4 | both pass |
-| `bf_edit_ctx` | `50efb5d` | 5,563 | 529.3 / 967.4 | 29.3 / 7.8 | both pass |
-| `bf_psfp_gate_state` | `1e315cc` | 5,888 | 782.7 / 1,174.4 | 33.9 / 7.9 | reset passes |
-| `bf_time_pps` | `341e9cf` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | both pass |
-| `bf_csr_global` | `bf43eb5` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | reset passes |
-| `bf_buf_writer` | `372e731` | 10,645 | 50.6 / 133.5 | 48.1 / 13.3 | both pass |
-
-Five blocks have runs with earlier constraints only (half-period budgets,
-no margins): `bf_fdb_regs`, `bf_edit_regs`, `bf_buf_alloc`, `bf_frer` and
-`bf_sched_port`, the last three with earlier RTL (figures in the Synthesis
-and timing document).
+| block | commit | cells | setup WC / BC | hold WC / BC | result | gate level |
+|---|---|---|---|---|---|---|
+| `bf_mac_merge_rx` | `50efb5d` | 6,864 | 332.4 / 674.7 | 53.1 / 12.4 | PASS | both pass |
+| `bf_buf_writer` | `372e731` | 10,645 | 50.6 / 133.5 | 48.1 / 13.3 | PASS | both pass |
+| `bf_csr_global` | `bf43eb5` | 7,638 | 712.5 / 895.8 | 41.6 / 8.2 | PASS | reset passes |
+| `bf_edit_ctx` | `50efb5d` | 5,563 | 529.3 / 967.4 | 29.3 / 7.8 | PASS | both pass |
+| `bf_edit_ctx_host` | `bfa5b91` | 5,473 | 776.9 / 1,201.9 | 22.4 / 7.0 | PASS | reset passes |
+| `bf_csr_cnt_merge` | `1fb8003` | 9,504 | 303.4 / 982.0 | 35.2 / 16.8 | PASS | reset passes |
+| `bf_psfp_gate_state` | `1e315cc` | 5,888 | 782.7 / 1,174.4 | 33.9 / 7.9 | PASS | reset passes |
+| `bf_mac_rx` | `dbaf5f7` | 3,850 | 268.1 / 454.1 | 43.6 / 8.4 | PASS | both pass |
+| `bf_mac_tx` | `da988ea` | 5,679 | 297.6 / 491.2 | 90.2 / 24.1 | PASS | both pass |
+| `bf_time_phc` | `da988ea` | 4,154 | 1,080.9 / 1,329.8 | 28.6 / 9.8 | PASS | both pass |
+| `bf_mac_merge_tx` | `da988ea` | 4,305 | 91.5 / 177.0 | 42.6 / 8.4 | PASS | both pass |
+| `bf_mac_rx_fifo` | `da988ea` | 5,280 | 49.6 / 109.8 | 42.7 / 6.6 | PASS | both pass |
+| `bf_buf_alloc` | `da988ea` | 4,037 | 404.1 / 537.8 | 32.5 / 8.0 | PASS | reset passes |
+| `bf_time_pps` | `da988ea` | 2,017 | 869.3 / 1,232.4 | 35.8 / 10.5 | PASS | both pass |
+| `bf_csr_cnt_lane_stream` | `4f20b85` | 3,455 | 748.3 / 1,190.5 | 32.6 / 4.7 | PASS | not run |
+| `bf_edit_top` | `4f20b85` | 2,447 | 1,147.0 / 1,364.1 | 31.9 / 11.9 | PASS | not run |
+| `bf_time_top` | `4f20b85` | 5,080 | 981.0 / 1,289.7 | 24.4 / 8.0 | PASS | reset fails |
+| `bf_edit_regs` | `da988ea` | 1,334 | 932.2 / 1,283.3 | 39.3 / 15.9 | PASS | both pass |
+| `bf_fdb_regs` | `da988ea` | 964 | 1,019.1 / 1,316.4 | 22.4 / 10.7 | PASS | both pass |
+| `bf_mac_tx_core` | `da988ea` | 528 | 90.1 / 204.0 | 31.5 / 8.5 | PASS | both pass |
+| `bf_sched_regs_port` | `a2dfbd2` | 6,902 | -987.5 / -495.4 | 34.8 / 8.2 | FAIL | not run |
+| `bf_mac_top` | `4f20b85` | 4,549 | -354.3 / -189.1 | 19.9 / 8.3 | FAIL | not run |
+| `bf_csr_top` | `4f20b85` | 2,471 | -141.2 / -92.5 | 14.0 / 7.2 | FAIL | not run |
+| `bf_mac_rx_core` | `da988ea` | 1,021 | -263.9 / -147.9 | 29.6 / 8.5 | FAIL | both pass |
+| `bf_fdb_top` | `4f20b85` | 160 | -139.1 / -93.0 | 34.8 / 8.3 | FAIL | not run |
+| `bf_mac_tx_fifo` | `95933f1` | 16,052 | -19.5 / 71.7 | 50.9 / 10.7 | FAIL | not run |
 
 ## Known issues
 
 Synthesis, layout and gate level:
-- The core clock is missed after two attempts, because the last complete `make synth` failed setup at the IP key hash (-1,796.7 ps), the scheduler selection from `tick` (-1,180.7 ps), `bf_buf` free-list ready (-1,008.6 ps), two unit-to-unit ready paths of `bf_edit` and `bf_parse` (-345.2 ps), the cell high-water update (-169.5 ps), the host ready of `bf_mac` (-92.9 ps) and `bf_buf` head valid (-89.9 ps); the two runs since the fixes of these paths were stopped before their timing step, because a full run takes more hours than were left beside the tests, so the present RTL has no full-size timing.
+- `make synth` fails, because in its unit timing `bf_sched` misses setup by 419.0 ps at WC from `egress[p].head_valid` to its dequeue outputs, a unit input to a unit output that the half-period unit budgets leave no time (the whole netlist passes it at BC), and `bf_buf` by 154.3 ps from `rx[p].nbytes` to the cell count of `u_alloc` (31 levels). In the whole netlist, timed in one run per corner, neither path fails; there the only miss is -1.9 ps at WC over two endpoints from the `rst_core` pin (1,000 ps input delay) through 33 levels into the counter totals of `u_mac.u_cnt`, and the WC run needed its own rerun, because the first stopped at its 12 GB memory limit beside layouts.
 - `bf_psfp` has 166,572 cells against its target of 150,000 after two reductions, because the per-gate cycle time, length and next-entry compares stay in flops (the unit document names the next step).
-- The whole netlist has never been timed in one OpenSTA run, so the reset ports are not timed from their pins and reach each layout block 400 ps after the pin by budget only, because no full run has reached its timing step and no layout of the whole bridge has built the reset tree across the die.
-- Hold fails before layout at the XGMII transmit outputs in the last `make synth` (-112.2 ps at WC, -156.8 ps at BC at `xgmii_txd`), because that run has no clock tree; the layout of `bf_mac_tx`, timed with the top-level pin delays, meets the -200 ps at both corners (24.1 ps of slack at BC).
-- The `bf_time` figures predate its command log, because no synthesis of the unit has run since it was added.
 - `bf_buf` staging takes 26,112 flops, because no RAM takes 17 writes a cycle.
-- `make pnr` has laid out 10 of the 42 blocks of `syn/pnr/blocks.txt` with the sign-off constraints and 5 more with earlier ones, because a block takes up to 65 minutes here beside the tests and the larger blocks run out of memory beside a CI build; `make gl` over all blocks therefore fails on the blocks without a run.
+- `make pnr` fails, because five routed blocks and two more by their estimate after global routing miss setup on a combinational path from a block input to a block output (`bf_sched_regs_port` -987.5 ps, `bf_mac_top` -354.3 ps, `bf_mac_rx_core` -263.9 ps, `bf_csr_top` -141.2 ps, `bf_fdb_top` -139.1 ps at WC; `bf_fdb_learn` -816.2 ps and `bf_psfp_gates` -769.1 ps estimated), which half-period budgets on both sides leave no time; each needs a register on one side or a budget split with both neighbours laid out again, and OpenSTA before layout finds the same in `bf_sched_top`, `bf_qm_top`, `bf_psfp_top` and `bf_parse_top`.
+- `bf_mac_tx_fifo` missed setup by 19.5 ps at WC behind `wr_rst`, because hold buffers on the reset trunk took the last margin; its setup margin of 50 ps is not yet routed, because both runs with it were stopped for memory.
+- 38 of the 64 blocks have no routed run of their present RTL (the Synthesis and timing document gives the cause of each stopped run), because detailed routing of the larger blocks ran out of memory or was stopped beside synthesis and CI runs on the shared eight-core machine, and a full `make pnr` takes longer than the time that was left; `make gl` over all blocks fails on them.
+- `bf_csr_counters_top` has 53,438 cells after synthesis, and `bf_buf_top` (39,175) and `bf_mac_cnt` (39,149) will pass 40,000 with the port buffers of layout, because the queue and bank multiplexers of the counters, the write-word multiplexer of the cell RAM and the counters of every MAC port and code are each one module.
+- The port logic of `bf_mac_port` (about 4,300 gates on three clocks) and the two gates of the top level have no layout block, because the block constraints know one clock or a write and a read clock; the top-level gates are timed in the whole netlist of `make synth` only.
+- Detailed routing of a block of 30,000 cells or more needs about 10 GB here (memory follows die area), so `make pnr` with its default of three blocks at once can run out of memory on a 24 GB machine; `PNR_JOBS=1` avoids it.
+- The reset check of `bf_time_top` fails on the slot words of the capture log, which are data qualified per slot by `slot_valid` (reset), because the check takes one valid bit per data output.
 - The port budgets of `bf_buf_stage` leave no time between its `retire_valid` input and its `claim_valid` output (about 220 ps of logic), and the `bf_buf` side of the `drop_take` budget of `bf_buf_writer` has about 140 ps to spare before wires, because only the writer side of these paths has been laid out.
-- `bf_fdb_learn` has no layout, because detailed routing was stopped by the out-of-memory killer at 8.3 GB after 63 minutes with 2,932 violations left, beside a CI build.
-- `bf_gate_engine` has no layout after two attempts, because the first was stopped by the out-of-memory killer at 6.0 GB in detailed routing and the second was stopped in detailed routing to leave the machine to the CI run.
-- `bf_sched_port` has only its earlier-constraint layout of earlier RTL, because its run with the sign-off constraints was stopped by the out-of-memory killer at 5.3 GB in detailed routing.
-- `bf_mac_tx_fifo`, `bf_mac_rx_fifo`, `bf_mac_core_tx` and `bf_mac_core_rx` have no layout with the empty-FIFO read word of `bf_cdc_fifo` or the MAC port budgets, because `bf_mac_tx_fifo` (16,478 cells) needed over 58 minutes of detailed routing and still had 325 violations when stopped, and the others did not fit beside it.
 - Layout port setup is optimistic by the clock skew (19 ps seen), because port delays assume a balanced tree; the 20 ps of skew in the clock uncertainty stand for it.
-- The unit tests on the netlists of `bf_mac_rx` and `bf_time_pps` ran with the library's flip-flop tables, which can make a pass or a failure depend on Verilator's evaluation order, because those netlists were not at hand when `make gl` took its own flip-flop models.
+- The unit test on the netlist of `bf_mac_rx` ran with the library's flip-flop tables, which can make a pass or a failure depend on Verilator's evaluation order, because that netlist was not at hand when `make gl` took its own flip-flop models.
+- Ten blocks have no unit test on their netlist (fixed sizes in their testbenches or reads of internal signals), and blocks with cut instances have renamed ports and no unit test, so these get the reset check only.
 - `make gl-bridge` does not fit, because Icarus needs about 28 GB for the 2.7 M-cell reduced netlist; `make gl` runs the laid-out blocks instead.
 
 Test runs:
-- `.ci/run` took 32 minutes against its 30-minute aim, because the instrumented unit and top-level tests, the mutants and the proofs together take longer than that on eight cores; no phase was timed alone.
+- `.ci/run` misses its 30-minute aim (32 minutes on an idle eight-core machine for the previous release, 105 minutes for this one beside layout and synthesis runs), because the instrumented unit and top-level tests, the mutants and the proofs together take longer than that; no phase was timed alone.
 - slang reports 22 errors in the top-level testbench (identifiers such as `GapBytes` imported from two packages, counter codes used before their declaration), because only Verilator builds the testbench and it accepts them.
 
 Failing tests (`dv/known_failures.txt`):
